@@ -1,0 +1,613 @@
+Turku-SCL interface specification
+=================================
+
+Turku-SCL decodes the downlink control channel of up to four 5G NR carriers. You write the descrambled soft bits of a carrier's control region into the block, one control channel element (CCE) at a time. The last beat of the region starts that carrier's job list: every candidate of the carrier's table is tried at every enabled payload size on two CRC-aided successive-cancellation list (SCL) polar decoder cores, and one fixed-length record per attempt leaves the results stream on a cycle that you program. This document gives everything that is seen at the ports and registers, and the decoding rules as far as results show them.
+
+All numbers in this document are decimal unless written with a ``0x`` prefix. Cycle counts are cycles of ``clk``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - Single clock, 600 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Deassertion is synchronized inside the block.
+   * - ``llr_tvalid``, ``llr_tready``
+     - in, out
+     - 1
+     - LLR stream handshake (AXI4-Stream).
+   * - ``llr_tdata``
+     - in
+     - 128
+     - Sixteen lanes of 8-bit two's-complement LLRs, lane ``i`` in bits ``[8i+7:8i]``.
+   * - ``llr_tuser``
+     - in
+     - 9
+     - ``{carrier[1:0], cce[6:0]}``.
+   * - ``llr_tlast``
+     - in
+     - 1
+     - Last beat of the carrier's control region for the slot.
+   * - ``s_axil_*``
+     - in/out
+     - 16-bit address, 32-bit data
+     - AXI4-Lite slave (AW, W, B, AR, R channels, ``PROT`` ignored, ``WSTRB`` must be all ones).
+   * - ``res_tvalid``, ``res_tready``
+     - out, in
+     - 1
+     - Results stream handshake (AXI4-Stream).
+   * - ``res_tdata``
+     - out
+     - 64
+     - Record beats.
+   * - ``res_tlast``
+     - out
+     - 1
+     - Asserted on the fifth beat of every record.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``, registered.
+   * - ``tb_strobe``
+     - in
+     - 1
+     - One-cycle pulse at each symbol start.
+   * - ``tb_count``
+     - in
+     - 32
+     - Slot number in ``[31:4]`` and symbol in ``[3:0]``, sampled with ``tb_strobe``.
+
+Clock and resets
+----------------
+
+There is one clock domain. The block has two resets.
+
+``rst_n`` resets every flop. While ``rst_n`` is low and for the two cycles of the internal synchronizer after it rises, ``llr_tready`` is low, ``res_tvalid`` and ``irq`` are low, and the AXI4-Lite ready signals (``awready``, ``wready``, ``arready``) are low with ``bvalid`` and ``rvalid`` low. The first AXI4-Lite access after that sees the reset values of the register map, and the first LLR beat is accepted into write bank 0 of its carrier.
+
+The soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It flushes the datapath and keeps every register and table, the counters, the cycle counter and the latched slot start. Its sequence is:
+
+1. ``llr_tready`` goes low on the cycle after the write response.
+2. If a record is on the results stream (at least one beat accepted and the fifth not yet accepted), its remaining beats are sent unchanged, at whatever pace the sink accepts them. No new record starts.
+3. On the cycle after the last beat of that record is accepted (or on the cycle after step 1 when no record is in flight), every job list, list context, window, rejection entry, result-store entry, core, the rate-recovery unit and the frozen-set cache are cleared. Every bank of every carrier becomes FREE and every carrier's write bank becomes bank 0. ``res_tvalid`` is low from this cycle.
+4. One cycle later ``CTRL.SOFT_RESET`` reads 0 and ``llr_tready`` returns high.
+
+After the soft reset, each carrier discards its beats up to and including its next beat with ``llr_tlast``, so writing restarts at a region boundary. Discarded beats are not counted as errors and their ``llr_tlast`` triggers nothing. AXI4-Lite stays available during the soft reset. A second write of 1 while the soft reset is busy has no further effect.
+
+Timebase and cycle counter
+--------------------------
+
+A free-running 32-bit cycle counter starts at 0 when ``rst_n`` is released and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A carrier's deadline ``D`` is the latched slot start plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets and plans must stay below 2^31 cycles.
+
+The counter value at the slot start of the triggering slot is not needed anywhere else. Records carry the slot count (``tb_count`` of that slot start), not the cycle.
+
+LLR input
+---------
+
+A CCE is 108 LLRs and arrives as seven consecutive beats with the same ``llr_tuser``. Beats 0 to 5 carry LLRs ``16b`` to ``16b+15`` in lanes 0 to 15. Beat 6 carries LLRs 96 to 107 in lanes 0 to 11, and its lanes 12 to 15 are ignored. Each lane is saturated to [-31, +31] on entry (so -128 becomes -31). A positive LLR favours bit 0 everywhere in the block. ``llr_tready`` is high at all times outside reset, so the writer never stalls the demodulator.
+
+Each carrier owns a window of whole quarters of 32 CCEs in each of the two banks, given by ``WINDOW.BASE`` and ``WINDOW.COUNT`` of its active settings. The CCE index addresses the window, so a carrier with ``COUNT`` = 2 accepts CCE indices 0 to 63. CCE ``c`` of a carrier lies in quarter ``BASE + c / 32``, words ``7 (c mod 32)`` to ``7 (c mod 32) + 6``. Windows of different carriers must not overlap. The block does not check this, and overlapping windows make the carriers overwrite each other's soft bits.
+
+A beat position counter counts the beats of the current CCE. It advances on every accepted beat and returns to 0 after the seventh beat or when ``llr_tuser`` changes. A beat whose tag differs from the previous beat's while the counter is not 0 ends the earlier CCE early. That CCE keeps the beats that were written, an input error is counted for the carrier of the earlier CCE, and the new beat is beat 0 of its own CCE.
+
+Bank ownership
+~~~~~~~~~~~~~~
+
+Each carrier has two banks, each FREE, WRITE or SEARCH, and a write bank pointer. A beat is handled as follows, in this order:
+
+1. A beat of a carrier that is discarding after a soft reset is dropped (a ``llr_tlast`` beat ends the discarding).
+2. A beat of a disabled carrier (``MODE.ENABLE`` = 0), or with a CCE index outside the window, is dropped and counts an input error. Its ``llr_tlast`` triggers nothing.
+3. A beat for a carrier whose write bank is in SEARCH is dropped and counts an overrun. Its ``llr_tlast`` triggers nothing.
+4. Otherwise the beat is written and the write bank becomes WRITE. A beat with ``llr_tlast`` moves the write bank to SEARCH, flips the write bank pointer and triggers the carrier's job list.
+
+A bank returns to FREE at the list-done event of the list that it triggered.
+
+Job lists
+---------
+
+Trigger checks
+~~~~~~~~~~~~~~
+
+At a trigger the block first checks, in this order:
+
+1. No slot start has been latched since reset. The list is rejected with reason ``NO_SLOT``.
+2. The carrier already has a list in flight. The list is rejected with reason ``IN_FLIGHT``. The running list's context, attempts and records are not touched.
+3. The trigger cycle plus ``RELEASE_LEAD`` (16) is after ``D``. The list is rejected with reason ``LATE_TRIGGER``.
+
+A list rejected here is not expanded, and its list-done event follows at once.
+
+Expansion
+~~~~~~~~~
+
+Otherwise the active candidate table is expanded into attempts, one per cycle. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
+
+The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables and the slot count of the latched slot start. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that falls due while the carrier's list is being expanded waits until the expansion has ended.
+
+A list that expands into no attempt is rejected with reason ``EMPTY``. A list that would expand into more than 48 attempts is rejected with reason ``TOO_MANY``.
+
+Attempt validity
+~~~~~~~~~~~~~~~~
+
+Each attempt has an aggregation level ``AL = 2^AL_CODE``, a payload size ``A`` from the size table, ``E = 108 AL`` and ``K = max(A, 12) + 24`` in blind and known-candidate modes or ``K = A + 24`` in broadcast mode. The first rule that applies makes an attempt invalid, with the reason shown. An invalid attempt is not decoded and yields a record with status ``INVALID``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Rule
+     - Reason
+   * - ``A`` = 0 or ``A`` > 140
+     - ``SIZE``
+   * - ``AL_CODE`` > 4
+     - ``AL``
+   * - ``FIRST_CCE + AL`` > ``32 COUNT`` of the window in the list's settings
+     - ``CCE_RANGE``
+   * - ``K`` > ``E``
+     - ``K_OVER_E``
+
+A list whose attempts are all invalid is admitted when its window fits, and its list-done event follows at once.
+
+Planning and admission
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each valid attempt's decode length ``C`` is predicted from its frozen set (see `Cycle costs`_). The list is then planned on both cores. The plan keeps these times, each with a busy flag: ``core_free[0]``, ``core_free[1]``, ``rrec_free`` and ``set_free``. When the cycle counter reaches a stored time, its flag clears, and a resource whose flag is clear counts as free now. Write ``t(x)`` for the stored time when the flag is set and for the current cycle ``now`` when it is clear. For each valid attempt in attempt order:
+
+* The core is the one with the earlier ``t(core_free)``, core 0 on a tie.
+* ``rrec_end = max(t(rrec_free), t(core_started))`` plus ``RREC(AL, N) = 7 AL + N / 16 + 4``, where ``core_started`` is the planned start of the previous attempt on the same core (the channel buffer that the new attempt fills is free only once that attempt has started), or ``now`` if there is none.
+* ``set_end = max(t(set_free), t(core_started))`` plus the set cost, which is ``SET_LOAD`` (32) when the attempt's set was in the frozen-set cache and pinned at admission and ``SET_GEN + SET_LOAD`` (256 + 32) otherwise.
+* ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
+* ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
+
+The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D`` and its release window (below) overlaps no window in the table. A list with no valid attempt is only checked against the window table. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``, and if the window overlaps it is rejected with reason ``WINDOW``. A rejected list leaves every stored time and the window table as they were. Planning takes at most four cycles per attempt, and the stored times are committed only on admission.
+
+Dispatch
+~~~~~~~~
+
+Admitted attempts are dispatched in attempt order. Rate recovery fills the planned core's idle channel buffer, the frozen-set generator loads the set into the core's idle set slot, and the core starts as soon as its current attempt has ended, the turnaround has passed and both loads are complete. Every attempt starts no later than its planned start and runs exactly ``C`` cycles. Later lists never delay an admitted attempt, because the sets that admitted attempts need stay pinned in the cache until loaded, dispatch loads pre-empt prediction walks, and a prediction that misses while every cache entry is pinned is computed without being stored.
+
+List done
+~~~~~~~~~
+
+Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). A list stays in flight from its trigger until the last beat of its last record has been accepted.
+
+Release
+~~~~~~~
+
+An admitted list of ``n`` attempts owns the window ``[D, D + 5n)`` in a window table shared by all carriers, and record ``j`` (attempt ``j``) is presented on the results stream with its first beat on cycle ``D + 5j``. With ``res_tready`` high, the five beats of every record are accepted on consecutive cycles and the list's records leave back to back. ``res_tvalid`` is low on every cycle that belongs to no record being sent.
+
+A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, now + RELEASE_LEAD)``, or ``now + RELEASE_LEAD`` when no slot start has been latched. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. Later admissions check rejection windows like any other.
+
+If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
+
+Records
+-------
+
+Every record is five 64-bit beats. Unused fields and bits are 0.
+
+.. list-table:: Beat 0
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``STATUS``
+     - See the status table.
+   * - 7:4
+     - ``REASON``
+     - Rejection or invalid reason, 0 otherwise.
+   * - 9:8
+     - ``CARRIER``
+     - Carrier index.
+   * - 15:10
+     - ``ATTEMPT``
+     - Attempt index in the list, 0 in a rejection record.
+   * - 21:16
+     - ``CANDIDATE``
+     - Candidate table index.
+   * - 23:22
+     - ``SIZE_INDEX``
+     - Size table index.
+   * - 30:24
+     - ``FIRST_CCE``
+     - First CCE of the candidate.
+   * - 31
+     - ``LAST``
+     - 1 on the last record of a list and on every rejection record.
+   * - 34:32
+     - ``AL_CODE``
+     - Aggregation level code, ``AL = 2^AL_CODE``.
+   * - 42:35
+     - ``SIZE``
+     - Payload size ``A`` in bits.
+   * - 45:43
+     - ``RNTI_INDEX``
+     - Index of the matching RNTI, 0 unless detected, screened or duplicate.
+   * - 52:47
+     - ``DUPLICATE_OF``
+     - Attempt index of the kept detection, for a duplicate.
+   * - 55:53
+     - ``LIST_LOG``
+     - List size code of the job, ``L = 2^LIST_LOG``.
+   * - 63:56
+     - ``REJECT_COUNT``
+     - Further rejections counted while this rejection record waited.
+
+.. list-table:: Beats 1 to 4
+   :header-rows: 1
+   :widths: 12 12 22 54
+
+   * - Beat
+     - Bits
+     - Field
+     - Meaning
+   * - 1
+     - 31:0
+     - ``TIMESTAMP``
+     - Slot count latched at the slot start of the job.
+   * - 1
+     - 47:32
+     - ``METRIC``
+     - Reliability metric of the winner, 0 when nothing was decoded.
+   * - 1
+     - 63:48
+     - ``PREDICTED``
+     - Predicted decode cycles ``C``, 0 when not decoded.
+   * - 2
+     - 15:0
+     - ``MEASURED``
+     - Measured decode cycles from start to done, 0 when not decoded.
+   * - 2
+     - 63:16
+     - ``PAYLOAD[47:0]``
+     - Payload bits ``a_0`` to ``a_47``, ``a_i`` in bit ``16 + i``.
+   * - 3
+     - 63:0
+     - ``PAYLOAD[111:48]``
+     - ``a_i`` in bit ``i - 48``.
+   * - 4
+     - 27:0
+     - ``PAYLOAD[139:112]``
+     - ``a_i`` in bit ``i - 112``.
+
+The payload is given for detected, screened and duplicate records, and payload bits at and above ``A`` are 0.
+
+.. list-table:: Status
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - ``DETECTED``
+     - A path passed the CRC and RNTI check and the metric is within the threshold.
+   * - 1
+     - ``NOT_FOUND``
+     - Decoded, and every path failed.
+   * - 2
+     - ``SCREENED``
+     - A path passed, but its reliability metric is above the threshold.
+   * - 3
+     - ``DUPLICATE``
+     - The same detection as an earlier kept one of the list (duplicate rule below).
+   * - 4
+     - ``INVALID``
+     - Not decoded, reason 8 to 11.
+   * - 5
+     - ``REJECTED``
+     - The whole list was rejected, reason 1 to 7.
+
+.. list-table:: Reason
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Reason
+     - Meaning
+   * - 1
+     - ``NO_SLOT``
+     - Trigger before the first slot start after reset.
+   * - 2
+     - ``LATE_TRIGGER``
+     - Trigger later than ``D - RELEASE_LEAD``.
+   * - 3
+     - ``DEADLINE``
+     - The plan ends after ``D - RESULT_LATENCY``.
+   * - 4
+     - ``IN_FLIGHT``
+     - The carrier had a list in flight.
+   * - 5
+     - ``WINDOW``
+     - The release window overlaps another window.
+   * - 6
+     - ``EMPTY``
+     - No attempt.
+   * - 7
+     - ``TOO_MANY``
+     - More than 48 attempts.
+   * - 8
+     - ``K_OVER_E``
+     - ``K`` > ``E``.
+   * - 9
+     - ``CCE_RANGE``
+     - Candidate outside the window.
+   * - 10
+     - ``AL``
+     - ``AL_CODE`` > 4.
+   * - 11
+     - ``SIZE``
+     - ``A`` = 0 or ``A`` > 140.
+
+A rejection record has ``STATUS`` 5, its reason, the carrier, ``LAST`` = 1, the timestamp of the slot start latched at its trigger (0 before the first), the list size code of the active settings and ``REJECT_COUNT``. Every other field is 0.
+
+Duplicate rule
+~~~~~~~~~~~~~~
+
+Records are checked at release, in attempt order. A detected record is a duplicate when an earlier kept detection of the same list has the same RNTI index, the same payload size, the same payload and a CCE range ``[FIRST_CCE, FIRST_CCE + AL)`` that overlaps its own. ``DUPLICATE_OF`` then gives the lowest such attempt index. A kept detection is a record whose final status is ``DETECTED``. Screened records are neither kept nor checked.
+
+Decoding rules
+--------------
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+The code length, rate matching, frozen set and input bit interleaving follow TS 38.212 sections 5.3.1, 5.4.1 and 7.3 with ``nmax`` = 9, ``nmin`` = 5 and no parity-check bits. ``N = 2^n`` with ``n = max(min(n1, n2, 9), 5)``, where ``n2 = ceil(log2(8K))`` and ``n1 = ceil(log2 E) - 1`` when ``E <= (9/8) 2^(ceil(log2 E) - 1)`` and ``K/E < 9/16``, else ``n1 = ceil(log2 E)``. The rate-matching mode is repetition when ``E >= N``, puncturing when ``E < N`` and ``K/E <= 7/16``, and shortening otherwise.
+
+The sub-block interleaver maps position ``m`` to ``J(m) = P(i) N/32 + (m mod N/32)`` with ``i = floor(32 m / N)`` and ``P`` the 32-entry pattern. The frozen set is built from the reliability sequence restricted to entries below ``N``. Under puncturing, ``J(m)`` for ``m < N - E`` is frozen, and so are the positions ``0`` to ``ceil(3N/4 - E/2) - 1`` when ``E >= 3N/4``, or ``0`` to ``ceil(9N/16 - E/4) - 1`` otherwise. Under shortening, ``J(m)`` for ``m >= E`` is frozen. The ``K`` most reliable remaining positions carry information, and the rest are frozen to 0.
+
+The message ``c`` of ``K`` bits is the payload ``a'`` followed by 24 CRC bits. In blind and known-candidate modes ``a'`` is the payload ``a`` of ``A`` bits with zeros appended up to ``A' = max(A, 12)`` bits, and the CRC24C parity is computed over 24 ones followed by ``a'``, with the last 16 parity bits XORed with the RNTI, its most significant bit first. In broadcast mode ``A' = A``, the parity is computed over ``a`` alone and no RNTI is applied. ``c`` is interleaved into ``c'`` with ``c'_k = c_(Pi(k))``, where ``Pi`` takes the 164-entry interleaver pattern's entries not below ``164 - K`` in order and subtracts ``164 - K``. Broadcast mode does not interleave (``Pi(k) = k``). The information positions in ascending order carry ``c'_0`` to ``c'_(K-1)``.
+
+The codeword is ``d = u G`` with ``G`` the ``n``-fold Kronecker power of ``[[1, 0], [1, 1]]``, and the transmitted sequence is ``e_k = y_(k mod N)`` for repetition, ``y_(k + N - E)`` for puncturing and ``y_k`` for shortening, with ``y_m = d_(J(m))``.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+The received ``E`` LLRs are the candidate's CCEs in order, 108 LLRs each. They are combined into an accumulator of ``N`` signed 8-bit entries, all 0 at the start. LLR ``k`` is added to entry ``(k + N - E) mod N`` under puncturing and ``k mod N`` otherwise, saturating to [-127, +127] after each addition. Under shortening, entries ``E`` to ``N - 1`` are then set to +127. Punctured entries stay 0. The channel LLR of codeword bit ``J(m)`` is accumulator entry ``m``.
+
+Successive-cancellation list decoding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All LLRs inside the decoder are 8-bit signed values in [-127, +127]. A node at stage ``s`` holds ``2^s`` LLRs ``alpha`` and, once decoded, ``2^s`` partial sums ``beta``. The root at stage ``n`` holds the channel LLRs in codeword order, and stage 0 holds the leaves ``u_0`` to ``u_(N-1)``, left to right. For ``i < 2^(s-1)``:
+
+* the left child gets ``f(alpha_i, alpha_(i+h))`` with ``h = 2^(s-1)`` and ``f(a, b) = sign(a) sign(b) min(|a|, |b|)``,
+* the right child gets ``g(alpha_i, alpha_(i+h), beta_left,i)``, which is ``b + a`` when the partial sum is 0 and ``b - a`` when it is 1, saturated to [-127, +127],
+* the node's partial sums are ``beta_i = beta_left,i XOR beta_right,i`` and ``beta_(i+h) = beta_right,i``.
+
+The decoder walks the tree depth first, left before right. Every path holds its own ``alpha``, ``beta``, path metric, decided bits and CRC state. At the start only path slot 0 is live, with metric 0.
+
+A leaf with LLR ``alpha`` and decision ``u`` costs the penalty ``|alpha|`` when ``u`` disagrees with the hard decision (``u = 1`` for ``alpha >= 0`` or ``u = 0`` for ``alpha < 0``), and 0 otherwise. Path metrics are 12-bit unsigned and every addition saturates at 4095.
+
+At a frozen leaf every live path decides 0 and adds its penalty.
+
+At an information leaf, live path slot ``l`` gives candidates ``2l`` (``u = 0``) and ``2l + 1`` (``u = 1``), each with its parent's metric plus its penalty. If there are at most ``L`` candidates, all survive. Otherwise the ``L`` candidates that come first in the order of (metric, candidate index) survive, so ties go to the lower candidate index. Survivors are assigned to slots as follows:
+
+1. A slot whose parent has at least one surviving candidate keeps the surviving candidate with the lower index.
+2. Slots whose parents have no surviving candidate, and slots that were not live, are free. They are taken in ascending slot order by the second survivors (``u = 1``) of parents that kept both candidates, in ascending parent slot order.
+
+A survivor inherits its parent's decided bits, partial sums, metric and CRC state and then applies its own bit.
+
+After every leaf, if every live path's metric is at least 2048, 2048 is subtracted from each live metric and the core's normalization count is incremented. The reliability metric of a path is its metric plus 2048 times the normalization count, saturated at 65535.
+
+CRC check and pruning
+~~~~~~~~~~~~~~~~~~~~~
+
+Each path keeps a 24-bit syndrome ``S`` (bit 23 first) and an RNTI mask ``M``. ``S`` starts as the CRC register contribution of 24 ones in front of an ``A'``-bit message (0 in broadcast mode), and ``M`` as the attempt's RNTI mask. The information bit of decoding order ``k`` is ``c_m`` with ``m = Pi(k)``. When a path decides ``c_m = 1`` with ``m < A'`` (a payload bit), ``S`` is XORed with ``x^(24 + A' - 1 - m) mod g(x)``, where ``g`` is the CRC24C polynomial. When it decides CRC bit ``j = m - A'``, bit ``q = 23 - j`` of ``S`` is XORed with the decided bit and then checked:
+
+* for ``j < 8`` and for every ``j`` in broadcast mode, the path fails when ``S[q]`` is 1,
+* otherwise every RNTI ``r`` whose bit ``q`` differs from ``S[q]`` is cleared from ``M``, and the path fails when ``M`` becomes empty.
+
+The interleaver places every CRC bit after all the payload bits that it depends on, so ``S[q]`` is final when it is checked. A failed path is pruned at once: it leaves the list and gives no candidates at later leaves. Its slot becomes free.
+
+At the end the winner is the live path with the smallest metric, the lower slot on a tie. If no path is live the result is ``NOT_FOUND``. Otherwise ``RNTI_INDEX`` is the lowest set bit of the winner's ``M`` (0 in broadcast mode), the payload is ``c_0`` to ``c_(A-1)`` of the winner, and the status is ``SCREENED`` when the reliability metric is greater than the list's ``THRESHOLD`` and ``DETECTED`` otherwise.
+
+With early termination on, the core stops its datapath once every path has failed, while the walk runs to its end, so the result and every cycle count are the same with early termination off.
+
+Cycle costs
+-----------
+
+The walk issues one operation at a time, and every operation has a fixed length that depends only on its type, its stage and the list size. The same table gives the frozen-set generator's prediction, the walk and the reference model's timing. In the walk, a node at stage ``s >= 1`` issues ``F(s)``, walks its left child, issues ``G(s)``, walks its right child and, for ``s < n``, issues ``COMBINE(s)``. A leaf issues ``LEAF_FROZEN`` or ``LEAF_INFO``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Operation
+     - Stage
+     - Cycles for every list size
+   * - ``F``, ``G``
+     - 1 to 6
+     - 1
+   * - ``F``, ``G``
+     - 7 to 9
+     - ``2^(s-6)`` (2, 4, 8)
+   * - ``COMBINE``
+     - 1 to ``n - 1``
+     - 1
+   * - ``LEAF_FROZEN``
+     - 0
+     - 1
+   * - ``LEAF_INFO``
+     - 0
+     - 3
+
+The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512`` every walk has 1,056 cycles of ``F`` and ``G``, 510 of ``COMBINE`` and ``512 + 2K`` of leaves, so ``C = 2,082 + 2K``. At ``K = 164`` this is 2,410 cycles.
+
+The fast-node operations (Rate-0, Rate-1, repetition and single-parity-check nodes) are defined in the operation encoding but not issued yet. Their planned costs for the timing study are 1 cycle for a Rate-0 node of up to 32 bits and ``2^(s-5) + 1`` above that, 3 for a repetition node, ``1 + 2 min(L - 1, 2^s)`` for a Rate-1 node and ``2 + 2 min(L, 2^s)`` for an SPC node, each of at most 32 bits.
+
+Rate recovery of an attempt takes ``RREC(AL, N) = 7 AL + N / 16 + 4`` cycles from its start to the last channel-buffer write, and a set load takes 32 cycles.
+
+Registers
+---------
+
+The register map is 32 bits wide and word aligned. An access to an unmapped address, and a write to a read-only register, gets ``SLVERR`` and has no effect. A read of an unmapped address returns 0. Counters are 32 bits, wrap, are cleared by ``rst_n`` and by any write, and keep their values over a soft reset.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x544B0100.
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - ``[0]`` ``SOFT_RESET``: write 1 to start, reads 1 while busy. ``[7:4]`` ``COMMIT``: write 1 to bit ``4 + c`` to swap carrier ``c``'s settings at the next slot start, reads 1 while pending. Writing 0 to a bit has no effect.
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - ``[0]`` soft reset busy, ``[1]`` ``LATE`` (sticky, cleared by writing 1 to ``IRQ_STATUS.LATE``), ``[2]`` slot start latched, ``[7:4]`` list in flight per carrier, ``[11:8]`` write bank per carrier.
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - RW1C
+     - ``[0]`` ``LIST_DONE`` (last record of a list left), ``[1]`` ``REJECT``, ``[2]`` ``OVERRUN``, ``[3]`` ``INPUT_ERROR``, ``[4]`` ``LATE``, ``[5]`` ``DETECTION`` (a detected record left).
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - RW
+     - ``[5:0]``, one enable per ``IRQ_STATUS`` bit.
+   * - 0x0014
+     - ``CYCLE``
+     - RO
+     - Cycle counter.
+   * - 0x0018
+     - ``SLOT_START``
+     - RO
+     - Cycle of the last slot start.
+   * - 0x001C
+     - ``SLOT_COUNT``
+     - RO
+     - ``tb_count`` of the last slot start.
+   * - 0x0020
+     - ``RECORD_COUNT``
+     - RW
+     - Records sent.
+   * - 0x0024
+     - ``DETECT_COUNT``
+     - RW
+     - Detected records sent.
+   * - 0x0028
+     - ``LATE_COUNT``
+     - RW
+     - Records sent after their release cycle.
+   * - 0x002C
+     - ``DECODE_COUNT``
+     - RW
+     - Attempts decoded.
+   * - 0x0040 + 4c
+     - ``OVERRUN_COUNT[c]``
+     - RW
+     - Beats dropped for overrun on carrier ``c``.
+   * - 0x0050 + 4c
+     - ``INPUT_ERROR_COUNT[c]``
+     - RW
+     - Input errors on carrier ``c``.
+   * - 0x0060 + 4c
+     - ``REJECT_COUNT[c]``
+     - RW
+     - Rejected lists of carrier ``c``, including those only counted in a waiting record.
+
+Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's list is being expanded in that cycle, the copy and the clearing wait for the cycle after the expansion ends. A shadow write in the cycle of the copy reaches only the shadow.
+
+.. list-table:: Per-carrier settings (offset from 0x1000 + 0x400 c)
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x000
+     - ``MODE``
+     - ``[0]`` ``ENABLE``, ``[2:1]`` ``MODE`` (0 blind, 1 known candidate, 2 broadcast, 3 reserved and treated as blind), ``[5:4]`` ``LIST_LOG`` (``L = 2^LIST_LOG``), ``[6]`` ``EARLY_TERM``.
+   * - 0x004
+     - ``WINDOW``
+     - ``[1:0]`` ``BASE`` quarter, ``[4:2]`` ``COUNT`` of quarters (0 to 4). A write with ``COUNT`` > 4 or ``BASE + COUNT`` > 4 gets ``SLVERR`` and has no effect.
+   * - 0x008
+     - ``DEADLINE``
+     - Deadline offset in cycles after the slot start.
+   * - 0x00C
+     - ``THRESHOLD``
+     - ``[15:0]`` screening threshold.
+   * - 0x010
+     - ``SIZES``
+     - ``[8s+7:8s]`` payload size ``s``, for ``s`` = 0 to 3.
+   * - 0x020 + 4r
+     - ``RNTI[r]``
+     - ``[15:0]`` RNTI ``r``, ``[16]`` enable, for ``r`` = 0 to 7.
+   * - 0x100 + 4i
+     - ``CAND[i]``
+     - ``[6:0]`` ``FIRST_CCE``, ``[9:7]`` ``AL_CODE``, ``[15:12]`` ``SIZE_MASK``, ``[23:16]`` ``RNTI_MASK``, ``[31]`` ``VALID``, for ``i`` = 0 to 47.
+
+Every field not listed reads as 0, and writes to it are ignored.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Beat for a carrier whose write bank is in SEARCH
+     - Dropped, ``OVERRUN_COUNT`` and ``IRQ_STATUS.OVERRUN``.
+   * - Beat outside the carrier's window, beat of a disabled carrier, or tag change inside a CCE
+     - Dropped or partial CCE, ``INPUT_ERROR_COUNT`` and ``IRQ_STATUS.INPUT_ERROR``.
+   * - Trigger with no slot start, too late, with a list in flight, or with a window conflict, and an empty or oversized expansion
+     - Rejection record with its reason, bank freed, ``REJECT_COUNT`` and ``IRQ_STATUS.REJECT``.
+   * - Attempt with ``K > E``, a CCE range outside the window, an unsupported AL or a bad size
+     - ``INVALID`` record, not decoded.
+   * - Table swap due during an expansion
+     - The swap waits for the expansion to end.
+   * - Sink stall past a release cycle
+     - Records wait, ``STATUS.LATE``, ``LATE_COUNT`` and ``IRQ_STATUS.LATE``.
+   * - AXI4-Lite access to an unmapped address or write to a read-only register
+     - ``SLVERR``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - AXI4-Lite read and write accepted in the same cycle to the same address
+     - The read returns the value before the write.
+   * - Counter increment and a write that clears the counter in the same cycle
+     - The counter is cleared and the increment is lost.
+   * - An ``IRQ_STATUS`` event and a write of 1 to the same bit in the same cycle
+     - The bit stays set.
+   * - Shadow write and slot-start copy in the same cycle
+     - The active copy takes the shadow value before the write.
+   * - ``COMMIT`` write and slot start in the same cycle
+     - The copy happens at this slot start.
+   * - Triggers of two carriers in the same cycle, or a trigger while another carrier's list is expanded or planned
+     - Lists are expanded and planned one at a time, in trigger order, lower carrier first within a cycle. The order is free for the user but the plan of the earlier list is committed first.
+   * - LLR write and rate-recovery read of the same macro
+     - Cannot happen, because a carrier's write bank and search bank differ and windows are whole quarters.
+   * - Release read and core write of the result store in the same cycle
+     - The release read goes first and the core write waits, so release timing is exact.
+   * - Dispatch set load and prediction walk in the frozen-set generator
+     - The set load goes first and the walk pauses.
+   * - Soft reset and any trigger, beat or core result in the same cycle
+     - The soft reset wins. The beat is not accepted and the trigger and result are discarded.
+   * - Two windows that would touch
+     - Windows are half-open, so ``[a, b)`` and ``[b, c)`` do not overlap.

@@ -1,0 +1,164 @@
+Turku-SCL microarchitecture
+===========================
+
+This document gives the units inside the block and what passes between them. What is seen at the ports is in the Turku-SCL interface specification, and every rule there binds the units. Types named here are in ``tk_pkg``.
+
+Conventions
+-----------
+
+Signals between units are named ``source_destination_meaning`` with a stage suffix (``_s0`` for the cycle in which a value is produced, ``_s1`` one register later). Every unit takes ``clk``, the synchronized active-low ``rst_n`` and a synchronous ``flush`` pulse from the soft reset, which returns its control state to the reset state. Pulses are one cycle wide.
+
+Decoder core
+------------
+
+``tk_core`` is a structural wrapper of ``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort`` and ``tk_crc``. All paths of a core work on the same tree node in the same cycles, so the walk depends only on the set.
+
+External ports of tk_core
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 54
+
+   * - Signal
+     - Dir
+     - Use
+   * - ``sched_core_start_valid``, ``core_sched_start_ready``
+     - in, out
+     - Start handshake. Ready is high whenever no attempt runs, from the cycle after done.
+   * - ``sched_core_job`` (``tk_core_job_t``)
+     - in
+     - Attempt settings, sampled at the start handshake.
+   * - ``rrec_core_wr_valid``, ``rrec_core_wr_row[4:0]``, ``rrec_core_wr_data[15:0][7:0]``
+     - in
+     - Channel-buffer write, 16 LLRs of codeword positions ``16 row`` to ``16 row + 15``, into the fill buffer.
+   * - ``fset_core_wr_valid``, ``fset_core_wr_addr[4:0]``, ``fset_core_wr_data[63:0]``
+     - in
+     - Set-image write into the fill set slot (image layout below).
+   * - ``core_out_done_valid``, ``core_out_result`` (``tk_core_result_t``)
+     - out
+     - One-cycle done pulse, ``C`` cycles after the start handshake, with the outcome.
+   * - ``core_sched_busy``
+     - out
+     - High from the start handshake to done.
+
+Each core has two channel buffers and two set slots. The fill select starts at 0 and toggles at every start handshake. Fill writes go to the buffer and slot that the fill select names, and a started attempt uses the other pair. The scheduler starts no fill for a core's next attempt before its current attempt has started.
+
+Set image
+~~~~~~~~~
+
+A set is 30 words of 64 bits. Word 0 is a ``tk_set_header_t``. Words 1 to 8 are the frozen map, with bit ``b`` of word ``1 + w`` set when ``u_(64w + b)`` is frozen (bits at and above ``N`` are 1). Words 9 to 29 hold the information marks, eight per word, with bits ``[8i+7:8i]`` of word ``9 + w`` holding ``Pi(8w + i)``, the message index of information bit ``8w + i`` in decoding order (0 above ``K - 1``).
+
+Operation stream
+~~~~~~~~~~~~~~~~
+
+``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the leaf index of a leaf operation and ``info`` the decoding-order index of an information leaf. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it.
+
+The walk's order and costs are those of the cycle-cost table. ``F(s)`` and ``G(s)`` chunk ``c`` compute outputs ``32c`` to ``32c + 31`` of stage ``s - 1``.
+
+Memories and pointers
+~~~~~~~~~~~~~~~~~~~~~
+
+The channel buffer is stage ``n``. Stages 0 to ``n - 1`` of the LLR memory have ``LIST_MAX`` copies. Path slot ``l`` always writes copy ``l`` and reads stage ``s`` through its pointer ``P[l][s]``. ``F(s)`` and ``G(s)`` set ``P[l][s-1] = l`` for every slot as they write. The partial sums ``B[s]`` (``2^s`` bits for ``s = 1`` to ``n``) hold the children's ``beta`` of the current node at stage ``s``, the left child's in the lower half. They use pointers ``Q[l][s]`` in the same way. A leaf writes its decided bit into ``B[1]`` at the half given by ``right``. ``COMBINE(s)`` writes ``[B[s].low XOR B[s].high, B[s].high]`` into half ``right`` of ``B[s+1]`` copy ``l``, taking the other half from copy ``Q[l][s+1]``, and sets ``Q[l][s+1] = l``. ``G(s)`` reads the lower half of ``B[s]``.
+
+Leaf timing
+~~~~~~~~~~~
+
+``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` computes the candidate metrics in chunk 0, the pairwise comparisons in chunk 1, and the ranks, survivors and slot assignment in chunk 2. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) combinationally in chunk 2. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass.
+
+``tk_crc`` updates each path's syndrome and mask at the same edge and drives ``crc_sort_fail`` one cycle later, registered. ``tk_sort`` clears those live bits at the end of that cycle. Because every leaf is followed by at least one other operation, a pruned path never reaches the next leaf's candidates. Normalization is applied at the end of every leaf.
+
+Winner and done
+~~~~~~~~~~~~~~~
+
+After ``walk_core_end``, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``, forms the result and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum`` and ``tk_sort``.
+
+Shared units
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Job
+   * - ``tk_regs``
+     - AXI4-Lite slave, registers, counters, interrupt, shadow and active settings of every carrier, soft-reset sequencing.
+   * - ``tk_llrbuf``
+     - LLR sink, lane saturation, windows, bank ownership, input errors, overruns, trigger, read port for ``tk_rrec``, list-done handling.
+   * - ``tk_sched``
+     - Cycle counter and slot start, trigger checks, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, window table, release timing, list-done.
+   * - ``tk_fset``
+     - Code length and rate-matching mode, reliability walk, marks, cycle prediction, four-set cache with pinning, set loads into the cores.
+   * - ``tk_rrec``
+     - Rate recovery of one attempt at a time into a core's fill buffer.
+   * - ``tk_out``
+     - Result store, screening, duplicate suppression, record formatting, rejection entries, results stream, output events.
+
+Shared-unit signals
+-------------------
+
+The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle) to every unit that needs time. The table lists every signal between shared units. Valid-only signals are pulses, and ``_valid``/``_ready`` pairs are handshakes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Signal (source to destination)
+     - Use
+   * - ``regs_all_cfg[c]`` (``tk_carrier_cfg_t``)
+     - Active settings of each carrier, regs to all.
+   * - ``sched_regs_cand_carrier``, ``sched_regs_cand_index``, ``regs_sched_cand`` (``tk_cand_t``)
+     - Active candidate read, combinational, regs to sched.
+   * - ``sched_regs_expanding[c]``
+     - Carrier ``c`` is being expanded, so its swap waits.
+   * - ``sched_regs_slot_start``, ``sched_regs_slot_count``, ``sched_regs_slot_cycle``, ``sched_regs_slot_seen``
+     - Slot start pulse, latched count and cycle, and whether a slot start was seen.
+   * - ``regs_all_hold``
+     - Soft reset busy. The LLR sink holds ``tready`` low and ``tk_out`` starts no new record.
+   * - ``out_regs_idle``
+     - No record is on the results stream.
+   * - ``regs_all_flush``
+     - One-cycle flush, issued while ``regs_all_hold`` is high and ``out_regs_idle`` is high.
+   * - ``llrbuf_sched_trigger_valid``, ``llrbuf_sched_trigger_carrier``, ``llrbuf_sched_trigger_bank``
+     - Trigger of a carrier's list on the bank that went to SEARCH. The scheduler queues triggers, so at most one per cycle arrives.
+   * - ``sched_llrbuf_done_valid``, ``sched_llrbuf_done_carrier``, ``sched_llrbuf_done_bank``
+     - List-done, frees the bank.
+   * - ``llrbuf_regs_overrun[c]``, ``llrbuf_regs_input_error[c]``, ``llrbuf_regs_write_bank[c]``
+     - Error events and write bank per carrier.
+   * - ``rrec_llrbuf_rd_valid``, ``rrec_llrbuf_rd_bank``, ``rrec_llrbuf_rd_quarter[1:0]``, ``rrec_llrbuf_rd_addr[7:0]``, ``llrbuf_rrec_rd_data[15:0][7:0]``
+     - Soft-bit read. Data comes one cycle after the request, already saturated to [-31, +31] and with lanes 12 to 15 of a CCE's seventh word as stored.
+   * - ``sched_rrec_valid``, ``rrec_sched_ready``, ``sched_rrec_job`` (``tk_rrec_job_t``)
+     - Rate-recovery request for one attempt.
+   * - ``rrec_core_wr_valid[k]``, ``rrec_core_wr_row``, ``rrec_core_wr_data``
+     - Channel-buffer writes into core ``k``.
+   * - ``rrec_sched_done``
+     - Last channel-buffer write of the request, ``RREC(AL, N)`` cycles after the request handshake.
+   * - ``sched_fset_pred_valid``, ``fset_sched_pred_ready``, ``sched_fset_pred_key`` (``tk_set_key_t``)
+     - Prediction request for one attempt.
+   * - ``fset_sched_pred_valid``, ``fset_sched_pred_code_log``, ``fset_sched_pred_rm``, ``fset_sched_pred_cycles``, ``fset_sched_pred_entry``, ``fset_sched_pred_pinned``
+     - Prediction result. ``pinned`` means the set is in cache entry ``entry`` and its pin count was incremented for this attempt.
+   * - ``sched_fset_unpin_valid``, ``sched_fset_unpin_entry``
+     - Drops one pin, for each pinned attempt of a rejected list.
+   * - ``sched_fset_load_valid``, ``fset_sched_load_ready``, ``sched_fset_load_core``, ``sched_fset_load_key``, ``sched_fset_load_entry``, ``sched_fset_load_pinned``
+     - Set load into a core's fill slot. A pinned load copies the entry and drops its pin, and any other load generates the set first.
+   * - ``fset_core_wr_valid[k]``, ``fset_core_wr_addr``, ``fset_core_wr_data``
+     - Set-image writes into core ``k``.
+   * - ``fset_sched_load_done``
+     - Last set-image word written, at most ``SET_LOAD`` (32) cycles after a pinned load's handshake and ``SET_GEN + SET_LOAD`` after any other.
+   * - ``sched_core_start_valid[k]``, ``core_sched_start_ready[k]``, ``sched_core_job``
+     - Core start.
+   * - ``core_out_done_valid[k]``, ``core_out_result[k]``
+     - Core outcome, captured by ``tk_out`` into the result store at entry ``48 carrier + attempt``. Both cores can finish in the same cycle.
+   * - ``sched_out_ctx_valid``, ``sched_out_ctx_carrier``, ``sched_out_ctx`` (``tk_list_ctx_t``)
+     - List context of an admitted list.
+   * - ``sched_out_reject_valid``, ``sched_out_reject_carrier``, ``sched_out_reject_reason``, ``sched_out_reject_timestamp``, ``sched_out_reject_list_log``
+     - A rejection. ``tk_out`` fills the carrier's rejection entry, or increments its count when one waits.
+   * - ``sched_out_release_valid``, ``out_sched_release_ready``, ``sched_out_release_carrier``, ``sched_out_release_attempt``, ``sched_out_release_fields`` (``tk_attempt_t``), ``sched_out_release_last``, ``sched_out_release_reject``, ``sched_out_release_cycle``
+     - Release command with the attempt's static fields from the attempt memory and its release cycle ``T``. The scheduler issues it at ``T - OUT_PREP`` (8) when ``tk_out`` is ready, or as soon after as it is ready. ``tk_out`` presents the first beat at ``T`` when the stream is free, and otherwise as soon as it is.
+   * - ``out_sched_list_done_valid``, ``out_sched_list_done_carrier``
+     - Last beat of a list's last record accepted, so the list is no longer in flight.
+   * - ``out_regs_record``, ``out_regs_detect``, ``out_regs_late``, ``out_regs_list_done``
+     - Output events for counters and interrupts.
+   * - ``sched_regs_reject[c]``, ``sched_regs_decode``
+     - Rejection and decode events.
