@@ -1,0 +1,8 @@
+`verilator_config
+// Lint waivers of the project. Every waiver states its reason; nothing else
+// waives a lint message (no lint_off comments in the sources).
+
+// Reason: the packages in rtl/pkg hold the constants and tables of every
+// unit; a build of one unit uses only some of them, so unused package
+// parameters are expected there (and only there).
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"

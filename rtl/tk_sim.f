@@ -1,0 +1,9 @@
+// Simulation build: the full build plus the behavioural models of the
+// memory macros and the bound checkers. Paths are relative to the
+// repository root; tools run from there.
+-f rtl/tk_top.f
+// macro models (simulation only)
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram7_256x256.sv
+// checkers
