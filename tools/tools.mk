@@ -1,0 +1,37 @@
+# tools.mk: the command lines of the tools, included by the Makefile.
+# Every command that names a tool of the flow (simulator, synthesis, router,
+# equivalence checker) is set here or in a script beside this file.
+# See tools/README.rst for versions and for which tool runs which step.
+
+# Lint: Verilator and slang, run by tools/lint.sh.
+VERILATOR   ?= verilator
+SLANG       ?= slang
+LINT        := bash tools/lint.sh
+
+# Simulation (Poppy). SIM_COCOTB compiles a file list and runs one cocotb
+# test module on one toplevel: see tools/sim_cocotb.sh for its arguments.
+SIM_CMD     ?= poppy sim
+SIM_COCOTB  := bash tools/sim_cocotb.sh
+
+# Elaboration check: gatesyn's lint with the chip rules; refuses latches,
+# combinational loops, undriven and multiply driven nets. Macro models are
+# trusted (--ours) and kept as black boxes. Run by tools/elab.sh per top.
+ELAB_CMD    ?= gatesyn lint --rules chip --no-latches
+ELAB        := bash tools/elab.sh
+
+# Synthesis, place and route, equivalence (used by later flow targets).
+SYNTH_CMD   ?= gatesyn
+PNR_CMD     ?= laypnr
+EQCHECK_CMD ?= eqcheck
+
+export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD EQCHECK_CMD
+
+# Fails unless every tool above is on PATH; prints their versions.
+.PHONY: tools-check
+tools-check:
+	@for t in $(VERILATOR) $(SLANG) $(firstword $(SIM_CMD)) $(firstword $(ELAB_CMD)) \
+	          $(SYNTH_CMD) $(PNR_CMD) $(EQCHECK_CMD); do \
+	  command -v $$t >/dev/null || { echo "ERROR: $$t not found on PATH"; exit 1; }; \
+	done
+	@$(VERILATOR) --version; $(SLANG) --version | head -1
+	@$(firstword $(SIM_CMD)) --version; $(SYNTH_CMD) --version; $(PNR_CMD) --version; $(EQCHECK_CMD) --version
