@@ -1,0 +1,55 @@
+# Turku-SCL make targets. Run from the repository root; outputs go to build/.
+# Tool command lines live in tools/tools.mk.
+
+SHELL  := bash
+PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
+JOBS   ?= $(shell nproc)
+include tools/tools.mk
+export PYTHON
+
+# Top-level units, checked one by one until tk_top exists.
+UNIT_TOPS   := tk_llrbuf tk_rrec tk_fset tk_sched tk_regs tk_out
+DESIGN_TOPS ?= $(if $(wildcard rtl/units/tk_top.sv),tk_top,\
+                 $(foreach u,$(UNIT_TOPS),$(if $(wildcard rtl/units/$(u).sv),$(u))))
+COMMON_TOPS := tk_rst_sync tk_ram_1r1w tk_ram_sp
+# tk_ram_sp at each size that maps to a macro (soft bits, results, attempts).
+RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
+               tk_ram_sp:WIDTH=64,DEPTH=192
+FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
+MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
+
+.PHONY: all lint elab test tables header-test clean
+.DEFAULT_GOAL := all
+all: lint elab test
+
+lint:
+	@rc=0; \
+	$(LINT) $(MACRO_LIBS) top rtl/tk_top.f $(COMMON_TOPS) $(RAM_MACROS) $(DESIGN_TOPS) || rc=1; \
+	$(LINT) sim rtl/tk_sim.f $(RAM_MACROS) $(DESIGN_TOPS) || rc=1; \
+	$(LINT) formal rtl/tk_formal.f $(FORMAL_TOPS) || rc=1; \
+	exit $$rc
+
+elab:
+	@$(ELAB) rtl/tk_top.f $(COMMON_TOPS) $(RAM_MACROS) $(DESIGN_TOPS)
+
+# K=substring runs only the tests whose name contains it.
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) $(if $(K),-k $(K))
+
+tables:
+	$(PYTHON) rtl/pkg/gen_tables.py
+
+header-test:
+	@hs=$$(ls sw/*.h 2>/dev/null); \
+	if [ -z "$$hs" ]; then echo "FAIL header-test: no C header in sw/"; exit 1; fi; \
+	mkdir -p build/header; \
+	for h in $$hs; do \
+	  printf '#include "%s"\nint main(void) { return 0; }\n' "$$(basename $$h)" > build/header/t.c; \
+	  $(CC) -std=c99 -Wall -Wextra -Werror -pedantic -Isw build/header/t.c -o build/header/t \
+	    && echo "PASS header-test $$h" || exit 1; \
+	done
+
+clean:
+	@# keeps the Python venv of .ci/run
+	if [ -d build ]; then find build -mindepth 1 -maxdepth 1 ! -name venv -exec rm -rf {} +; fi
+	find dv rtl tools -name __pycache__ -type d -prune -exec rm -rf {} +

@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+"""Run every test of the project and report one closing line.
+
+Runs, each in its own folder under build/tests/ and up to -j at a time:
+  * every plain pytest module dv/tests/test_*.py that the manifest does not
+    name as a cocotb test module, and
+  * every cocotb test of dv/tests/manifest.py, through tools/sim_cocotb.sh.
+
+Results are read from pytest's JUnit report and cocotb's results.xml. A
+missing or unparsable report, a crash, a non-zero exit or a time-out is a
+failure, never a pass; a module that runs no test case is a failure too.
+
+Test names are ENTRY::CASE (ENTRY is the pytest module's stem or the manifest
+entry's name). dv/known_issues.txt lists names (ENTRY or ENTRY::CASE) with a
+one-line reason each: a listed failure is reported as a known issue and
+counted as skipped; a listed test that passes is flagged so the list can be
+trimmed. Any other failure makes the run exit 1.
+
+The last line printed is 'N passed, N failed' (', N skipped' follows when
+anything was skipped or known).
+"""
+
+import argparse
+import concurrent.futures as cf
+import importlib.util
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+TESTS = ROOT / "dv" / "tests"
+MANIFEST = TESTS / "manifest.py"
+KNOWN = ROOT / "dv" / "known_issues.txt"
+BUILD = ROOT / "build" / "tests"
+PYTEST_TIMEOUT = 900
+ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
+              "timeout", "seed", "sim_args"}
+REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
+
+
+class ConfigError(Exception):
+    pass
+
+
+def load_manifest():
+    """The cocotb entries of dv/tests/manifest.py, checked."""
+    if not MANIFEST.exists():
+        return []
+    spec = importlib.util.spec_from_file_location("tk_manifest", MANIFEST)
+    mod = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(mod)
+    entries = getattr(mod, "COCOTB_TESTS", None)
+    if not isinstance(entries, list):
+        raise ConfigError(f"{MANIFEST.relative_to(ROOT)}: COCOTB_TESTS must be a list")
+    names = set()
+    for e in entries:
+        if not isinstance(e, dict):
+            raise ConfigError(f"manifest entry is not a dict: {e!r}")
+        missing, unknown = REQUIRED_KEYS - e.keys(), e.keys() - ENTRY_KEYS
+        if missing or unknown:
+            raise ConfigError(f"manifest entry {e.get('name')!r}: missing {sorted(missing)}, "
+                              f"unknown {sorted(unknown)}")
+        if e["name"] in names:
+            raise ConfigError(f"manifest entry {e['name']!r} appears twice")
+        names.add(e["name"])
+        lists = e["filelist"] if isinstance(e["filelist"], list) else [e["filelist"]]
+        for f in lists:
+            if not (ROOT / f).is_file():
+                raise ConfigError(f"manifest entry {e['name']!r}: no file list {f}")
+        if not (TESTS / f"{e['module']}.py").is_file():
+            raise ConfigError(f"manifest entry {e['name']!r}: no test module "
+                              f"dv/tests/{e['module']}.py")
+    return entries
+
+
+def load_known():
+    """{name: reason} from dv/known_issues.txt; a line that does not parse is an error."""
+    known = {}
+    if not KNOWN.exists():
+        return known
+    for n, line in enumerate(KNOWN.read_text().splitlines(), 1):
+        s = line.strip()
+        if not s or s.startswith("#"):
+            continue
+        parts = s.split(None, 1)
+        if len(parts) < 2:
+            raise ConfigError(f"dv/known_issues.txt:{n}: '{s}' has no reason")
+        known[parts[0]] = parts[1]
+    return known
+
+
+class Job:
+    def __init__(self, name, kind, cmd, timeout, report, env=None, tags=()):
+        self.name, self.kind, self.cmd, self.timeout = name, kind, cmd, timeout
+        self.tags = (name, *tags)  # what -k matches
+        self.report, self.env = report, env
+        self.folder = BUILD / name
+        self.cases = []      # (case name, 'pass' | 'fail' | 'skip', message)
+        self.error = None    # why the run as a whole failed
+        self.seconds = 0.0
+
+
+def pytest_jobs(cocotb_modules, python):
+    jobs = []
+    for path in sorted(TESTS.glob("test_*.py")):
+        if path.stem in cocotb_modules:
+            continue
+        folder = BUILD / path.stem
+        report = folder / "junit.xml"
+        cmd = [python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               f"--junitxml={report}", "-o", "junit_family=xunit2",
+               str(path.relative_to(ROOT))]
+        jobs.append(Job(path.stem, "pytest", cmd, PYTEST_TIMEOUT, report))
+    return jobs
+
+
+def cocotb_jobs(entries, python):
+    jobs = []
+    for e in entries:
+        folder = BUILD / e["name"]
+        cmd = ["bash", "tools/sim_cocotb.sh", "-b", str(folder), "-t", e["toplevel"],
+               "-m", e["module"]]
+        lists = e["filelist"] if isinstance(e["filelist"], list) else [e["filelist"]]
+        for f in lists:
+            cmd += ["-f", f]
+        for k, v in (e.get("defines") or {}).items():
+            cmd += ["-D", k if v is None else f"{k}={v}"]
+        for k, v in (e.get("parameters") or {}).items():
+            cmd += ["-G", f"{k}={v}"]
+        if e.get("seed") is not None:
+            cmd += ["-s", str(e["seed"])]
+        if e.get("sim_args"):
+            cmd += ["--", *e["sim_args"]]
+        env = dict(os.environ, PYTHON=python)
+        jobs.append(Job(e["name"], "cocotb", cmd, int(e.get("timeout", 600)),
+                        folder / "results.xml", env, tags=(e["module"], e["toplevel"])))
+    return jobs
+
+
+def parse_junit(job):
+    """Fill job.cases from a JUnit report; any problem sets job.error."""
+    if not job.report.is_file():
+        job.error = f"no report {job.report.relative_to(ROOT)}"
+        return
+    try:
+        tree = ET.parse(job.report)
+    except ET.ParseError as exc:
+        job.error = f"report does not parse: {exc}"
+        return
+    for tc in tree.iter("testcase"):
+        case = tc.get("name", "?")
+        if tc.find("failure") is not None or tc.find("error") is not None:
+            el = tc.find("failure") if tc.find("failure") is not None else tc.find("error")
+            msg = (el.get("message") or el.text or "").strip().splitlines()
+            job.cases.append((case, "fail", msg[0] if msg else ""))
+        elif tc.find("skipped") is not None:
+            job.cases.append((case, "skip", (tc.find("skipped").get("message") or "")))
+        else:
+            job.cases.append((case, "pass", ""))
+    if not job.cases:
+        job.error = "ran no test case"
+
+
+def run_job(job):
+    shutil.rmtree(job.folder, ignore_errors=True)
+    job.folder.mkdir(parents=True)
+    log = job.folder / "run.log"
+    start = time.monotonic()
+    with open(log, "w") as out:
+        proc = subprocess.Popen(job.cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                env=job.env, start_new_session=True)
+        try:
+            rc = proc.wait(timeout=job.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            rc = None
+    job.seconds = time.monotonic() - start
+    if rc is None:
+        job.error = f"timed out after {job.timeout} s"
+        return job
+    parse_junit(job)
+    if job.error is None and rc != 0:
+        if not any(s == "fail" for _, s, _ in job.cases):
+            job.error = f"exit code {rc}"
+        elif job.kind == "cocotb":
+            job.error = f"simulator exit code {rc}"
+    return job
+
+
+def main(argv=None):
+    ap = argparse.ArgumentParser(description="Run the project's tests.")
+    ap.add_argument("-k", dest="filter", default=None,
+                    help="run only the entries whose name, module or toplevel contains this")
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    ap.add_argument("--python", default=os.environ.get("PYTHON") or sys.executable,
+                    help="Python for pytest and cocotb (default: $PYTHON, else this one)")
+    ap.add_argument("--list", action="store_true", help="list the entries and stop")
+    args = ap.parse_args(argv)
+
+    try:
+        entries = load_manifest()
+        known = load_known()
+    except Exception as exc:  # a broken manifest or list is a failed run
+        print(f"ERROR: {exc}")
+        print("0 passed, 1 failed")
+        return 1
+
+    python = args.python
+    if os.sep in python and not os.path.isabs(python):
+        python = str(ROOT / python)
+    cocotb_modules = {e["module"] for e in entries}
+    jobs = pytest_jobs(cocotb_modules, python) + cocotb_jobs(entries, python)
+
+    # A plain module that imports cocotb but is not in the manifest would never run.
+    unlisted = [j.name for j in jobs if j.kind == "pytest"
+                and "import cocotb" in (TESTS / f"{j.name}.py").read_text()]
+
+    if args.filter:
+        jobs = [j for j in jobs if any(args.filter in t for t in j.tags)]
+    if args.list:
+        for j in jobs:
+            print(f"{j.kind:7s} {j.name}")
+        return 0
+
+    print(f"running {len(jobs)} test entries on {max(1, args.jobs)} jobs "
+          f"(python: {python})", flush=True)
+    lock = threading.Lock()
+    done = 0
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_job, j) for j in jobs]
+        for fut in cf.as_completed(futures):
+            j = fut.result()
+            with lock:
+                done += 1
+                np = sum(s == "pass" for _, s, _ in j.cases)
+                nf = sum(s == "fail" for _, s, _ in j.cases)
+                state = "FAIL" if (j.error or nf) else "ok"
+                extra = f"; {j.error}" if j.error else ""
+                print(f"[{done}/{len(jobs)}] {state:4s} {j.kind} {j.name}: {np} passed, "
+                      f"{nf} failed{extra} ({j.seconds:.1f} s)", flush=True)
+
+    passed = failed = skipped = 0
+    failures, known_hits, known_passing, skips = [], [], [], []
+    seen_names = set()
+
+    def is_known(entry, case):
+        for key in (f"{entry}::{case}", entry):
+            if key in known:
+                return key
+        return None
+
+    for j in jobs:
+        seen_names.add(j.name)
+        results = list(j.cases)
+        if j.error:
+            results.append(("<run>", "fail", j.error))
+        for case, state, msg in results:
+            full = f"{j.name}::{case}"
+            seen_names.add(full)
+            key = is_known(j.name, case)
+            if state == "pass":
+                passed += 1
+                if key == full or (key and not any(s == "fail" for _, s, _ in results)):
+                    known_passing.append((full if key == full else j.name, key))
+            elif state == "skip":
+                skipped += 1
+                skips.append((full, msg))
+            else:
+                if key:
+                    skipped += 1
+                    known_hits.append((full, known[key]))
+                else:
+                    failed += 1
+                    failures.append((full, msg, j.folder / "run.log"))
+
+    for name in unlisted:
+        failed += 1
+        failures.append((name, "imports cocotb but is not in dv/tests/manifest.py", ""))
+
+    if skips:
+        print("\nskipped:")
+        for full, msg in skips:
+            print(f"  {full}: {msg}")
+    if known_hits:
+        print("\nknown issues (listed in dv/known_issues.txt):")
+        for full, reason in known_hits:
+            print(f"  {full}: {reason}")
+    if known_passing:
+        print("\nlisted as known issues but PASSING now (trim dv/known_issues.txt):")
+        for full, key in sorted(set(known_passing)):
+            print(f"  {full} (listed as {key})")
+    if not args.filter:
+        stale = [k for k in known if k not in seen_names]
+        if stale:
+            print("\nknown issues that name no test (trim dv/known_issues.txt):")
+            for k in stale:
+                print(f"  {k}")
+    if failures:
+        print("\nFAILED:")
+        for full, msg, log in failures:
+            where = f" (log: {pathlib.Path(log).relative_to(ROOT)})" if log else ""
+            print(f"  {full}: {msg}{where}")
+    if passed + failed + skipped == 0:
+        print("\nERROR: no test ran")
+        failed += 1
+
+    line = f"{passed} passed, {failed} failed"
+    if skipped:
+        line += f", {skipped} skipped"
+    print()
+    print(line)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,34 @@
+"""The cocotb tests that dv/run_tests.py runs.
+
+Each entry of COCOTB_TESTS is one simulation: one toplevel, one test module
+(all its @cocotb.test functions), in its own folder build/tests/<name>/.
+Keys:
+  name        unique name of the run (what -k and dv/known_issues.txt match)
+  toplevel    the top module
+  filelist    file list (or list of file lists) from the repository root
+  module      the cocotb test module in dv/tests (without .py)
+  parameters  optional {NAME: value} parameters of the toplevel
+  defines     optional {NAME: value or None} preprocessor defines
+  timeout     optional wall-clock limit in seconds (default 600)
+  seed        optional cocotb random seed (default: fixed by the test or random)
+  sim_args    optional list of further simulator arguments
+A test module named here is not run as a plain pytest module.
+"""
+
+SIM = "rtl/tk_sim.f"
+
+COCOTB_TESTS = [
+    # tk_ram_sp in each implementation: flip-flops and the three macro sizes.
+    dict(name="ram_sp_flops", toplevel="tk_ram_sp", filelist=SIM, module="test_tk_ram_sp",
+         parameters={"WIDTH": 24, "DEPTH": 40}, seed=1, timeout=300),
+    dict(name="ram_sp_256x128", toplevel="tk_ram_sp", filelist=SIM, module="test_tk_ram_sp",
+         parameters={"WIDTH": 128, "DEPTH": 224}, seed=2, timeout=300),
+    dict(name="ram_sp_256x256", toplevel="tk_ram_sp", filelist=SIM, module="test_tk_ram_sp",
+         parameters={"WIDTH": 256, "DEPTH": 192}, seed=3, timeout=300),
+    dict(name="ram_sp_256x64", toplevel="tk_ram_sp", filelist=SIM, module="test_tk_ram_sp",
+         parameters={"WIDTH": 64, "DEPTH": 192}, seed=4, timeout=300),
+    dict(name="ram_1r1w", toplevel="tk_ram_1r1w", filelist=SIM, module="test_tk_ram_1r1w",
+         parameters={"WIDTH": 16, "DEPTH": 48}, seed=5, timeout=300),
+    dict(name="rst_sync", toplevel="tk_rst_sync", filelist=SIM, module="test_tk_rst_sync",
+         seed=6, timeout=300),
+]
