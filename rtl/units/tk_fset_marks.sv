@@ -1,0 +1,210 @@
+// Frozen-set information marks
+
+module tk_fset_marks
+  import tk_pkg::*;
+  import tk_tables_pkg::*;
+#(
+    parameter int unsigned WORD_W     = 64,
+    parameter int unsigned MARK_WORDS = 21
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              flush,
+    input  logic                              start,
+    input  logic                              stop,
+    input  logic                              bcast,
+    input  logic [       K_W-1:0]             k,
+    output logic                              done,
+    output logic [MARK_WORDS-1:0][WORD_W-1:0] marks
+);
+
+  localparam int unsigned STEP_LANES = 8;
+  localparam int unsigned LANE_W = $clog2(STEP_LANES);
+  localparam int unsigned COUNT_W = LANE_W + 1;
+  localparam int unsigned MARK_W = WORD_W / STEP_LANES;
+  localparam int unsigned ROWS = (TK_IL_PATTERN_N + STEP_LANES - 1) / STEP_LANES;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned INDEX_W = ROW_W + LANE_W;
+  localparam int unsigned WORD_INDEX_W = $clog2(MARK_WORDS);
+  localparam int unsigned STAGE_W = 2 * WORD_W;
+  localparam logic [K_W-1:0] PATTERN_SIZE = K_W'(TK_IL_PATTERN_N);
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
+
+  // Row issue
+  logic                                running_q;
+  logic                                issue_q;
+  logic [       ROW_W-1:0]             row_q;
+  logic                                bcast_q;
+  logic [         K_W-1:0]             k_q;
+  logic [         K_W-1:0]             offset_q;
+
+  // Lane select, stage m1
+  logic                                valid_m1;
+  logic [  STEP_LANES-1:0]             keep_m1;
+  logic [  STEP_LANES-1:0][MARK_W-1:0] value_m1;
+
+  // Compaction, stage m2
+  logic                                valid_m2;
+  logic [     COUNT_W-1:0]             count_m2;
+  logic [  STEP_LANES-1:0][MARK_W-1:0] packed_m2;
+
+  // Word assembly, stage m3
+  logic [     STAGE_W-1:0]             staging_q;
+  logic [      LANE_W-1:0]             fill_q;
+  logic [WORD_INDEX_W-1:0]             word_q;
+  logic                                done_q;
+
+  logic [  STEP_LANES-1:0]             keep_s0;
+  logic [  STEP_LANES-1:0][MARK_W-1:0] value_s0;
+  logic [  STEP_LANES-1:0][LANE_W-1:0] prefix_s1;
+  logic [     COUNT_W-1:0]             count_s1;
+  logic [  STEP_LANES-1:0][MARK_W-1:0] packed_s1;
+  logic [     STAGE_W-1:0]             appended_s2;
+  logic [       COUNT_W:0]             total_s2;
+  logic                                finish;
+
+  // Pick the pattern entries of this row
+  always_comb begin
+    for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
+      logic [INDEX_W-1:0] index;
+      logic [ MARK_W-1:0] pattern;
+      logic               in_table;
+      index = {row_q, LANE_W'(lane)};
+      in_table = index < INDEX_W'(TK_IL_PATTERN_N);
+      pattern = TK_IL_PATTERN[in_table?index : '0];
+      if (bcast_q) begin
+        keep_s0[lane]  = index < k_q;
+        value_s0[lane] = index;
+      end else begin
+        keep_s0[lane]  = in_table && (pattern >= offset_q);
+        value_s0[lane] = pattern - offset_q;
+      end
+    end
+  end
+
+  // Compact the kept lanes to the low bytes
+  always_comb begin
+    logic [COUNT_W-1:0] running;
+    running = '0;
+    for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
+      prefix_s1[lane] = running[LANE_W-1:0];
+      running = running + COUNT_W'(keep_m1[lane]);
+    end
+    count_s1 = running;
+    for (int unsigned slot = 0; slot < STEP_LANES; slot++) begin
+      packed_s1[slot] = '0;
+      for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
+        if (keep_m1[lane] && prefix_s1[lane] == LANE_W'(slot)) begin
+          packed_s1[slot] = packed_s1[slot] | value_m1[lane];
+        end
+      end
+    end
+  end
+
+  // Append the packed marks behind the staged ones
+  always_comb begin
+    appended_s2 = staging_q | ({{WORD_W{1'b0}}, packed_m2} << (MARK_W * fill_q));
+    total_s2 = (COUNT_W + 1)'(fill_q) + (COUNT_W + 1)'(count_m2);
+  end
+
+  assign finish = running_q && !issue_q && !valid_m1 && !valid_m2;
+
+  // Issue one row per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      issue_q <= 1'b0;
+      row_q <= '0;
+      bcast_q <= 1'b0;
+      k_q <= '0;
+      offset_q <= '0;
+    end else if (flush || stop) begin
+      running_q <= 1'b0;
+      issue_q <= 1'b0;
+      row_q <= '0;
+    end else if (start) begin
+      running_q <= 1'b1;
+      issue_q <= 1'b1;
+      row_q <= '0;
+      bcast_q <= bcast;
+      k_q <= k;
+      offset_q <= PATTERN_SIZE - k;
+    end else begin
+      if (issue_q) begin
+        row_q <= row_q + 1'b1;
+        if (row_q == LAST_ROW) begin
+          issue_q <= 1'b0;
+        end
+      end
+      if (finish) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
+  // Register lane selection and compaction
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m1  <= 1'b0;
+      keep_m1   <= '0;
+      value_m1  <= '0;
+      valid_m2  <= 1'b0;
+      count_m2  <= '0;
+      packed_m2 <= '0;
+    end else if (flush || stop || start) begin
+      valid_m1 <= 1'b0;
+      valid_m2 <= 1'b0;
+    end else begin
+      valid_m1 <= issue_q;
+      if (issue_q) begin
+        keep_m1  <= keep_s0;
+        value_m1 <= value_s0;
+      end
+      valid_m2 <= valid_m1;
+      if (valid_m1) begin
+        count_m2  <= count_s1;
+        packed_m2 <= packed_s1;
+      end
+    end
+  end
+
+  // Emit full words, then the partial last one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staging_q <= '0;
+      fill_q <= '0;
+      word_q <= '0;
+      done_q <= 1'b0;
+      marks <= '0;
+    end else if (flush || stop) begin
+      done_q <= 1'b0;
+    end else if (start) begin
+      staging_q <= '0;
+      fill_q <= '0;
+      word_q <= '0;
+      done_q <= 1'b0;
+      marks <= '0;
+    end else begin
+      if (valid_m2) begin
+        if (total_s2 >= (COUNT_W + 1)'(STEP_LANES)) begin
+          marks[word_q] <= appended_s2[WORD_W-1:0];
+          staging_q <= appended_s2 >> WORD_W;
+          fill_q <= LANE_W'(total_s2 - (COUNT_W + 1)'(STEP_LANES));
+          word_q <= word_q + 1'b1;
+        end else begin
+          staging_q <= appended_s2;
+          fill_q <= LANE_W'(total_s2);
+        end
+      end
+      if (finish) begin
+        if (fill_q != '0) begin
+          marks[word_q] <= staging_q[WORD_W-1:0];
+        end
+        done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign done = done_q;
+
+endmodule : tk_fset_marks
