@@ -1,0 +1,104 @@
+// Turku-SCL results stream checks
+
+module tk_out_check
+  import tk_pkg::*;
+(
+  input logic                clk,
+  input logic                rst_n,
+  input logic                flush,
+  input logic                res_tvalid,
+  input logic                res_tready,
+  input logic [RECORD_W-1:0] res_tdata,
+  input logic                res_tlast,
+  input logic [         2:0] beat,
+  input logic [ CYCLE_W-1:0] sched_all_now,
+  input logic [ CYCLE_W-1:0] head_release_cycle,
+  input logic                store_read,
+  input logic                store_write,
+  input logic [         2:0] fifo_count,
+  input logic [         1:0] core_out_done_valid,
+  input logic                reject_release,
+  input logic                reject_waiting
+);
+
+  // Gate the checks with a flopped reset to keep rst_n out of synchronous logic
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  localparam int FIFO_DEPTH = 4;
+
+  // Beats accepted in the current record
+  logic [2:0] beats_seen;
+  logic beat_accept;
+
+  assign beat_accept = res_tvalid && res_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_seen <= '0;
+    end else if (beat_accept) begin
+      beats_seen <= res_tlast ? '0 : beats_seen + 3'd1;
+    end
+  end
+
+  // Beat held until accepted
+  beat_held_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      res_tvalid && !res_tready |=>
+      res_tvalid && $stable(res_tdata) && $stable(res_tlast));
+
+  // Last on every fifth beat
+  last_fifth_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      res_tvalid |-> res_tlast == (beats_seen == 3'(RECORD_BEATS - 1)));
+
+  // No gap inside a record
+  record_whole_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      beat_accept && !res_tlast |=> res_tvalid);
+  flush_idle_a :
+  assert property (@(posedge clk) disable iff (!checks_on) flush |-> !res_tvalid && beats_seen == '0);
+
+  // First beat not before its release cycle
+  first_beat_time_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      res_tvalid && beat == '0 |-> $signed(sched_all_now - head_release_cycle) >= 0);
+
+  // Store port and result FIFO
+  store_port_a :
+  assert property (@(posedge clk) disable iff (!checks_on) !(store_read && store_write));
+  fifo_room_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      32'(fifo_count) + 32'(core_out_done_valid[0]) + 32'(core_out_done_valid[1]) <= FIFO_DEPTH);
+
+  // A rejection record has its entry
+  reject_entry_a :
+  assert property (@(posedge clk) disable iff (!checks_on) reject_release |-> reject_waiting);
+
+endmodule
+
+bind tk_out tk_out_check u_out_check (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .flush              (flush),
+  .res_tvalid         (res_tvalid),
+  .res_tready         (res_tready),
+  .res_tdata          (res_tdata),
+  .res_tlast          (res_tlast),
+  .beat               (beat),
+  .sched_all_now      (sched_all_now),
+  .head_release_cycle (head_record.release_cycle),
+  .store_read         (store_read_s1),
+  .store_write        (store_write),
+  .fifo_count         (fifo_count),
+  .core_out_done_valid(core_out_done_valid),
+  .reject_release     (valid_s1 && cmd_s1.reject),
+  .reject_waiting     (reject_entries[cmd_s1.carrier].valid)
+);

@@ -1,0 +1,695 @@
+// Turku-SCL register block
+
+module tk_regs
+  import tk_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  logic                                 s_axil_awvalid,
+  output logic                                 s_axil_awready,
+  input  logic            [              15:0] s_axil_awaddr,
+  input  logic            [               2:0] s_axil_awprot,
+  input  logic                                 s_axil_wvalid,
+  output logic                                 s_axil_wready,
+  input  logic            [              31:0] s_axil_wdata,
+  input  logic            [               3:0] s_axil_wstrb,
+  output logic                                 s_axil_bvalid,
+  input  logic                                 s_axil_bready,
+  output logic            [               1:0] s_axil_bresp,
+  input  logic                                 s_axil_arvalid,
+  output logic                                 s_axil_arready,
+  input  logic            [              15:0] s_axil_araddr,
+  input  logic            [               2:0] s_axil_arprot,
+  output logic                                 s_axil_rvalid,
+  input  logic                                 s_axil_rready,
+  output logic            [              31:0] s_axil_rdata,
+  output logic            [               1:0] s_axil_rresp,
+  output logic                                 irq,
+  output tk_carrier_cfg_t [      CARRIERS-1:0] regs_all_cfg,
+  input  logic            [     CARRIER_W-1:0] sched_regs_cand_carrier,
+  input  logic            [        CAND_W-1:0] sched_regs_cand_index,
+  output tk_cand_t                             regs_sched_cand,
+  input  logic            [      CARRIERS-1:0] sched_regs_expanding,
+  input  logic                                 sched_regs_slot_start,
+  input  logic            [              31:0] sched_regs_slot_count,
+  input  logic            [       CYCLE_W-1:0] sched_regs_slot_cycle,
+  input  logic                                 sched_regs_slot_seen,
+  input  logic            [       CYCLE_W-1:0] sched_all_now,
+  input  logic            [      CARRIERS-1:0] sched_regs_in_flight,
+  output logic                                 regs_all_hold,
+  input  logic                                 out_regs_idle,
+  output logic                                 regs_all_flush,
+  input  logic            [      CARRIERS-1:0] llrbuf_regs_overrun,
+  input  logic            [      CARRIERS-1:0] llrbuf_regs_input_error,
+  input  logic            [      CARRIERS-1:0] llrbuf_regs_write_bank,
+  input  logic            [      CARRIERS-1:0] sched_regs_reject,
+  input  logic            [               1:0] sched_regs_decode,
+  input  logic                                 out_regs_record,
+  input  logic                                 out_regs_detect,
+  input  logic                                 out_regs_late,
+  input  logic                                 out_regs_list_done
+);
+
+  // Map constants
+  localparam logic [31:0] ID_VALUE = 32'h544B_0100;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int IRQS = 6;
+  localparam int COUNTERS = 4;
+  localparam int CARRIER_WORD_W = 7;
+  localparam int CAND_WORD_BASE = 64;
+  localparam int RNTI_WORD_BASE = 8;
+  localparam int WINDOW_QUARTERS = 4;
+
+  // Global word indices (offset / 4)
+  localparam logic [4:0] WORD_ID = 5'd0;
+  localparam logic [4:0] WORD_CTRL = 5'd1;
+  localparam logic [4:0] WORD_STATUS = 5'd2;
+  localparam logic [4:0] WORD_IRQ_STATUS = 5'd3;
+  localparam logic [4:0] WORD_IRQ_ENABLE = 5'd4;
+  localparam logic [4:0] WORD_CYCLE = 5'd5;
+  localparam logic [4:0] WORD_SLOT_START = 5'd6;
+  localparam logic [4:0] WORD_SLOT_COUNT = 5'd7;
+  localparam logic [4:0] WORD_RECORD_COUNT = 5'd8;
+  localparam logic [4:0] WORD_DETECT_COUNT = 5'd9;
+  localparam logic [4:0] WORD_LATE_COUNT = 5'd10;
+  localparam logic [4:0] WORD_DECODE_COUNT = 5'd11;
+  localparam logic [2:0] GROUP_OVERRUN = 3'd4;
+  localparam logic [2:0] GROUP_INPUT_ERROR = 3'd5;
+  localparam logic [2:0] GROUP_REJECT = 3'd6;
+
+  // Carrier word indices (offset from the carrier base / 4)
+  localparam logic [CARRIER_WORD_W-1:0] WORD_MODE = 7'd0;
+  localparam logic [CARRIER_WORD_W-1:0] WORD_WINDOW = 7'd1;
+  localparam logic [CARRIER_WORD_W-1:0] WORD_DEADLINE = 7'd2;
+  localparam logic [CARRIER_WORD_W-1:0] WORD_THRESHOLD = 7'd3;
+  localparam logic [CARRIER_WORD_W-1:0] WORD_SIZES = 7'd4;
+
+  // Register regions, address bits [15:12]
+  localparam logic [3:0] REGION_GLOBAL = 4'h0;
+  localparam logic [3:0] REGION_CARRIER = 4'h1;
+
+  // Stored candidate, reserved bits dropped
+  typedef struct packed {
+    logic valid;
+    logic [RNTIS-1:0] rnti_mask;
+    logic [SIZES-1:0] size_mask;
+    logic [2:0] al_code;
+    logic [CCE_W-1:0] first_cce;
+  } cand_store_t;
+
+  // Stored settings, MODE kept as written
+  typedef struct packed {
+    logic enable;
+    logic [1:0] mode;
+    logic [1:0] list_log;
+    logic early_term;
+    logic [1:0] window_base;
+    logic [2:0] window_count;
+    logic [CYCLE_W-1:0] deadline_offset;
+    logic [REL_W-1:0] threshold;
+    logic [SIZES-1:0][7:0] sizes;
+    logic [RNTIS-1:0] rnti_enable;
+    logic [RNTIS-1:0][RNTI_W-1:0] rnti;
+  } settings_t;
+
+  // Decoded register address
+  typedef struct packed {
+    logic mapped;
+    logic writable;
+    logic is_global;
+    logic [4:0] global_word;
+    logic [CARRIER_W-1:0] carrier;
+    logic active;
+    logic [CARRIER_WORD_W-1:0] carrier_word;
+  } reg_addr_t;
+
+  // Decode an address into its register
+  function automatic reg_addr_t decode_addr(input logic [15:2] addr);
+    reg_addr_t decoded;
+    logic [6:0] carrier_word;
+    decoded = '0;
+    carrier_word = addr[8:2];
+    decoded.global_word = addr[6:2];
+    decoded.carrier = addr[11:10];
+    decoded.active = addr[9];
+    decoded.carrier_word = carrier_word;
+    if (addr[15:12] == REGION_GLOBAL && addr[11:7] == '0) begin
+      decoded.is_global = 1'b1;
+      case (addr[6:2])
+        WORD_ID, WORD_STATUS, WORD_CYCLE, WORD_SLOT_START, WORD_SLOT_COUNT: begin
+          decoded.mapped = 1'b1;
+        end
+        WORD_CTRL, WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_RECORD_COUNT, WORD_DETECT_COUNT,
+            WORD_LATE_COUNT, WORD_DECODE_COUNT: begin
+          decoded.mapped   = 1'b1;
+          decoded.writable = 1'b1;
+        end
+        default: begin
+          if (addr[6:4] == GROUP_OVERRUN || addr[6:4] == GROUP_INPUT_ERROR ||
+              addr[6:4] == GROUP_REJECT) begin
+            decoded.mapped   = 1'b1;
+            decoded.writable = 1'b1;
+          end
+        end
+      endcase
+    end else if (addr[15:12] == REGION_CARRIER) begin
+      if (carrier_word <= WORD_SIZES ||
+          (carrier_word >= 7'(RNTI_WORD_BASE) && carrier_word < 7'(RNTI_WORD_BASE + RNTIS)) ||
+          (carrier_word >= 7'(CAND_WORD_BASE) && carrier_word < 7'(CAND_WORD_BASE + CAND_MAX))) begin
+        decoded.mapped   = 1'b1;
+        decoded.writable = !addr[9];
+      end
+    end
+    return decoded;
+  endfunction
+
+  // Read one word of a carrier's settings
+  function automatic logic [31:0] carrier_word_value(
+      input settings_t settings, input cand_store_t [CAND_MAX-1:0] cands,
+      input logic [CARRIER_WORD_W-1:0] word);
+    logic [31:0] value;
+    logic [CARRIER_WORD_W-1:0] index;
+    cand_store_t cand;
+    value = '0;
+    cand  = '0;
+    index = word - 7'(CAND_WORD_BASE);
+    for (int i = 0; i < CAND_MAX; i++) begin
+      if (index == 7'(i)) cand = cands[i];
+    end
+    if (word == WORD_MODE) begin
+      value[0]   = settings.enable;
+      value[2:1] = settings.mode;
+      value[5:4] = settings.list_log;
+      value[6]   = settings.early_term;
+    end else if (word == WORD_WINDOW) begin
+      value[1:0] = settings.window_base;
+      value[4:2] = settings.window_count;
+    end else if (word == WORD_DEADLINE) begin
+      value = settings.deadline_offset;
+    end else if (word == WORD_THRESHOLD) begin
+      value[REL_W-1:0] = settings.threshold;
+    end else if (word == WORD_SIZES) begin
+      value = settings.sizes;
+    end else if (word >= 7'(RNTI_WORD_BASE) && word < 7'(RNTI_WORD_BASE + RNTIS)) begin
+      value[RNTI_W-1:0] = settings.rnti[word[2:0]];
+      value[RNTI_W] = settings.rnti_enable[word[2:0]];
+    end else if (word >= 7'(CAND_WORD_BASE)) begin
+      value[6:0] = cand.first_cce;
+      value[9:7] = cand.al_code;
+      value[15:12] = cand.size_mask;
+      value[23:16] = cand.rnti_mask;
+      value[31] = cand.valid;
+    end
+    return value;
+  endfunction
+
+  // Write channel
+  logic aw_full;
+  logic w_full;
+  logic [15:0] write_addr;
+  logic [31:0] write_data;
+  logic aw_accept;
+  logic w_accept;
+  logic write_do;
+  logic write_error;
+  reg_addr_t write_reg;
+  logic aw_full_next;
+  logic w_full_next;
+  logic bvalid_next;
+
+  assign aw_accept = s_axil_awvalid && s_axil_awready;
+  assign w_accept = s_axil_wvalid && s_axil_wready;
+  assign write_do = aw_full && w_full;
+  assign aw_full_next = (aw_full || aw_accept) && !write_do;
+  assign w_full_next = (w_full || w_accept) && !write_do;
+  assign bvalid_next = (s_axil_bvalid && !s_axil_bready) || write_do;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_full <= 1'b0;
+      w_full <= 1'b0;
+      s_axil_awready <= 1'b0;
+      s_axil_wready <= 1'b0;
+      s_axil_bvalid <= 1'b0;
+    end else begin
+      aw_full <= aw_full_next;
+      w_full <= w_full_next;
+      s_axil_awready <= !aw_full_next && !bvalid_next;
+      s_axil_wready <= !w_full_next && !bvalid_next;
+      s_axil_bvalid <= bvalid_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr <= '0;
+    end else if (aw_accept) begin
+      write_addr <= s_axil_awaddr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_data <= '0;
+    end else if (w_accept) begin
+      write_data <= s_axil_wdata;
+    end
+  end
+
+  // Decode the write
+  logic window_bad;
+  logic [2:0] window_end;
+  logic write_ok;
+  logic write_global;
+  logic [CARRIERS-1:0] write_carrier;
+
+  assign write_reg = decode_addr(write_addr[15:2]);
+  assign window_end = {1'b0, write_data[1:0]} + write_data[4:2];
+  assign window_bad = write_data[4:2] > 3'(WINDOW_QUARTERS) || window_end > 3'(WINDOW_QUARTERS);
+  assign write_error = !write_reg.mapped || !write_reg.writable || write_reg.active ||
+      (!write_reg.is_global && write_reg.carrier_word == WORD_WINDOW && window_bad);
+  assign write_ok = write_do && !write_error;
+  assign write_global = write_ok && write_reg.is_global;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      write_carrier[c] = write_ok && !write_reg.is_global && write_reg.carrier == CARRIER_W'(c);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_bresp <= RESP_OKAY;
+    end else if (write_do) begin
+      s_axil_bresp <= write_error ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  // Global write strobes
+  logic write_ctrl;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic [COUNTERS-1:0] write_counter;
+  logic [CARRIERS-1:0] write_overrun;
+  logic [CARRIERS-1:0] write_input_error;
+  logic [CARRIERS-1:0] write_reject;
+
+  assign write_ctrl = write_global && write_reg.global_word == WORD_CTRL;
+  assign write_irq_status = write_global && write_reg.global_word == WORD_IRQ_STATUS;
+  assign write_irq_enable = write_global && write_reg.global_word == WORD_IRQ_ENABLE;
+
+  always_comb begin
+    for (int i = 0; i < COUNTERS; i++) begin
+      write_counter[i] = write_global && write_reg.global_word == WORD_RECORD_COUNT + 5'(i);
+    end
+    for (int c = 0; c < CARRIERS; c++) begin
+      write_overrun[c] = write_global && write_reg.global_word == {GROUP_OVERRUN, 2'(c)};
+      write_input_error[c] = write_global && write_reg.global_word == {GROUP_INPUT_ERROR, 2'(c)};
+      write_reject[c] = write_global && write_reg.global_word == {GROUP_REJECT, 2'(c)};
+    end
+  end
+
+  // Shadow settings
+  settings_t [CARRIERS-1:0] shadow_settings;
+  settings_t [CARRIERS-1:0] active_settings;
+  cand_store_t [CARRIERS-1:0][CAND_MAX-1:0] shadow_cands;
+  cand_store_t [CARRIERS-1:0][CAND_MAX-1:0] active_cands;
+  logic [CARRIER_WORD_W-1:0] write_cand_index;
+
+  assign write_cand_index = write_reg.carrier_word - 7'(CAND_WORD_BASE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_settings <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (write_carrier[c] && write_reg.carrier_word == WORD_MODE) begin
+          shadow_settings[c].enable <= write_data[0];
+          shadow_settings[c].mode <= write_data[2:1];
+          shadow_settings[c].list_log <= write_data[5:4];
+          shadow_settings[c].early_term <= write_data[6];
+        end
+        if (write_carrier[c] && write_reg.carrier_word == WORD_WINDOW) begin
+          shadow_settings[c].window_base  <= write_data[1:0];
+          shadow_settings[c].window_count <= write_data[4:2];
+        end
+        if (write_carrier[c] && write_reg.carrier_word == WORD_DEADLINE) begin
+          shadow_settings[c].deadline_offset <= write_data;
+        end
+        if (write_carrier[c] && write_reg.carrier_word == WORD_THRESHOLD) begin
+          shadow_settings[c].threshold <= write_data[REL_W-1:0];
+        end
+        if (write_carrier[c] && write_reg.carrier_word == WORD_SIZES) begin
+          shadow_settings[c].sizes <= write_data;
+        end
+        for (int r = 0; r < RNTIS; r++) begin
+          if (write_carrier[c] && write_reg.carrier_word == 7'(RNTI_WORD_BASE + r)) begin
+            shadow_settings[c].rnti[r] <= write_data[RNTI_W-1:0];
+            shadow_settings[c].rnti_enable[r] <= write_data[RNTI_W];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_cands <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        for (int i = 0; i < CAND_MAX; i++) begin
+          if (write_carrier[c] && write_reg.carrier_word >= 7'(CAND_WORD_BASE) &&
+              write_cand_index == 7'(i)) begin
+            shadow_cands[c][i].first_cce <= write_data[6:0];
+            shadow_cands[c][i].al_code <= write_data[9:7];
+            shadow_cands[c][i].size_mask <= write_data[15:12];
+            shadow_cands[c][i].rnti_mask <= write_data[23:16];
+            shadow_cands[c][i].valid <= write_data[31];
+          end
+        end
+      end
+    end
+  end
+
+  // Commit and swap
+  logic [CARRIERS-1:0] commit_pending;
+  logic [CARRIERS-1:0] commit_waiting;
+  logic [CARRIERS-1:0] commit_write;
+  logic [CARRIERS-1:0] commit_due;
+  logic [CARRIERS-1:0] swap;
+
+  assign commit_write = write_ctrl ? write_data[7:4] : '0;
+  assign commit_due = commit_waiting |
+      (sched_regs_slot_start ? (commit_pending | commit_write) : '0);
+  assign swap = commit_due & ~sched_regs_expanding;
+
+  // A COMMIT written during a delayed swap stays pending for the next slot start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending <= '0;
+      commit_waiting <= '0;
+    end else begin
+      commit_pending <= (commit_pending & ~swap) |
+          (commit_write & ~(swap & {CARRIERS{sched_regs_slot_start}}));
+      commit_waiting <= commit_due & ~swap;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_settings <= '0;
+      active_cands <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (swap[c]) begin
+          active_settings[c] <= shadow_settings[c];
+          active_cands[c] <= shadow_cands[c];
+        end
+      end
+    end
+  end
+
+  // Active settings to the units
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      regs_all_cfg[c].enable = active_settings[c].enable;
+      regs_all_cfg[c].mode = (active_settings[c].mode == 2'd3) ? MODE_BLIND :
+          tk_mode_e'(active_settings[c].mode);
+      regs_all_cfg[c].list_log = active_settings[c].list_log;
+      regs_all_cfg[c].early_term = active_settings[c].early_term;
+      regs_all_cfg[c].window_base = active_settings[c].window_base;
+      regs_all_cfg[c].window_count = active_settings[c].window_count;
+      regs_all_cfg[c].deadline_offset = active_settings[c].deadline_offset;
+      regs_all_cfg[c].threshold = active_settings[c].threshold;
+      regs_all_cfg[c].sizes = active_settings[c].sizes;
+      regs_all_cfg[c].rnti_enable = active_settings[c].rnti_enable;
+      regs_all_cfg[c].rnti = active_settings[c].rnti;
+    end
+  end
+
+  // Active candidate read
+  cand_store_t cand_read;
+
+  always_comb begin
+    cand_read = '0;
+    for (int i = 0; i < CAND_MAX; i++) begin
+      if (sched_regs_cand_index == CAND_W'(i)) begin
+        cand_read = active_cands[sched_regs_cand_carrier][i];
+      end
+    end
+    regs_sched_cand = '0;
+    regs_sched_cand.valid = cand_read.valid;
+    regs_sched_cand.rnti_mask = cand_read.rnti_mask;
+    regs_sched_cand.size_mask = cand_read.size_mask;
+    regs_sched_cand.al_code = cand_read.al_code;
+    regs_sched_cand.first_cce = cand_read.first_cce;
+  end
+
+  // Soft reset sequence
+  logic soft_reset_busy;
+  logic hold_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_reset_busy <= 1'b0;
+    end else if (regs_all_flush) begin
+      soft_reset_busy <= 1'b0;
+    end else if (write_ctrl && write_data[0]) begin
+      soft_reset_busy <= 1'b1;
+    end
+  end
+
+  // Raise hold one cycle after the write, so it is high from the cycle after the response.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_all_hold <= 1'b0;
+      hold_armed <= 1'b0;
+    end else begin
+      regs_all_hold <= soft_reset_busy && !regs_all_flush;
+      hold_armed <= regs_all_hold && !regs_all_flush;
+    end
+  end
+
+  assign regs_all_flush = hold_armed && out_regs_idle;
+
+  // Interrupts
+  logic [IRQS-1:0] irq_status;
+  logic [IRQS-1:0] irq_enable;
+  logic [IRQS-1:0] irq_events;
+  logic [IRQS-1:0] irq_clear;
+  logic late_sticky;
+
+  assign irq_events = {
+    out_regs_detect,
+    out_regs_late,
+    |llrbuf_regs_input_error,
+    |llrbuf_regs_overrun,
+    |sched_regs_reject,
+    out_regs_list_done
+  };
+  assign irq_clear = write_irq_status ? write_data[IRQS-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      late_sticky <= 1'b0;
+      irq <= 1'b0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_events;
+      late_sticky <= (late_sticky && !irq_clear[4]) || out_regs_late;
+      irq <= |(irq_status & irq_enable);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable <= '0;
+    end else if (write_irq_enable) begin
+      irq_enable <= write_data[IRQS-1:0];
+    end
+  end
+
+  // Event counters
+  logic [COUNTERS-1:0][31:0] counters;
+  logic [COUNTERS-1:0][1:0] counter_inc;
+  logic [CARRIERS-1:0][31:0] overrun_count;
+  logic [CARRIERS-1:0][31:0] input_error_count;
+  logic [CARRIERS-1:0][31:0] reject_count;
+
+  assign counter_inc[0] = {1'b0, out_regs_record};
+  assign counter_inc[1] = {1'b0, out_regs_detect};
+  assign counter_inc[2] = {1'b0, out_regs_late};
+  assign counter_inc[3] = {1'b0, sched_regs_decode[0]} + {1'b0, sched_regs_decode[1]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counters <= '0;
+    end else begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (write_counter[i]) begin
+          counters[i] <= '0;
+        end else if (counter_inc[i] != '0) begin
+          counters[i] <= counters[i] + 32'(counter_inc[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_count <= '0;
+      input_error_count <= '0;
+      reject_count <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (write_overrun[c]) begin
+          overrun_count[c] <= '0;
+        end else if (llrbuf_regs_overrun[c]) begin
+          overrun_count[c] <= overrun_count[c] + 32'd1;
+        end
+        if (write_input_error[c]) begin
+          input_error_count[c] <= '0;
+        end else if (llrbuf_regs_input_error[c]) begin
+          input_error_count[c] <= input_error_count[c] + 32'd1;
+        end
+        if (write_reject[c]) begin
+          reject_count[c] <= '0;
+        end else if (sched_regs_reject[c]) begin
+          reject_count[c] <= reject_count[c] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // Read channel
+  logic ar_accept;
+  logic read_s1;
+  logic read_s2;
+  logic [15:0] read_addr_s1;
+  reg_addr_t read_reg_s1;
+  logic read_mapped_s2;
+  logic read_global_s2;
+  logic [CARRIER_W-1:0] read_carrier_s2;
+  logic read_active_s2;
+  logic [31:0] global_value_s1;
+  logic [31:0] global_value_s2;
+  logic [CARRIERS-1:0][1:0][31:0] carrier_value_s2;
+  logic read_s1_next;
+  logic read_s2_next;
+  logic rvalid_next;
+
+  assign ar_accept = s_axil_arvalid && s_axil_arready;
+  assign read_s1_next = ar_accept;
+  assign read_s2_next = read_s1;
+  assign rvalid_next = read_s2 || (s_axil_rvalid && !s_axil_rready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1 <= 1'b0;
+      read_s2 <= 1'b0;
+      s_axil_arready <= 1'b0;
+      s_axil_rvalid <= 1'b0;
+    end else begin
+      read_s1 <= read_s1_next;
+      read_s2 <= read_s2_next;
+      s_axil_arready <= !read_s1_next && !read_s2_next && !rvalid_next;
+      s_axil_rvalid <= rvalid_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_s1 <= '0;
+    end else if (ar_accept) begin
+      read_addr_s1 <= s_axil_araddr;
+    end
+  end
+
+  // Sample every register at the same edge as a write accepted with the read.
+  assign read_reg_s1 = decode_addr(read_addr_s1[15:2]);
+
+  always_comb begin
+    global_value_s1 = '0;
+    case (read_reg_s1.global_word)
+      WORD_ID: global_value_s1 = ID_VALUE;
+      WORD_CTRL: global_value_s1 = {24'd0, commit_pending, 3'd0, soft_reset_busy};
+      WORD_STATUS: begin
+        global_value_s1 = {
+          20'd0,
+          llrbuf_regs_write_bank,
+          sched_regs_in_flight,
+          1'b0,
+          sched_regs_slot_seen,
+          late_sticky,
+          soft_reset_busy
+        };
+      end
+      WORD_IRQ_STATUS: global_value_s1 = 32'(irq_status);
+      WORD_IRQ_ENABLE: global_value_s1 = 32'(irq_enable);
+      WORD_CYCLE: global_value_s1 = sched_all_now;
+      WORD_SLOT_START: global_value_s1 = sched_regs_slot_cycle;
+      WORD_SLOT_COUNT: global_value_s1 = sched_regs_slot_count;
+      WORD_RECORD_COUNT, WORD_DETECT_COUNT, WORD_LATE_COUNT, WORD_DECODE_COUNT: begin
+        global_value_s1 = counters[read_reg_s1.global_word[1:0]];
+      end
+      default: begin
+        if (read_reg_s1.global_word[4:2] == GROUP_OVERRUN) begin
+          global_value_s1 = overrun_count[read_reg_s1.global_word[1:0]];
+        end else if (read_reg_s1.global_word[4:2] == GROUP_INPUT_ERROR) begin
+          global_value_s1 = input_error_count[read_reg_s1.global_word[1:0]];
+        end else if (read_reg_s1.global_word[4:2] == GROUP_REJECT) begin
+          global_value_s1 = reject_count[read_reg_s1.global_word[1:0]];
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_mapped_s2 <= 1'b0;
+      read_global_s2 <= 1'b0;
+      read_carrier_s2 <= '0;
+      read_active_s2 <= 1'b0;
+      global_value_s2 <= '0;
+      carrier_value_s2 <= '0;
+    end else if (read_s1) begin
+      read_mapped_s2 <= read_reg_s1.mapped;
+      read_global_s2 <= read_reg_s1.is_global;
+      read_carrier_s2 <= read_reg_s1.carrier;
+      read_active_s2 <= read_reg_s1.active;
+      global_value_s2 <= global_value_s1;
+      for (int c = 0; c < CARRIERS; c++) begin
+        carrier_value_s2[c][0] <= carrier_word_value(
+            shadow_settings[c], shadow_cands[c], read_reg_s1.carrier_word);
+        carrier_value_s2[c][1] <= carrier_word_value(
+            active_settings[c], active_cands[c], read_reg_s1.carrier_word);
+      end
+    end
+  end
+
+  // Select the read word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_rdata <= '0;
+      s_axil_rresp <= RESP_OKAY;
+    end else if (read_s2) begin
+      if (!read_mapped_s2) begin
+        s_axil_rdata <= '0;
+        s_axil_rresp <= RESP_SLVERR;
+      end else if (read_global_s2) begin
+        s_axil_rdata <= global_value_s2;
+        s_axil_rresp <= RESP_OKAY;
+      end else begin
+        s_axil_rdata <= carrier_value_s2[read_carrier_s2][read_active_s2];
+        s_axil_rresp <= RESP_OKAY;
+      end
+    end
+  end
+
+  // Unused inputs and fields
+  logic unused_axil;
+  assign unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, read_addr_s1[1:0],
+                         write_addr[1:0], read_reg_s1.writable};
+
+endmodule
