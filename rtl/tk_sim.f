@@ -7,3 +7,8 @@ rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_256x256.sv
 // checkers
+rtl/check/tk_llrbuf_check.sv
+rtl/check/tk_rrec_check.sv
+rtl/check/tk_fset_check.sv
+rtl/check/tk_out_check.sv
+rtl/check/tk_regs_check.sv

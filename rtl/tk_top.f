@@ -10,3 +10,11 @@ rtl/common/tk_ram_1r1w.sv
 rtl/common/tk_ram_sp.sv
 // core
 // units
+rtl/units/tk_llrbuf.sv
+rtl/units/tk_rrec.sv
+rtl/units/tk_fset_marks.sv
+rtl/units/tk_fset_walk.sv
+rtl/units/tk_fset.sv
+rtl/units/tk_out_dup.sv
+rtl/units/tk_out.sv
+rtl/units/tk_regs.sv
