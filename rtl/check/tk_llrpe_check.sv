@@ -1,0 +1,137 @@
+// LLR processing checks
+
+module tk_llrpe_check
+  import tk_pkg::*;
+(
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 flush,
+  input logic                                 core_llrpe_start,
+  input tk_op_t                               walk_llrpe_op_s1,
+  input logic [3:0]                           walk_llrpe_code_log,
+  input logic                                 crc_llrpe_halt,
+  input logic                                 rrec_core_wr_valid,
+  input logic [4:0]                           rrec_core_wr_row,
+  input logic                                 select_valid,
+  input logic [LIST_MAX-1:0][LLR_W-1:0]       llrpe_sort_alpha,
+  input logic [LIST_W-1:0]                    ptr_q [LIST_MAX][CODE_LOG_MAX],
+  input logic [LLR_W-1:0]                     pe_out [LIST_MAX][PE_PER_PATH],
+  input logic [CODE_LOG_MAX-1:0]              stage_hot,
+  input logic                                 wr_en
+);
+
+  localparam int ROWS = CODE_MAX / LANES;
+  localparam int ROW_CODES = 32;
+  localparam logic [LLR_W-1:0] LLR_MIN_CODE = LLR_W'(1 << (LLR_W - 1));
+
+  tk_op_t op;
+  logic   armed_q;
+  logic   fg_write_q;
+  logic [CODE_LOG_MAX-1:0] fg_stage_q;
+  logic   op_leaf;
+  logic   op_select;
+
+  assign op = walk_llrpe_op_s1;
+  assign op_leaf = op.valid && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
+  assign op_select = op.valid && (op.op == OP_LEAF_INFO) && op.last;
+
+  // Arm the checks after reset. The flag keeps rst_n off the synchronous side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b0;
+    else armed_q <= 1'b1;
+  end
+
+  // Remember the stage read by the last F or G write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fg_write_q <= 1'b0;
+      fg_stage_q <= '0;
+    end else begin
+      fg_write_q <= wr_en && !flush && !core_llrpe_start;
+      if (wr_en) fg_stage_q <= stage_hot;
+    end
+  end
+
+  // Check that no other slot points at a copy just written
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_slot
+    for (genvar s = 0; s < CODE_LOG_MAX; s++) begin : g_stage
+      for (genvar c = 0; c < LIST_MAX; c++) begin : g_copy
+        if (l != c) begin : g_other
+          a_ptr_private: assert property (@(posedge clk) disable iff (!armed_q)
+            (fg_write_q && fg_stage_q[s]) |-> (ptr_q[l][s] != LIST_W'(c)));
+        end
+      end
+    end
+
+    for (genvar j = 0; j < PE_PER_PATH; j++) begin : g_pe
+      a_pe_range: assert property (@(posedge clk) disable iff (!armed_q)
+        wr_en |-> (pe_out[l][j] != LLR_MIN_CODE));
+    end
+  end
+
+  // Check the operation stream
+  a_op_first: assert property (@(posedge clk) disable iff (!armed_q)
+    op.valid |-> (op.first == (op.chunk == 3'd0)));
+
+  a_op_chunks: assert property (@(posedge clk) disable iff (!armed_q)
+    (op.valid && !op.last && !flush && !core_llrpe_start) |=>
+      (walk_llrpe_op_s1.valid && (walk_llrpe_op_s1.op == $past(op.op))
+       && (walk_llrpe_op_s1.stage == $past(op.stage))
+       && (walk_llrpe_op_s1.chunk == $past(op.chunk) + 3'd1)));
+
+  a_op_stage: assert property (@(posedge clk) disable iff (!armed_q)
+    op.valid |->
+      ((op.op inside {OP_F, OP_G}) ? ((op.stage >= 4'd1) && (op.stage <= walk_llrpe_code_log)) :
+       (op.op == OP_COMBINE) ? ((op.stage >= 4'd1) && (op.stage < walk_llrpe_code_log)) :
+       (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO}) ? (op.stage == 4'd0) : 1'b0));
+
+  a_leaf_fields: assert property (@(posedge clk) disable iff (!armed_q)
+    (op.valid && !op_leaf) |-> ((op.leaf == '0) && (op.info == '0)));
+
+  a_leaf_right: assert property (@(posedge clk) disable iff (!armed_q)
+    op_leaf |-> (op.right == op.leaf[0]));
+
+  a_code_log: assert property (@(posedge clk) disable iff (!armed_q)
+    op.valid |-> ((walk_llrpe_code_log >= 4'(CODE_LOG_MIN)) && (walk_llrpe_code_log <= 4'(CODE_LOG_MAX))));
+
+  a_start_idle: assert property (@(posedge clk) disable iff (!armed_q)
+    core_llrpe_start |-> !op.valid);
+
+  // Check the selection timing
+  a_select_slot: assert property (@(posedge clk) disable iff (!armed_q)
+    select_valid |-> op_select);
+
+  a_select_given: assert property (@(posedge clk) disable iff (!armed_q)
+    (op_select && !crc_llrpe_halt) |-> select_valid);
+
+  // Check channel writes and leaf reads
+  if (ROWS < ROW_CODES) begin : g_rows
+    a_row_range: assert property (@(posedge clk) disable iff (!armed_q)
+      rrec_core_wr_valid |-> (rrec_core_wr_row < 5'(ROWS)));
+  end else begin : g_all_rows
+    logic unused_row;
+    assign unused_row = ^{rrec_core_wr_valid, rrec_core_wr_row};
+  end
+
+  a_alpha_known: assert property (@(posedge clk) disable iff (!armed_q)
+    (op_leaf && !crc_llrpe_halt) |-> !$isunknown(llrpe_sort_alpha));
+
+endmodule : tk_llrpe_check
+
+bind tk_llrpe tk_llrpe_check u_llrpe_check (
+  .clk(clk),
+  .rst_n(rst_n),
+  .flush(flush),
+  .core_llrpe_start(core_llrpe_start),
+  .walk_llrpe_op_s1(walk_llrpe_op_s1),
+  .walk_llrpe_code_log(walk_llrpe_code_log),
+  .crc_llrpe_halt(crc_llrpe_halt),
+  .rrec_core_wr_valid(rrec_core_wr_valid),
+  .rrec_core_wr_row(rrec_core_wr_row),
+  .select_valid(sort_core_select.valid),
+  .llrpe_sort_alpha(llrpe_sort_alpha),
+  .ptr_q(ptr_q),
+  .pe_out(pe_out),
+  .stage_hot(stage_hot),
+  .wr_en(wr_en)
+);
