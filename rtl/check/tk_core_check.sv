@@ -1,0 +1,209 @@
+// Decoder core checker
+
+module tk_core_check
+  import tk_pkg::*;
+#(
+    localparam int PSUM_TOP = CODE_MAX + CODE_MAX / 2
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          flush,
+    input logic                          sched_core_start_valid,
+    input logic                          core_sched_start_ready,
+    input logic       [             1:0] job_list_log,
+    input logic                          job_early_term,
+    input logic       [      COST_W-1:0] job_predicted,
+    input logic                          core_out_done_valid,
+    input logic       [      COST_W-1:0] result_measured,
+    input logic                          core_sched_busy,
+    input logic                          op_valid,
+    input tk_op_e                        op_kind,
+    input logic                          op_first,
+    input logic                          op_last,
+    input logic       [CODE_LOG_MAX-1:0] op_leaf,
+    input logic       [             3:0] walk_core_code_log,
+    input logic                          walk_core_end,
+    input tk_select_t                    sort_core_select,
+    input logic       [    LIST_MAX-1:0] sort_crc_live,
+    input logic                          crc_core_halt,
+    input logic       [    PSUM_TOP-1:2] psum_bits             [LIST_MAX],
+    input logic       [      LIST_W-1:0] psum_pointer          [LIST_MAX][1:CODE_LOG_MAX]
+);
+
+  logic start;
+  logic running_q;
+  logic [COST_W-1:0] predicted_q;
+  logic [COST_W-1:0] elapsed_q;
+  logic early_term_q;
+  logic [LIST_MAX-1:0] slot_allowed_q;
+  logic leaf_op;
+  logic leaf_end;
+  logic reset_active;
+
+  assign start = sched_core_start_valid && core_sched_start_ready;
+  assign leaf_op = op_valid && (op_kind inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
+  assign leaf_end = leaf_op && op_last;
+  assign reset_active = !rst_n || flush;
+
+  // Track the running attempt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      predicted_q <= '0;
+      elapsed_q <= '0;
+      early_term_q <= 1'b0;
+      slot_allowed_q <= '0;
+    end else if (flush) begin
+      running_q <= 1'b0;
+      elapsed_q <= '0;
+    end else if (start) begin
+      running_q <= 1'b1;
+      predicted_q <= job_predicted;
+      elapsed_q <= COST_W'(1);
+      early_term_q <= job_early_term;
+      for (int l = 0; l < LIST_MAX; l++) begin
+        slot_allowed_q[l] <= (l < (1 << job_list_log));
+      end
+    end else if (running_q) begin
+      elapsed_q <= elapsed_q + COST_W'(1);
+      if (core_out_done_valid) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
+  // Start handshake
+  a_ready_when_idle :
+  assert property (@(posedge clk) disable iff (reset_active)
+    core_sched_start_ready == !core_sched_busy);
+
+  a_start_only_idle :
+  assert property (@(posedge clk) disable iff (reset_active) start |-> !running_q);
+
+  a_busy_while_running :
+  assert property (@(posedge clk) disable iff (reset_active) core_sched_busy == running_q);
+
+  // Done timing and result
+  a_done_on_prediction :
+  assert property (@(posedge clk) disable iff (reset_active)
+    core_out_done_valid |-> running_q && (elapsed_q == predicted_q));
+
+  a_done_not_late :
+  assert property (@(posedge clk) disable iff (reset_active)
+    running_q && (elapsed_q == predicted_q) |-> core_out_done_valid);
+
+  a_measured :
+  assert property (@(posedge clk) disable iff (reset_active)
+    core_out_done_valid |-> result_measured == predicted_q);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (reset_active)
+    core_out_done_valid |=> !core_out_done_valid);
+
+  a_walk_end_before_done :
+  assert property (@(posedge clk) disable iff (reset_active)
+    walk_core_end |-> ##3 core_out_done_valid);
+
+  // Live paths stay within the list size
+  a_live_bound :
+  assert property (@(posedge clk) disable iff (reset_active)
+    running_q |-> (sort_crc_live & ~slot_allowed_q) == '0);
+
+  a_select_bound :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sort_core_select.valid |-> (sort_core_select.live & ~slot_allowed_q) == '0);
+
+  a_halt_needs_early_term :
+  assert property (@(posedge clk) disable iff (reset_active)
+    crc_core_halt |-> running_q && early_term_q);
+
+  // Pruning and normalization land in the cycle after a leaf
+  a_leaf_gap :
+  assert property (@(posedge clk) disable iff (reset_active) leaf_end |=> !leaf_op);
+
+`ifndef FORMAL
+  // Re-encode every live path's decided leaves and compare its partial sums
+  logic [CODE_MAX-1:0] decided_q[LIST_MAX];
+
+  function automatic logic [CODE_MAX-1:0] polar_encode(input logic [CODE_MAX-1:0] bits,
+                                                       input int size);
+    logic [CODE_MAX-1:0] result;
+    result = bits;
+    for (int half = 1; half < size; half = half * 2) begin
+      for (int i = 0; i < size; i++) begin
+        if ((i & half) == 0) begin
+          result[i] = result[i] ^ result[i+half];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        decided_q[l] <= '0;
+      end
+    end else if (sort_core_select.valid) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        decided_q[l] <= decided_q[sort_core_select.parent[l]];
+        decided_q[l][op_leaf] <= sort_core_select.bit_value[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!reset_active && running_q && !crc_core_halt && leaf_op && op_first) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        for (int t = 1; t <= int'(walk_core_code_log); t++) begin
+          if (sort_crc_live[l] && op_leaf[t-1]) begin
+            automatic int size = 1 << (t - 1);
+            automatic int base = int'(op_leaf) & ~((1 << t) - 1);
+            automatic logic [CODE_MAX-1:0] expected = polar_encode(decided_q[l] >> base, size);
+            automatic logic [LIST_W-1:0] copy = psum_pointer[l][t];
+            for (int k = 0; k < size; k++) begin
+              a_psum_reencode :
+              assert (psum_bits[copy][(1<<t)+k] == expected[k])
+              else
+                $error(
+                    "slot %0d leaf %0d stage %0d bit %0d: partial sum differs from re-encoding",
+                    l,
+                    op_leaf,
+                    t,
+                    k
+                );
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+endmodule : tk_core_check
+
+bind tk_core tk_core_check u_core_check (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .flush                 (flush),
+    .sched_core_start_valid(sched_core_start_valid),
+    .core_sched_start_ready(core_sched_start_ready),
+    .job_list_log          (sched_core_job.list_log),
+    .job_early_term        (sched_core_job.early_term),
+    .job_predicted         (sched_core_job.predicted),
+    .core_out_done_valid   (core_out_done_valid),
+    .result_measured       (core_out_result.measured),
+    .core_sched_busy       (core_sched_busy),
+    .op_valid              (walk_core_op_s1.valid),
+    .op_kind               (walk_core_op_s1.op),
+    .op_first              (walk_core_op_s1.first),
+    .op_last               (walk_core_op_s1.last),
+    .op_leaf               (walk_core_op_s1.leaf),
+    .walk_core_code_log    (walk_core_code_log),
+    .walk_core_end         (walk_core_end),
+    .sort_core_select      (sort_core_select),
+    .sort_crc_live         (sort_crc_live),
+    .crc_core_halt         (crc_core_halt),
+    .psum_bits             (u_psum.psum_q),
+    .psum_pointer          (u_psum.qptr_q)
+);

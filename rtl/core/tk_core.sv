@@ -1,0 +1,146 @@
+// Polar list decoder core
+
+module tk_core
+  import tk_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   flush,
+    input  logic                                   sched_core_start_valid,
+    output logic                                   core_sched_start_ready,
+    input  tk_core_job_t                           sched_core_job,
+    input  logic                                   rrec_core_wr_valid,
+    input  logic            [      4:0]            rrec_core_wr_row,
+    input  logic            [LANES-1:0][LLR_W-1:0] rrec_core_wr_data,
+    input  logic                                   fset_core_wr_valid,
+    input  logic            [      4:0]            fset_core_wr_addr,
+    input  logic            [     63:0]            fset_core_wr_data,
+    output logic                                   core_out_done_valid,
+    output tk_core_result_t                        core_out_result,
+    output logic                                   core_sched_busy
+);
+
+  logic core_start;
+  logic busy_q;
+
+  tk_op_t walk_core_op_s1;
+  logic [3:0] walk_core_code_log;
+  logic walk_core_end;
+  logic walk_core_busy;
+
+  logic [LIST_MAX-1:0][LLR_W-1:0] llrpe_sort_alpha;
+  logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta;
+
+  tk_select_t sort_core_select;
+  logic [LIST_MAX-1:0] sort_crc_live;
+  logic [LIST_MAX-1:0][PM_W-1:0] sort_crc_metric;
+  logic [NORM_W-1:0] sort_crc_norm;
+
+  logic [LIST_MAX-1:0] crc_sort_fail;
+  logic crc_core_halt;
+  logic crc_core_done;
+  tk_core_result_t crc_core_result;
+
+  logic unused_walk;
+
+  assign unused_walk = walk_core_busy;
+
+  // Track the start handshake and busy window
+  assign core_sched_start_ready = !busy_q;
+  assign core_start = sched_core_start_valid && core_sched_start_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else if (flush) begin
+      busy_q <= 1'b0;
+    end else if (core_start) begin
+      busy_q <= 1'b1;
+    end else if (crc_core_done) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  assign core_sched_busy = busy_q;
+  assign core_out_done_valid = crc_core_done;
+  assign core_out_result = crc_core_result;
+
+  tk_walk u_walk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .core_walk_start   (core_start),
+      .fset_core_wr_valid(fset_core_wr_valid),
+      .fset_core_wr_addr (fset_core_wr_addr),
+      .fset_core_wr_data (fset_core_wr_data),
+      .walk_core_op_s1   (walk_core_op_s1),
+      .walk_core_code_log(walk_core_code_log),
+      .walk_core_end     (walk_core_end),
+      .walk_core_busy    (walk_core_busy)
+  );
+
+  tk_llrpe u_llrpe (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush),
+      .core_llrpe_start   (core_start),
+      .walk_llrpe_op_s1   (walk_core_op_s1),
+      .walk_llrpe_code_log(walk_core_code_log),
+      .crc_llrpe_halt     (crc_core_halt),
+      .rrec_core_wr_valid (rrec_core_wr_valid),
+      .rrec_core_wr_row   (rrec_core_wr_row),
+      .rrec_core_wr_data  (rrec_core_wr_data),
+      .sort_core_select   (sort_core_select),
+      .psum_llrpe_beta    (psum_llrpe_beta),
+      .llrpe_sort_alpha   (llrpe_sort_alpha)
+  );
+
+  tk_psum u_psum (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .core_psum_start (core_start),
+      .walk_psum_op_s1 (walk_core_op_s1),
+      .crc_psum_halt   (crc_core_halt),
+      .sort_core_select(sort_core_select),
+      .psum_llrpe_beta (psum_llrpe_beta)
+  );
+
+  tk_sort u_sort (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .core_sort_start   (core_start),
+      .core_sort_list_log(sched_core_job.list_log),
+      .walk_sort_op_s1   (walk_core_op_s1),
+      .crc_sort_halt     (crc_core_halt),
+      .llrpe_sort_alpha  (llrpe_sort_alpha),
+      .crc_sort_fail     (crc_sort_fail),
+      .sort_core_select  (sort_core_select),
+      .sort_crc_live     (sort_crc_live),
+      .sort_crc_metric   (sort_crc_metric),
+      .sort_crc_norm     (sort_crc_norm)
+  );
+
+  tk_crc u_crc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .core_crc_start    (core_start),
+      .core_crc_job      (sched_core_job),
+      .fset_core_wr_valid(fset_core_wr_valid),
+      .fset_core_wr_addr (fset_core_wr_addr),
+      .fset_core_wr_data (fset_core_wr_data),
+      .walk_crc_op_s1    (walk_core_op_s1),
+      .walk_crc_end      (walk_core_end),
+      .sort_core_select  (sort_core_select),
+      .sort_crc_live     (sort_crc_live),
+      .sort_crc_metric   (sort_crc_metric),
+      .sort_crc_norm     (sort_crc_norm),
+      .crc_sort_fail     (crc_sort_fail),
+      .crc_core_halt     (crc_core_halt),
+      .crc_core_done     (crc_core_done),
+      .crc_core_result   (crc_core_result)
+  );
+
+endmodule : tk_core

@@ -1,0 +1,288 @@
+// Path metric sorter
+
+module tk_sort
+  import tk_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 flush,
+    input  logic                                 core_sort_start,
+    input  logic       [         1:0]            core_sort_list_log,
+    input  tk_op_t                               walk_sort_op_s1,
+    input  logic                                 crc_sort_halt,
+    input  logic       [LIST_MAX-1:0][LLR_W-1:0] llrpe_sort_alpha,
+    input  logic       [LIST_MAX-1:0]            crc_sort_fail,
+    output tk_select_t                           sort_core_select,
+    output logic       [LIST_MAX-1:0]            sort_crc_live,
+    output logic       [LIST_MAX-1:0][ PM_W-1:0] sort_crc_metric,
+    output logic       [  NORM_W-1:0]            sort_crc_norm
+);
+
+  localparam int CANDS = 2 * LIST_MAX;
+  localparam int RANK_W = LIST_W + 1;
+  localparam int SUM_W = PM_W + 1;
+
+  logic [1:0] list_log_start;
+  logic [1:0] list_log_q;
+  logic [RANK_W-1:0] list_size;
+  logic [LIST_MAX-1:0] slot_enable;
+
+  logic leaf_frozen;
+  logic info_metric;
+  logic info_compare;
+  logic info_select;
+  logic leaf_end;
+
+  logic [LIST_MAX-1:0] live_q;
+  logic [LIST_MAX-1:0][PM_W-1:0] metric_q;
+  logic [NORM_W-1:0] norm_q;
+  logic norm_pending_q;
+
+  logic [LIST_MAX-1:0][PM_W-1:0] penalty_zero;
+  logic [LIST_MAX-1:0][PM_W-1:0] penalty_one;
+  logic [LIST_MAX-1:0][PM_W-1:0] frozen_metric;
+
+  logic [CANDS-1:0][PM_W-1:0] cand_metric;
+  logic [CANDS-1:0] cand_valid;
+  logic [CANDS-1:0][PM_W-1:0] cand_metric_q;
+  logic [CANDS-1:0] cand_valid_q;
+
+  logic [CANDS-1:0][CANDS-1:0] ahead;
+  logic [CANDS-1:0][RANK_W-1:0] rank;
+  logic [CANDS-1:0] survive;
+  logic [CANDS-1:0] survive_q;
+  logic [LIST_MAX-1:0] keep;
+  logic [LIST_MAX-1:0] pair;
+  logic [LIST_MAX-1:0] slot_free;
+  logic [LIST_MAX-1:0][RANK_W-1:0] free_before;
+  logic [LIST_MAX-1:0][RANK_W-1:0] pair_before;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] take;
+
+  logic [LIST_MAX-1:0] select_live;
+  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent;
+  logic [LIST_MAX-1:0] select_bit;
+  logic [LIST_MAX-1:0][PM_W-1:0] select_metric;
+
+  logic [LIST_MAX-1:0] pruned_live;
+  logic normalize;
+  logic unused_op;
+
+  // Clamp the list size to the build
+  if (LIST_W >= 3) begin : g_list_full
+    assign list_log_start = core_sort_list_log;
+  end else begin : g_list_clamp
+    assign list_log_start = (core_sort_list_log > 2'(LIST_W)) ? 2'(LIST_W) : core_sort_list_log;
+  end
+
+  assign list_size = RANK_W'(1) << list_log_q;
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_slot_enable
+    assign slot_enable[l] = (RANK_W'(l) < list_size);
+  end
+
+  // Decode the leaf operations
+  assign leaf_frozen = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_FROZEN) &&
+      !crc_sort_halt;
+  assign info_metric = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
+      (walk_sort_op_s1.chunk == 3'd0) && !crc_sort_halt;
+  assign info_compare = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
+      (walk_sort_op_s1.chunk == 3'd1) && !crc_sort_halt;
+  assign info_select = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
+      (walk_sort_op_s1.chunk == 3'd2) && !crc_sort_halt;
+  assign leaf_end = leaf_frozen || info_select;
+
+  assign unused_op = ^{walk_sort_op_s1.stage, walk_sort_op_s1.first, walk_sort_op_s1.last,
+      walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info};
+
+  // Form penalties and candidate metrics
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_penalty
+    logic negative;
+    logic [LLR_W-1:0] magnitude;
+    logic [SUM_W-1:0] sum_zero;
+    logic [SUM_W-1:0] sum_one;
+
+    assign negative = llrpe_sort_alpha[l][LLR_W-1];
+    assign magnitude = negative ? (~llrpe_sort_alpha[l] + LLR_W'(1)) : llrpe_sort_alpha[l];
+    assign penalty_zero[l] = negative ? PM_W'(magnitude) : '0;
+    assign penalty_one[l] = negative ? '0 : PM_W'(magnitude);
+
+    assign sum_zero = {1'b0, metric_q[l]} + {1'b0, penalty_zero[l]};
+    assign sum_one = {1'b0, metric_q[l]} + {1'b0, penalty_one[l]};
+
+    assign frozen_metric[l] = sum_zero[PM_W] ? PM_W'(PM_MAX) : sum_zero[PM_W-1:0];
+    assign cand_metric[2*l] = frozen_metric[l];
+    assign cand_metric[2*l+1] = sum_one[PM_W] ? PM_W'(PM_MAX) : sum_one[PM_W-1:0];
+    assign cand_valid[2*l] = live_q[l] && slot_enable[l];
+    assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
+  end
+
+  // Register the candidates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= '0;
+    end else if (flush) begin
+      cand_valid_q <= '0;
+    end else if (info_metric) begin
+      cand_valid_q <= cand_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_metric) begin
+      cand_metric_q <= cand_metric;
+    end
+  end
+
+  // Compare every candidate pair, ties to the lower index
+  for (genvar i = 0; i < CANDS; i++) begin : g_ahead_row
+    for (genvar j = 0; j < CANDS; j++) begin : g_ahead_col
+      if (j < i) begin : g_lower
+        assign ahead[i][j] = cand_valid_q[j] && (cand_metric_q[j] <= cand_metric_q[i]);
+      end else if (j > i) begin : g_upper
+        assign ahead[i][j] = cand_valid_q[j] && (cand_metric_q[j] < cand_metric_q[i]);
+      end else begin : g_self
+        assign ahead[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // Rank the candidates and keep the first L
+  always_comb begin
+    for (int i = 0; i < CANDS; i++) begin
+      rank[i] = '0;
+      for (int j = 0; j < CANDS; j++) begin
+        rank[i] = rank[i] + RANK_W'(ahead[i][j]);
+      end
+      survive[i] = cand_valid_q[i] && (rank[i] < list_size);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      survive_q <= '0;
+    end else if (flush) begin
+      survive_q <= '0;
+    end else if (info_compare) begin
+      survive_q <= survive;
+    end
+  end
+
+  // Count free slots and double survivors
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      keep[l] = survive_q[2*l] || survive_q[2*l+1];
+      pair[l] = survive_q[2*l] && survive_q[2*l+1];
+      slot_free[l] = slot_enable[l] && !keep[l];
+    end
+  end
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_prefix
+    always_comb begin
+      free_before[l] = '0;
+      pair_before[l] = '0;
+      for (int k = 0; k < l; k++) begin
+        free_before[l] = free_before[l] + RANK_W'(slot_free[k]);
+        pair_before[l] = pair_before[l] + RANK_W'(pair[k]);
+      end
+    end
+  end
+
+  // Hand free slots to second survivors in order
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      for (int p = 0; p < LIST_MAX; p++) begin
+        take[l][p] = slot_free[l] && pair[p] && (free_before[l] == pair_before[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      select_live[l] = keep[l] || (|take[l]);
+      select_parent[l] = '0;
+      select_bit[l] = 1'b0;
+      select_metric[l] = '0;
+      if (keep[l]) begin
+        select_parent[l] = LIST_W'(l);
+        select_bit[l] = !survive_q[2*l];
+        select_metric[l] = survive_q[2*l] ? cand_metric_q[2*l] : cand_metric_q[2*l+1];
+      end else begin
+        for (int p = 0; p < LIST_MAX; p++) begin
+          if (take[l][p]) begin
+            select_parent[l] = select_parent[l] | LIST_W'(p);
+            select_metric[l] = select_metric[l] | cand_metric_q[2*p+1];
+          end
+        end
+        select_bit[l] = |take[l];
+        if (!(|take[l])) begin
+          select_parent[l] = LIST_W'(l);
+        end
+      end
+    end
+  end
+
+  assign sort_core_select.valid = info_select;
+  assign sort_core_select.live = select_live;
+  assign sort_core_select.parent = select_parent;
+  assign sort_core_select.bit_value = select_bit;
+
+  // Normalize in the cycle after a leaf, together with pruning, so only the
+  // paths that passed the CRC count. No leaf follows a leaf directly, so no
+  // one reads the metrics in between.
+  assign pruned_live = live_q & ~crc_sort_fail;
+
+  always_comb begin
+    normalize = norm_pending_q && (|pruned_live);
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (pruned_live[l] && !metric_q[l][PM_W-1]) begin
+        normalize = 1'b0;
+      end
+    end
+  end
+
+  // Update path state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      metric_q <= '0;
+      norm_q <= '0;
+      norm_pending_q <= 1'b0;
+      list_log_q <= '0;
+    end else if (flush) begin
+      live_q <= '0;
+      metric_q <= '0;
+      norm_q <= '0;
+      norm_pending_q <= 1'b0;
+      list_log_q <= '0;
+    end else if (core_sort_start) begin
+      live_q <= LIST_MAX'(1);
+      metric_q <= '0;
+      norm_q <= '0;
+      norm_pending_q <= 1'b0;
+      list_log_q <= list_log_start;
+    end else begin
+      norm_pending_q <= leaf_end;
+      if (info_select) begin
+        live_q   <= select_live;
+        metric_q <= select_metric;
+      end else begin
+        live_q <= pruned_live;
+        if (leaf_frozen) begin
+          metric_q <= frozen_metric;
+        end else if (normalize) begin
+          for (int l = 0; l < LIST_MAX; l++) begin
+            metric_q[l][PM_W-1] <= 1'b0;
+          end
+        end
+      end
+      if (normalize && (norm_q != '1)) begin
+        norm_q <= norm_q + NORM_W'(1);
+      end
+    end
+  end
+
+  assign sort_crc_live   = live_q;
+  assign sort_crc_metric = metric_q;
+  assign sort_crc_norm   = norm_q;
+
+endmodule : tk_sort
