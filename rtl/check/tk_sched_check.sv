@@ -1,0 +1,349 @@
+// Scheduler checker
+
+module tk_sched_check
+  import tk_pkg::*;
+(
+  input logic                                   clk,
+  input logic                                   rst_n,
+  input logic                                   flush,
+  input logic [CYCLE_W-1:0]                     now,
+  input logic                                   llrbuf_sched_trigger_valid,
+  input logic [CARRIER_W-1:0]                   llrbuf_sched_trigger_carrier,
+  input logic                                   llrbuf_sched_trigger_bank,
+  input logic                                   sched_llrbuf_done_valid,
+  input logic [CARRIER_W-1:0]                   sched_llrbuf_done_carrier,
+  input logic                                   sched_llrbuf_done_bank,
+  input logic                                   sched_fset_pred_valid,
+  input logic                                   fset_sched_pred_ready,
+  input tk_set_key_t                            sched_fset_pred_key,
+  input logic                                   sched_fset_load_valid,
+  input logic                                   fset_sched_load_ready,
+  input logic                                   sched_fset_load_core,
+  input tk_set_key_t                            sched_fset_load_key,
+  input logic                                   sched_rrec_valid,
+  input logic                                   rrec_sched_ready,
+  input tk_rrec_job_t                           sched_rrec_job,
+  input logic [1:0]                             sched_core_start_valid,
+  input logic [1:0]                             core_sched_start_ready,
+  input tk_core_job_t                           sched_core_job,
+  input logic [1:0]                             core_sched_busy,
+  input logic                                   sched_out_release_valid,
+  input logic                                   out_sched_release_ready,
+  input logic [CARRIER_W-1:0]                   sched_out_release_carrier,
+  input logic [ATTEMPT_W-1:0]                   sched_out_release_attempt,
+  input logic                                   sched_out_release_last,
+  input logic                                   sched_out_release_reject,
+  input logic [CYCLE_W-1:0]                     sched_out_release_cycle,
+  input logic                                   plan_check_valid,
+  input logic [CARRIER_W-1:0]                   plan_check_carrier,
+  input logic [ATTEMPT_W-1:0]                   plan_check_attempt,
+  input logic [CYCLE_W-1:0]                     plan_check_start,
+  input logic                                   plan_check_core,
+  input logic                                   expand_plan_commit,
+  input logic [CARRIER_W-1:0]                   expand_plan_carrier,
+  input logic [ATTEMPT_MAX-1:0]                 expand_plan_valid_map,
+  input logic                                   expand_release_insert_list,
+  input logic [CARRIER_W-1:0]                   expand_release_carrier,
+  input logic [ATTEMPT_W:0]                     expand_release_query_count,
+  input logic [2*CARRIERS-1:0]                  window_valid,
+  input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_start,
+  input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_end,
+  input logic [3:0]                             trigger_write,
+  input logic [3:0]                             trigger_read
+);
+
+  localparam int unsigned Slots = 2 * CARRIERS;
+  localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
+
+  logic reset_active;
+
+  assign reset_active = !rst_n || flush;
+
+  function automatic logic is_before(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
+    return $signed(a - b) < 0;
+  endfunction
+
+  // Handshakes hold until taken
+  a_pred_hold :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sched_fset_pred_valid && !fset_sched_pred_ready
+    |=> sched_fset_pred_valid && $stable(sched_fset_pred_key));
+
+  a_load_hold :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sched_fset_load_valid && !fset_sched_load_ready
+    |=> sched_fset_load_valid && $stable(sched_fset_load_key) && $stable(sched_fset_load_core));
+
+  a_rrec_hold :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sched_rrec_valid && !rrec_sched_ready |=> sched_rrec_valid && $stable(sched_rrec_job));
+
+  a_release_hold :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sched_out_release_valid && !out_sched_release_ready
+    |=> sched_out_release_valid && $stable(sched_out_release_cycle)
+        && $stable(sched_out_release_carrier) && $stable(sched_out_release_attempt));
+
+  for (genvar k = 0; k < 2; k++) begin : g_core_hold
+    a_start_hold :
+    assert property (@(posedge clk) disable iff (reset_active)
+      sched_core_start_valid[k] && !core_sched_start_ready[k]
+      |=> sched_core_start_valid[k] && $stable(sched_core_job));
+  end
+
+  a_one_start :
+  assert property (@(posedge clk) disable iff (reset_active)
+    !(sched_core_start_valid[0] && sched_core_start_valid[1]));
+
+  a_trigger_queue_bound :
+  assert property (@(posedge clk) disable iff (reset_active)
+    trigger_write - trigger_read <= 4'(Slots));
+
+  // Windows never overlap
+  for (genvar i = 0; i < Slots; i++) begin : g_window_i
+    for (genvar j = i + 1; j < Slots; j++) begin : g_window_j
+      a_window_disjoint :
+      assert property (@(posedge clk) disable iff (reset_active)
+        window_valid[i] && window_valid[j]
+        |-> !(is_before(window_start[i], window_end[j])
+              && is_before(window_start[j], window_end[i])));
+    end
+  end
+
+  // Release commands in time order and never early
+  logic release_fire;
+  logic release_seen_q;
+  logic [CYCLE_W-1:0] release_last_q;
+
+  assign release_fire = sched_out_release_valid && out_sched_release_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_seen_q <= 1'b0;
+      release_last_q <= '0;
+    end else if (flush) begin
+      release_seen_q <= 1'b0;
+    end else if (release_fire) begin
+      release_seen_q <= 1'b1;
+      release_last_q <= sched_out_release_cycle;
+    end
+  end
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_fire && release_seen_q |-> is_before(release_last_q, sched_out_release_cycle));
+
+  a_release_not_early :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_fire |-> !is_before(now, sched_out_release_cycle - OutPrep));
+
+  a_reject_last :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_fire && sched_out_release_reject |-> sched_out_release_last
+    && sched_out_release_attempt == '0);
+
+  // One release command per admitted attempt, in attempt order
+  logic [CARRIERS-1:0] list_open_q;
+  logic [CARRIERS-1:0][ATTEMPT_W:0] list_next_q;
+  logic [CARRIERS-1:0][ATTEMPT_W:0] list_count_q;
+  logic [ATTEMPT_W:0] release_next;
+  logic [ATTEMPT_W:0] release_count;
+
+  assign release_next = list_next_q[sched_out_release_carrier];
+  assign release_count = list_count_q[sched_out_release_carrier];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_open_q <= '0;
+      list_next_q <= '0;
+      list_count_q <= '0;
+    end else if (flush) begin
+      list_open_q <= '0;
+    end else begin
+      if (release_fire && !sched_out_release_reject) begin
+        list_next_q[sched_out_release_carrier] <= release_next + 1'b1;
+        if (sched_out_release_last) begin
+          list_open_q[sched_out_release_carrier] <= 1'b0;
+        end
+      end
+      if (expand_release_insert_list) begin
+        list_open_q[expand_release_carrier] <= 1'b1;
+        list_next_q[expand_release_carrier] <= '0;
+        list_count_q[expand_release_carrier] <= expand_release_query_count;
+      end
+    end
+  end
+
+  a_list_admit_closed :
+  assert property (@(posedge clk) disable iff (reset_active)
+    expand_release_insert_list |-> !list_open_q[expand_release_carrier]);
+
+  a_release_of_open_list :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_fire && !sched_out_release_reject
+    |-> list_open_q[sched_out_release_carrier]
+        && {1'b0, sched_out_release_attempt} == release_next
+        && sched_out_release_last == (release_next + 1'b1 == release_count));
+
+  // Every trigger ends in exactly one list-done
+  logic [CARRIERS-1:0][1:0] trigger_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_open_q <= '0;
+    end else if (flush) begin
+      trigger_open_q <= '0;
+    end else begin
+      if (sched_llrbuf_done_valid) begin
+        trigger_open_q[sched_llrbuf_done_carrier][sched_llrbuf_done_bank] <= 1'b0;
+      end
+      if (llrbuf_sched_trigger_valid) begin
+        trigger_open_q[llrbuf_sched_trigger_carrier][llrbuf_sched_trigger_bank] <= 1'b1;
+      end
+    end
+  end
+
+  a_trigger_once :
+  assert property (@(posedge clk) disable iff (reset_active)
+    llrbuf_sched_trigger_valid
+    |-> !trigger_open_q[llrbuf_sched_trigger_carrier][llrbuf_sched_trigger_bank]);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sched_llrbuf_done_valid
+    |-> trigger_open_q[sched_llrbuf_done_carrier][sched_llrbuf_done_bank]);
+
+`ifndef FORMAL
+  // Planned starts, admitted at the commit of their list
+  localparam int unsigned Entries = CARRIERS * ATTEMPT_MAX;
+
+  logic [CYCLE_W-1:0] planned_start_q[Entries];
+  logic planned_core_q[Entries];
+  logic [Entries-1:0] admitted_q;
+  logic start_fire;
+  logic start_core;
+  logic [STORE_ADDR_W-1:0] start_slot;
+  logic [STORE_ADDR_W-1:0] plan_slot;
+
+  assign start_fire = (sched_core_start_valid & core_sched_start_ready) != '0;
+  assign start_core = sched_core_start_valid[1];
+  assign start_slot = {sched_core_job.carrier, 5'd0} + {1'b0, sched_core_job.carrier, 4'd0}
+                      + {2'b0, sched_core_job.attempt};
+  assign plan_slot = {plan_check_carrier, 5'd0} + {1'b0, plan_check_carrier, 4'd0}
+                     + {2'b0, plan_check_attempt};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= '0;
+    end else if (flush) begin
+      admitted_q <= '0;
+    end else begin
+      if (plan_check_valid) begin
+        planned_start_q[plan_slot] <= plan_check_start;
+        planned_core_q[plan_slot] <= plan_check_core;
+      end
+      if (expand_plan_commit) begin
+        for (int a = 0; a < ATTEMPT_MAX; a++) begin
+          if (expand_plan_valid_map[a]) begin
+            admitted_q[int'(expand_plan_carrier) * ATTEMPT_MAX + a] <= 1'b1;
+          end
+        end
+      end
+      if (start_fire) begin
+        admitted_q[start_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_start_admitted :
+  assert property (@(posedge clk) disable iff (reset_active)
+    start_fire |-> admitted_q[start_slot] && planned_core_q[start_slot] == start_core);
+
+  a_start_in_time :
+  assert property (@(posedge clk) disable iff (reset_active)
+    start_fire |-> !is_before(planned_start_q[start_slot], now));
+
+  // Each core is busy for exactly the predicted length
+  for (genvar k = 0; k < 2; k++) begin : g_core_length
+    logic armed_q;
+    logic [COST_W:0] left_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        armed_q <= 1'b0;
+        left_q <= '0;
+      end else if (flush) begin
+        armed_q <= 1'b0;
+      end else if (sched_core_start_valid[k] && core_sched_start_ready[k]) begin
+        armed_q <= 1'b1;
+        left_q <= {1'b0, sched_core_job.predicted};
+      end else if (armed_q) begin
+        if (left_q == '0) begin
+          armed_q <= 1'b0;
+        end else begin
+          left_q <= left_q - 1'b1;
+        end
+      end
+    end
+
+    a_core_busy :
+    assert property (@(posedge clk) disable iff (reset_active)
+      armed_q && left_q != '0 |-> core_sched_busy[k]);
+
+    a_core_done :
+    assert property (@(posedge clk) disable iff (reset_active)
+      armed_q && left_q == '0 |-> !core_sched_busy[k]);
+  end
+`endif
+
+endmodule : tk_sched_check
+
+bind tk_sched tk_sched_check u_sched_check (
+  .clk                         (clk),
+  .rst_n                       (rst_n),
+  .flush                       (flush),
+  .now                         (sched_all_now),
+  .llrbuf_sched_trigger_valid  (llrbuf_sched_trigger_valid),
+  .llrbuf_sched_trigger_carrier(llrbuf_sched_trigger_carrier),
+  .llrbuf_sched_trigger_bank   (llrbuf_sched_trigger_bank),
+  .sched_llrbuf_done_valid     (sched_llrbuf_done_valid),
+  .sched_llrbuf_done_carrier   (sched_llrbuf_done_carrier),
+  .sched_llrbuf_done_bank      (sched_llrbuf_done_bank),
+  .sched_fset_pred_valid       (sched_fset_pred_valid),
+  .fset_sched_pred_ready       (fset_sched_pred_ready),
+  .sched_fset_pred_key         (sched_fset_pred_key),
+  .sched_fset_load_valid       (sched_fset_load_valid),
+  .fset_sched_load_ready       (fset_sched_load_ready),
+  .sched_fset_load_core        (sched_fset_load_core),
+  .sched_fset_load_key         (sched_fset_load_key),
+  .sched_rrec_valid            (sched_rrec_valid),
+  .rrec_sched_ready            (rrec_sched_ready),
+  .sched_rrec_job              (sched_rrec_job),
+  .sched_core_start_valid      (sched_core_start_valid),
+  .core_sched_start_ready      (core_sched_start_ready),
+  .sched_core_job              (sched_core_job),
+  .core_sched_busy             (core_sched_busy),
+  .sched_out_release_valid     (sched_out_release_valid),
+  .out_sched_release_ready     (out_sched_release_ready),
+  .sched_out_release_carrier   (sched_out_release_carrier),
+  .sched_out_release_attempt   (sched_out_release_attempt),
+  .sched_out_release_last      (sched_out_release_last),
+  .sched_out_release_reject    (sched_out_release_reject),
+  .sched_out_release_cycle     (sched_out_release_cycle),
+  .plan_check_valid            (plan_check_valid),
+  .plan_check_carrier          (plan_check_carrier),
+  .plan_check_attempt          (plan_check_attempt),
+  .plan_check_start            (plan_check_start),
+  .plan_check_core             (plan_check_core),
+  .expand_plan_commit          (expand_plan_commit),
+  .expand_plan_carrier         (expand_plan_carrier),
+  .expand_plan_valid_map       (expand_plan_valid_map),
+  .expand_release_insert_list  (expand_release_insert_list),
+  .expand_release_carrier      (expand_release_carrier),
+  .expand_release_query_count  (expand_release_query_count),
+  .window_valid                (u_release.valid_q),
+  .window_start                (u_release.start_q),
+  .window_end                  (u_release.end_q),
+  .trigger_write               (u_expand.trig_wr_q),
+  .trigger_read                (u_expand.trig_rd_q)
+);

@@ -1,0 +1,442 @@
+// Deadline scheduler
+
+module tk_sched
+  import tk_pkg::*;
+(
+  input  logic                                      clk,
+  input  logic                                      rst_n,
+  input  logic                                      flush,
+  input  logic                                      tb_strobe,
+  input  logic [31:0]                               tb_count,
+  input  tk_carrier_cfg_t [CARRIERS-1:0]            regs_all_cfg,
+  output logic [CARRIER_W-1:0]                      sched_regs_cand_carrier,
+  output logic [CAND_W-1:0]                         sched_regs_cand_index,
+  input  tk_cand_t                                  regs_sched_cand,
+  output logic [CARRIERS-1:0]                       sched_regs_expanding,
+  output logic                                      sched_regs_slot_start,
+  output logic [31:0]                               sched_regs_slot_count,
+  output logic [CYCLE_W-1:0]                        sched_regs_slot_cycle,
+  output logic                                      sched_regs_slot_seen,
+  output logic [CYCLE_W-1:0]                        sched_all_now,
+  output logic [CARRIERS-1:0]                       sched_regs_in_flight,
+  output logic [CARRIERS-1:0]                       sched_regs_reject,
+  output logic [1:0]                                sched_regs_decode,
+  input  logic                                      llrbuf_sched_trigger_valid,
+  input  logic [CARRIER_W-1:0]                      llrbuf_sched_trigger_carrier,
+  input  logic                                      llrbuf_sched_trigger_bank,
+  output logic                                      sched_llrbuf_done_valid,
+  output logic [CARRIER_W-1:0]                      sched_llrbuf_done_carrier,
+  output logic                                      sched_llrbuf_done_bank,
+  output logic                                      sched_fset_pred_valid,
+  input  logic                                      fset_sched_pred_ready,
+  output tk_set_key_t                               sched_fset_pred_key,
+  input  logic                                      fset_sched_pred_valid,
+  input  logic [3:0]                                fset_sched_pred_code_log,
+  input  tk_rm_e                                    fset_sched_pred_rm,
+  input  logic [COST_W-1:0]                         fset_sched_pred_cycles,
+  input  logic [1:0]                                fset_sched_pred_entry,
+  input  logic                                      fset_sched_pred_pinned,
+  output logic                                      sched_fset_unpin_valid,
+  output logic [1:0]                                sched_fset_unpin_entry,
+  output logic                                      sched_fset_load_valid,
+  input  logic                                      fset_sched_load_ready,
+  output logic                                      sched_fset_load_core,
+  output tk_set_key_t                               sched_fset_load_key,
+  output logic [1:0]                                sched_fset_load_entry,
+  output logic                                      sched_fset_load_pinned,
+  input  logic                                      fset_sched_load_done,
+  output logic                                      sched_rrec_valid,
+  input  logic                                      rrec_sched_ready,
+  output tk_rrec_job_t                              sched_rrec_job,
+  input  logic                                      rrec_sched_done,
+  output logic [1:0]                                sched_core_start_valid,
+  input  logic [1:0]                                core_sched_start_ready,
+  output tk_core_job_t                              sched_core_job,
+  input  logic [1:0]                                core_sched_busy,
+  output logic                                      sched_out_ctx_valid,
+  output logic [CARRIER_W-1:0]                      sched_out_ctx_carrier,
+  output tk_list_ctx_t                              sched_out_ctx,
+  output logic                                      sched_out_reject_valid,
+  output logic [CARRIER_W-1:0]                      sched_out_reject_carrier,
+  output tk_reason_e                                sched_out_reject_reason,
+  output logic [31:0]                               sched_out_reject_timestamp,
+  output logic [1:0]                                sched_out_reject_list_log,
+  output logic                                      sched_out_release_valid,
+  input  logic                                      out_sched_release_ready,
+  output logic [CARRIER_W-1:0]                      sched_out_release_carrier,
+  output logic [ATTEMPT_W-1:0]                      sched_out_release_attempt,
+  output tk_attempt_t                               sched_out_release_fields,
+  output logic                                      sched_out_release_last,
+  output logic                                      sched_out_release_reject,
+  output logic [CYCLE_W-1:0]                        sched_out_release_cycle,
+  input  logic                                      out_sched_list_done_valid,
+  input  logic [CARRIER_W-1:0]                      out_sched_list_done_carrier
+);
+
+  // Attempt memory word
+  typedef struct packed {
+    logic [2:0] spare;
+    tk_rm_e rm;
+    logic [3:0] code_log;
+    logic [1:0] entry;
+    logic pinned;
+    tk_attempt_t attempt;
+  } word_t;
+
+  localparam int unsigned WordW = $bits(word_t);
+
+  // Cycle counter, never flushed
+  logic [CYCLE_W-1:0] now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign sched_all_now = now_q;
+
+  // Slot start, kept over a flush
+  logic slot_hit;
+
+  assign slot_hit = tb_strobe && tb_count[3:0] == 4'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_regs_slot_start <= 1'b0;
+      sched_regs_slot_count <= '0;
+      sched_regs_slot_cycle <= '0;
+      sched_regs_slot_seen <= 1'b0;
+    end else begin
+      sched_regs_slot_start <= slot_hit;
+      if (slot_hit) begin
+        sched_regs_slot_count <= tb_count;
+        sched_regs_slot_cycle <= now_q;
+        sched_regs_slot_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Attempt memory requesters, planner first
+  logic plan_mem_req;
+  logic [STORE_ADDR_W-1:0] plan_mem_addr;
+  logic release_mem_req;
+  logic [STORE_ADDR_W-1:0] release_mem_addr;
+  logic dispatch_mem_req;
+  logic [STORE_ADDR_W-1:0] dispatch_mem_addr;
+  logic expand_mem_req;
+  logic [STORE_ADDR_W-1:0] expand_mem_addr;
+  tk_attempt_t expand_mem_attempt;
+  logic expand_mem_pinned;
+  logic [1:0] expand_mem_entry;
+  logic [3:0] expand_mem_code_log;
+  tk_rm_e expand_mem_rm;
+  logic mem_plan_grant;
+  logic mem_release_grant;
+  logic mem_dispatch_grant;
+  logic mem_expand_grant;
+  logic mem_en;
+  logic mem_we;
+  logic [STORE_ADDR_W-1:0] mem_addr;
+  word_t mem_wdata;
+  word_t mem_rdata;
+  logic [WordW-1:0] mem_rdata_raw;
+
+  assign mem_plan_grant = plan_mem_req;
+  assign mem_release_grant = release_mem_req && !plan_mem_req;
+  assign mem_dispatch_grant = dispatch_mem_req && !plan_mem_req && !release_mem_req;
+  assign mem_expand_grant = expand_mem_req && !plan_mem_req && !release_mem_req
+                            && !dispatch_mem_req;
+
+  always_comb begin
+    mem_en = plan_mem_req || release_mem_req || dispatch_mem_req || expand_mem_req;
+    mem_we = mem_expand_grant;
+    mem_addr = expand_mem_addr;
+    if (mem_plan_grant) begin
+      mem_addr = plan_mem_addr;
+    end else if (mem_release_grant) begin
+      mem_addr = release_mem_addr;
+    end else if (mem_dispatch_grant) begin
+      mem_addr = dispatch_mem_addr;
+    end
+    mem_wdata = '{
+      spare: '0,
+      rm: expand_mem_rm,
+      code_log: expand_mem_code_log,
+      entry: expand_mem_entry,
+      pinned: expand_mem_pinned,
+      attempt: expand_mem_attempt
+    };
+  end
+
+  tk_ram_sp #(
+    .WIDTH(WordW),
+    .DEPTH(STORE_ENTRIES)
+  ) u_attempt_mem (
+    .clk(clk),
+    .en(mem_en),
+    .we(mem_we),
+    .addr(mem_addr),
+    .wdata(mem_wdata),
+    .rdata(mem_rdata_raw)
+  );
+
+  assign mem_rdata = word_t'(mem_rdata_raw);
+
+  // Unit links
+  logic [CARRIERS-1:0] release_expand_busy;
+  logic [CARRIERS-1:0] release_expand_reject_waiting;
+  logic release_expand_overlap;
+  logic release_expand_gap_done;
+  logic expand_release_query_valid;
+  logic [CYCLE_W-1:0] expand_release_query_deadline;
+  logic [ATTEMPT_W:0] expand_release_query_count;
+  logic expand_release_gap_valid;
+  logic [CYCLE_W-1:0] expand_release_gap_deadline;
+  logic expand_release_gap_seen;
+  logic expand_release_insert_list;
+  logic expand_release_insert_reject;
+  logic [CARRIER_W-1:0] expand_release_carrier;
+  logic expand_plan_start;
+  logic [ATTEMPT_W:0] expand_plan_count;
+  logic [ATTEMPT_MAX-1:0] expand_plan_valid_map;
+  logic [CYCLE_W-1:0] expand_plan_deadline;
+  logic [CARRIER_W-1:0] expand_plan_carrier;
+  logic expand_plan_commit;
+  logic plan_expand_done;
+  logic plan_expand_miss;
+  logic [ATTEMPT_MAX-1:0] plan_expand_core_map;
+  logic expand_dispatch_admit;
+  logic [CARRIER_W-1:0] expand_dispatch_carrier;
+  logic [ATTEMPT_MAX-1:0] expand_dispatch_valid_map;
+  logic [ATTEMPT_MAX-1:0] expand_dispatch_core_map;
+  tk_list_ctx_t expand_dispatch_ctx;
+  logic expand_dispatch_bank;
+  logic [1:0] expand_dispatch_window_base;
+  logic expand_top_done_req;
+  logic [CARRIER_W-1:0] expand_top_done_carrier;
+  logic expand_top_done_bank;
+  logic top_expand_done_ack;
+  logic dispatch_top_done_valid;
+  logic [CARRIER_W-1:0] dispatch_top_done_carrier;
+  logic dispatch_top_done_bank;
+  logic plan_check_valid;
+  logic [CARRIER_W-1:0] plan_check_carrier;
+  logic [ATTEMPT_W-1:0] plan_check_attempt;
+  logic [CYCLE_W-1:0] plan_check_start;
+  logic plan_check_core;
+
+  tk_sched_expand u_expand (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .now(now_q),
+    .slot_seen(sched_regs_slot_seen),
+    .slot_count(sched_regs_slot_count),
+    .slot_cycle(sched_regs_slot_cycle),
+    .regs_all_cfg(regs_all_cfg),
+    .sched_regs_cand_carrier(sched_regs_cand_carrier),
+    .sched_regs_cand_index(sched_regs_cand_index),
+    .regs_sched_cand(regs_sched_cand),
+    .sched_regs_expanding(sched_regs_expanding),
+    .sched_regs_in_flight(sched_regs_in_flight),
+    .sched_regs_reject(sched_regs_reject),
+    .llrbuf_sched_trigger_valid(llrbuf_sched_trigger_valid),
+    .llrbuf_sched_trigger_carrier(llrbuf_sched_trigger_carrier),
+    .llrbuf_sched_trigger_bank(llrbuf_sched_trigger_bank),
+    .sched_fset_pred_valid(sched_fset_pred_valid),
+    .fset_sched_pred_ready(fset_sched_pred_ready),
+    .sched_fset_pred_key(sched_fset_pred_key),
+    .fset_sched_pred_valid(fset_sched_pred_valid),
+    .fset_sched_pred_code_log(fset_sched_pred_code_log),
+    .fset_sched_pred_rm(fset_sched_pred_rm),
+    .fset_sched_pred_cycles(fset_sched_pred_cycles),
+    .fset_sched_pred_entry(fset_sched_pred_entry),
+    .fset_sched_pred_pinned(fset_sched_pred_pinned),
+    .sched_fset_unpin_valid(sched_fset_unpin_valid),
+    .sched_fset_unpin_entry(sched_fset_unpin_entry),
+    .sched_out_ctx_valid(sched_out_ctx_valid),
+    .sched_out_ctx_carrier(sched_out_ctx_carrier),
+    .sched_out_ctx(sched_out_ctx),
+    .sched_out_reject_valid(sched_out_reject_valid),
+    .sched_out_reject_carrier(sched_out_reject_carrier),
+    .sched_out_reject_reason(sched_out_reject_reason),
+    .sched_out_reject_timestamp(sched_out_reject_timestamp),
+    .sched_out_reject_list_log(sched_out_reject_list_log),
+    .expand_mem_req(expand_mem_req),
+    .expand_mem_addr(expand_mem_addr),
+    .expand_mem_attempt(expand_mem_attempt),
+    .expand_mem_pinned(expand_mem_pinned),
+    .expand_mem_entry(expand_mem_entry),
+    .expand_mem_code_log(expand_mem_code_log),
+    .expand_mem_rm(expand_mem_rm),
+    .mem_expand_grant(mem_expand_grant),
+    .release_expand_busy(release_expand_busy),
+    .release_expand_reject_waiting(release_expand_reject_waiting),
+    .release_expand_overlap(release_expand_overlap),
+    .release_expand_gap_done(release_expand_gap_done),
+    .expand_release_query_valid(expand_release_query_valid),
+    .expand_release_query_deadline(expand_release_query_deadline),
+    .expand_release_query_count(expand_release_query_count),
+    .expand_release_gap_valid(expand_release_gap_valid),
+    .expand_release_gap_deadline(expand_release_gap_deadline),
+    .expand_release_gap_seen(expand_release_gap_seen),
+    .expand_release_insert_list(expand_release_insert_list),
+    .expand_release_insert_reject(expand_release_insert_reject),
+    .expand_release_carrier(expand_release_carrier),
+    .expand_plan_start(expand_plan_start),
+    .expand_plan_count(expand_plan_count),
+    .expand_plan_valid_map(expand_plan_valid_map),
+    .expand_plan_deadline(expand_plan_deadline),
+    .expand_plan_carrier(expand_plan_carrier),
+    .expand_plan_commit(expand_plan_commit),
+    .plan_expand_done(plan_expand_done),
+    .plan_expand_miss(plan_expand_miss),
+    .plan_expand_core_map(plan_expand_core_map),
+    .expand_dispatch_admit(expand_dispatch_admit),
+    .expand_dispatch_carrier(expand_dispatch_carrier),
+    .expand_dispatch_valid_map(expand_dispatch_valid_map),
+    .expand_dispatch_core_map(expand_dispatch_core_map),
+    .expand_dispatch_ctx(expand_dispatch_ctx),
+    .expand_dispatch_bank(expand_dispatch_bank),
+    .expand_dispatch_window_base(expand_dispatch_window_base),
+    .expand_top_done_req(expand_top_done_req),
+    .expand_top_done_carrier(expand_top_done_carrier),
+    .expand_top_done_bank(expand_top_done_bank),
+    .top_expand_done_ack(top_expand_done_ack)
+  );
+
+  tk_sched_plan u_plan (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .now(now_q),
+    .expand_plan_start(expand_plan_start),
+    .expand_plan_count(expand_plan_count),
+    .expand_plan_valid_map(expand_plan_valid_map),
+    .expand_plan_deadline(expand_plan_deadline),
+    .expand_plan_carrier(expand_plan_carrier),
+    .expand_plan_commit(expand_plan_commit),
+    .plan_expand_done(plan_expand_done),
+    .plan_expand_miss(plan_expand_miss),
+    .plan_expand_core_map(plan_expand_core_map),
+    .plan_mem_req(plan_mem_req),
+    .plan_mem_addr(plan_mem_addr),
+    .mem_plan_attempt(mem_rdata.attempt),
+    .mem_plan_pinned(mem_rdata.pinned),
+    .mem_plan_code_log(mem_rdata.code_log),
+    .plan_check_valid(plan_check_valid),
+    .plan_check_carrier(plan_check_carrier),
+    .plan_check_attempt(plan_check_attempt),
+    .plan_check_start(plan_check_start),
+    .plan_check_core(plan_check_core)
+  );
+
+  tk_sched_dispatch u_dispatch (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .now(now_q),
+    .expand_dispatch_admit(expand_dispatch_admit),
+    .expand_dispatch_carrier(expand_dispatch_carrier),
+    .expand_dispatch_valid_map(expand_dispatch_valid_map),
+    .expand_dispatch_core_map(expand_dispatch_core_map),
+    .expand_dispatch_ctx(expand_dispatch_ctx),
+    .expand_dispatch_bank(expand_dispatch_bank),
+    .expand_dispatch_window_base(expand_dispatch_window_base),
+    .dispatch_mem_req(dispatch_mem_req),
+    .dispatch_mem_addr(dispatch_mem_addr),
+    .mem_dispatch_grant(mem_dispatch_grant),
+    .mem_dispatch_attempt(mem_rdata.attempt),
+    .mem_dispatch_pinned(mem_rdata.pinned),
+    .mem_dispatch_entry(mem_rdata.entry),
+    .mem_dispatch_code_log(mem_rdata.code_log),
+    .mem_dispatch_rm(mem_rdata.rm),
+    .sched_rrec_valid(sched_rrec_valid),
+    .rrec_sched_ready(rrec_sched_ready),
+    .sched_rrec_job(sched_rrec_job),
+    .rrec_sched_done(rrec_sched_done),
+    .sched_fset_load_valid(sched_fset_load_valid),
+    .fset_sched_load_ready(fset_sched_load_ready),
+    .sched_fset_load_core(sched_fset_load_core),
+    .sched_fset_load_key(sched_fset_load_key),
+    .sched_fset_load_entry(sched_fset_load_entry),
+    .sched_fset_load_pinned(sched_fset_load_pinned),
+    .fset_sched_load_done(fset_sched_load_done),
+    .sched_core_start_valid(sched_core_start_valid),
+    .core_sched_start_ready(core_sched_start_ready),
+    .sched_core_job(sched_core_job),
+    .sched_regs_decode(sched_regs_decode),
+    .dispatch_top_done_valid(dispatch_top_done_valid),
+    .dispatch_top_done_carrier(dispatch_top_done_carrier),
+    .dispatch_top_done_bank(dispatch_top_done_bank)
+  );
+
+  tk_sched_release u_release (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .now(now_q),
+    .expand_release_query_valid(expand_release_query_valid),
+    .expand_release_query_deadline(expand_release_query_deadline),
+    .expand_release_query_count(expand_release_query_count),
+    .expand_release_gap_valid(expand_release_gap_valid),
+    .expand_release_gap_deadline(expand_release_gap_deadline),
+    .expand_release_gap_seen(expand_release_gap_seen),
+    .expand_release_insert_list(expand_release_insert_list),
+    .expand_release_insert_reject(expand_release_insert_reject),
+    .expand_release_carrier(expand_release_carrier),
+    .release_expand_overlap(release_expand_overlap),
+    .release_expand_gap_done(release_expand_gap_done),
+    .release_expand_busy(release_expand_busy),
+    .release_expand_reject_waiting(release_expand_reject_waiting),
+    .release_mem_req(release_mem_req),
+    .release_mem_addr(release_mem_addr),
+    .mem_release_grant(mem_release_grant),
+    .mem_release_attempt(mem_rdata.attempt),
+    .sched_out_release_valid(sched_out_release_valid),
+    .out_sched_release_ready(out_sched_release_ready),
+    .sched_out_release_carrier(sched_out_release_carrier),
+    .sched_out_release_attempt(sched_out_release_attempt),
+    .sched_out_release_fields(sched_out_release_fields),
+    .sched_out_release_last(sched_out_release_last),
+    .sched_out_release_reject(sched_out_release_reject),
+    .sched_out_release_cycle(sched_out_release_cycle),
+    .out_sched_list_done_valid(out_sched_list_done_valid),
+    .out_sched_list_done_carrier(out_sched_list_done_carrier)
+  );
+
+  // List-done merge, dispatch first because it cannot wait
+  assign top_expand_done_ack = expand_top_done_req && !dispatch_top_done_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_llrbuf_done_valid <= 1'b0;
+      sched_llrbuf_done_carrier <= '0;
+      sched_llrbuf_done_bank <= 1'b0;
+    end else if (flush) begin
+      sched_llrbuf_done_valid <= 1'b0;
+      sched_llrbuf_done_carrier <= '0;
+      sched_llrbuf_done_bank <= 1'b0;
+    end else begin
+      sched_llrbuf_done_valid <= dispatch_top_done_valid || expand_top_done_req;
+      if (dispatch_top_done_valid) begin
+        sched_llrbuf_done_carrier <= dispatch_top_done_carrier;
+        sched_llrbuf_done_bank <= dispatch_top_done_bank;
+      end else if (expand_top_done_req) begin
+        sched_llrbuf_done_carrier <= expand_top_done_carrier;
+        sched_llrbuf_done_bank <= expand_top_done_bank;
+      end
+    end
+  end
+
+  // Signals only the bound checker reads
+  logic unused_check;
+
+  assign unused_check = ^{core_sched_busy, plan_check_valid, plan_check_carrier,
+                          plan_check_attempt, plan_check_start, plan_check_core,
+                          mem_rdata.spare};
+
+endmodule : tk_sched

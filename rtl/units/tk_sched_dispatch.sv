@@ -1,0 +1,509 @@
+// Scheduler dispatch of admitted attempts
+
+module tk_sched_dispatch
+  import tk_pkg::*;
+(
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  logic                             flush,
+  input  logic [CYCLE_W-1:0]               now,
+  input  logic                             expand_dispatch_admit,
+  input  logic [CARRIER_W-1:0]             expand_dispatch_carrier,
+  input  logic [ATTEMPT_MAX-1:0]           expand_dispatch_valid_map,
+  input  logic [ATTEMPT_MAX-1:0]           expand_dispatch_core_map,
+  input  tk_list_ctx_t                     expand_dispatch_ctx,
+  input  logic                             expand_dispatch_bank,
+  input  logic [1:0]                       expand_dispatch_window_base,
+  output logic                             dispatch_mem_req,
+  output logic [STORE_ADDR_W-1:0]          dispatch_mem_addr,
+  input  logic                             mem_dispatch_grant,
+  input  tk_attempt_t                      mem_dispatch_attempt,
+  input  logic                             mem_dispatch_pinned,
+  input  logic [1:0]                       mem_dispatch_entry,
+  input  logic [3:0]                       mem_dispatch_code_log,
+  input  tk_rm_e                           mem_dispatch_rm,
+  output logic                             sched_rrec_valid,
+  input  logic                             rrec_sched_ready,
+  output tk_rrec_job_t                     sched_rrec_job,
+  input  logic                             rrec_sched_done,
+  output logic                             sched_fset_load_valid,
+  input  logic                             fset_sched_load_ready,
+  output logic                             sched_fset_load_core,
+  output tk_set_key_t                      sched_fset_load_key,
+  output logic [1:0]                       sched_fset_load_entry,
+  output logic                             sched_fset_load_pinned,
+  input  logic                             fset_sched_load_done,
+  output logic [1:0]                       sched_core_start_valid,
+  input  logic [1:0]                       core_sched_start_ready,
+  output tk_core_job_t                     sched_core_job,
+  output logic [1:0]                       sched_regs_decode,
+  output logic                             dispatch_top_done_valid,
+  output logic [CARRIER_W-1:0]             dispatch_top_done_carrier,
+  output logic                             dispatch_top_done_bank
+);
+
+  localparam int unsigned ListDepth = CARRIERS;
+  localparam int unsigned ListPtrW = $clog2(ListDepth);
+  localparam int unsigned StageDepth = 4;
+  localparam int unsigned StagePtrW = $clog2(StageDepth);
+  localparam int unsigned SeqW = 3;
+  localparam int unsigned Cores = 2;
+  localparam logic [7:0] SizeMinDci = 8'(A_MIN_DCI);
+  localparam logic [K_W-1:0] CrcLength = K_W'(CRC_W);
+  localparam logic [E_W-1:0] CceLlrs = E_W'(CCE_LLRS);
+  localparam logic [CYCLE_W-1:0] Turnaround = CORE_TURNAROUND;
+
+  // Carrier settings that dispatch needs
+  typedef struct packed {
+    tk_mode_e mode;
+    logic [1:0] list_log;
+    logic early_term;
+    logic [RNTIS-1:0][RNTI_W-1:0] rnti;
+    logic bank;
+    logic [1:0] window_base;
+  } carrier_ctx_t;
+
+  // Admitted list waiting for fetch
+  typedef struct packed {
+    logic [CARRIER_W-1:0] carrier;
+    logic [ATTEMPT_MAX-1:0] valid_map;
+    logic [ATTEMPT_MAX-1:0] core_map;
+  } list_t;
+
+  // Fetched attempt
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [CARRIER_W-1:0] carrier;
+    logic [ATTEMPT_W-1:0] attempt;
+    logic core;
+    logic last;
+    logic [CCE_W-1:0] first_cce;
+    logic [2:0] al_code;
+    logic [3:0] code_log;
+    tk_rm_e rm;
+    tk_set_key_t key;
+    logic [RNTIS-1:0] rnti_mask;
+    logic [COST_W-1:0] predicted;
+    logic pinned;
+    logic [1:0] entry;
+  } stage_t;
+
+  function automatic logic [ATTEMPT_W-1:0] first_index(input logic [ATTEMPT_MAX-1:0] map);
+    logic [ATTEMPT_W-1:0] index;
+    index = '0;
+    for (int a = ATTEMPT_MAX - 1; a >= 0; a--) begin
+      if (map[a]) begin
+        index = ATTEMPT_W'(a);
+      end
+    end
+    return index;
+  endfunction
+
+  // Carrier contexts, written at admission
+  carrier_ctx_t [CARRIERS-1:0] ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+    end else if (flush) begin
+      ctx_q <= '0;
+    end else if (expand_dispatch_admit) begin
+      ctx_q[expand_dispatch_carrier] <= '{
+        mode: expand_dispatch_ctx.mode,
+        list_log: expand_dispatch_ctx.list_log,
+        early_term: expand_dispatch_ctx.early_term,
+        rnti: expand_dispatch_ctx.rnti,
+        bank: expand_dispatch_bank,
+        window_base: expand_dispatch_window_base
+      };
+    end
+  end
+
+  // Admitted lists in admission order
+  list_t list_mem_q[ListDepth];
+  logic [ListPtrW:0] list_wr_q;
+  logic [ListPtrW:0] list_rd_q;
+  logic list_open;
+  list_t list_head;
+  logic [ATTEMPT_W-1:0] fetch_index;
+  logic [ATTEMPT_MAX-1:0] fetch_pick;
+  logic fetch_last;
+  logic fetch_core;
+
+  assign list_open = list_wr_q != list_rd_q;
+  assign list_head = list_mem_q[list_rd_q[ListPtrW-1:0]];
+  assign fetch_index = first_index(list_head.valid_map);
+  assign fetch_pick = list_head.valid_map & (~list_head.valid_map + 1'b1);
+  assign fetch_last = list_head.valid_map == fetch_pick;
+  assign fetch_core = (list_head.core_map & fetch_pick) != '0;
+
+  // Fetch into the staging queue
+  stage_t stage_mem_q[StageDepth];
+  logic [StagePtrW:0] stage_wr_q;
+  logic [StagePtrW:0] stage_rd_q;
+  logic [StagePtrW:0] stage_rrec_q;
+  logic [StagePtrW:0] stage_set_q;
+  logic [StagePtrW:0] stage_count;
+  logic [SeqW-1:0] seq_q;
+  logic fetch_busy_q;
+  logic [CARRIER_W-1:0] fetch_carrier_q;
+  logic [ATTEMPT_W-1:0] fetch_attempt_q;
+  logic fetch_core_q;
+  logic fetch_last_q;
+  logic fetch_grant;
+  logic stage_retire;
+  stage_t fetch_entry;
+
+  assign stage_count = stage_wr_q - stage_rd_q;
+  assign dispatch_mem_req = list_open
+                            && stage_count + (StagePtrW + 1)'(fetch_busy_q)
+                               < (StagePtrW + 1)'(StageDepth);
+  assign dispatch_mem_addr = {list_head.carrier, 5'd0} + {1'b0, list_head.carrier, 4'd0}
+                             + {2'b0, fetch_index};
+  assign fetch_grant = dispatch_mem_req && mem_dispatch_grant;
+
+  always_ff @(posedge clk) begin
+    if (expand_dispatch_admit) begin
+      list_mem_q[list_wr_q[ListPtrW-1:0]] <= '{
+        carrier: expand_dispatch_carrier,
+        valid_map: expand_dispatch_valid_map,
+        core_map: expand_dispatch_core_map
+      };
+    end
+    if (fetch_grant) begin
+      list_mem_q[list_rd_q[ListPtrW-1:0]].valid_map[fetch_index] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    fetch_entry.seq = seq_q;
+    fetch_entry.carrier = fetch_carrier_q;
+    fetch_entry.attempt = fetch_attempt_q;
+    fetch_entry.core = fetch_core_q;
+    fetch_entry.last = fetch_last_q;
+    fetch_entry.first_cce = mem_dispatch_attempt.first_cce;
+    fetch_entry.al_code = mem_dispatch_attempt.al_code;
+    fetch_entry.code_log = mem_dispatch_code_log;
+    fetch_entry.rm = mem_dispatch_rm;
+    fetch_entry.key.bcast = ctx_q[fetch_carrier_q].mode == MODE_BCAST;
+    fetch_entry.key.e = CceLlrs << mem_dispatch_attempt.al_code;
+    fetch_entry.key.k = (!fetch_entry.key.bcast && mem_dispatch_attempt.payload_size < SizeMinDci
+                         ? SizeMinDci : mem_dispatch_attempt.payload_size) + CrcLength;
+    fetch_entry.rnti_mask = mem_dispatch_attempt.rnti_mask;
+    fetch_entry.predicted = mem_dispatch_attempt.predicted;
+    fetch_entry.pinned = mem_dispatch_pinned;
+    fetch_entry.entry = mem_dispatch_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_busy_q) begin
+      stage_mem_q[stage_wr_q[StagePtrW-1:0]] <= fetch_entry;
+    end
+  end
+
+  // Rate-recovery and set-load issue, each in admission order
+  stage_t rrec_entry;
+  stage_t set_entry;
+  logic rrec_open;
+  logic set_open;
+  logic rrec_slot_ok;
+  logic set_slot_ok;
+  logic rrec_fire;
+  logic set_fire;
+
+  // Fill slot of each core: the attempt loaded or loading and not started
+  stage_t fill_q[Cores];
+  logic [Cores-1:0] fill_valid_q;
+  logic [Cores-1:0] fill_rrec_done_q;
+  logic [Cores-1:0] fill_set_done_q;
+  logic [Cores-1:0] start_now;
+
+  assign rrec_entry = stage_mem_q[stage_rrec_q[StagePtrW-1:0]];
+  assign set_entry = stage_mem_q[stage_set_q[StagePtrW-1:0]];
+  assign rrec_open = stage_rrec_q != stage_wr_q;
+  assign set_open = stage_set_q != stage_wr_q;
+
+  // A fill waits until the previous attempt on its core starts
+  assign rrec_slot_ok = !fill_valid_q[rrec_entry.core] || start_now[rrec_entry.core]
+                        || fill_q[rrec_entry.core].seq == rrec_entry.seq;
+  assign set_slot_ok = !fill_valid_q[set_entry.core] || start_now[set_entry.core]
+                       || fill_q[set_entry.core].seq == set_entry.seq;
+
+  assign sched_rrec_valid = rrec_open && rrec_slot_ok;
+  assign sched_fset_load_valid = set_open && set_slot_ok;
+  assign rrec_fire = sched_rrec_valid && rrec_sched_ready;
+  assign set_fire = sched_fset_load_valid && fset_sched_load_ready;
+
+  assign sched_rrec_job = '{
+    core: rrec_entry.core,
+    bank: ctx_q[rrec_entry.carrier].bank,
+    window_base: ctx_q[rrec_entry.carrier].window_base,
+    first_cce: rrec_entry.first_cce,
+    al_code: rrec_entry.al_code,
+    code_log: rrec_entry.code_log,
+    rm_mode: rrec_entry.rm,
+    e: rrec_entry.key.e
+  };
+  assign sched_fset_load_core = set_entry.core;
+  assign sched_fset_load_key = set_entry.key;
+  assign sched_fset_load_entry = set_entry.entry;
+  assign sched_fset_load_pinned = set_entry.pinned;
+
+  assign stage_retire = stage_rd_q != stage_rrec_q && stage_rd_q != stage_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_wr_q <= '0;
+      list_rd_q <= '0;
+      stage_wr_q <= '0;
+      stage_rd_q <= '0;
+      stage_rrec_q <= '0;
+      stage_set_q <= '0;
+      seq_q <= '0;
+      fetch_busy_q <= 1'b0;
+      fetch_carrier_q <= '0;
+      fetch_attempt_q <= '0;
+      fetch_core_q <= 1'b0;
+      fetch_last_q <= 1'b0;
+    end else if (flush) begin
+      list_wr_q <= '0;
+      list_rd_q <= '0;
+      stage_wr_q <= '0;
+      stage_rd_q <= '0;
+      stage_rrec_q <= '0;
+      stage_set_q <= '0;
+      seq_q <= '0;
+      fetch_busy_q <= 1'b0;
+    end else begin
+      if (expand_dispatch_admit) begin
+        list_wr_q <= list_wr_q + 1'b1;
+      end
+      fetch_busy_q <= fetch_grant;
+      if (fetch_grant) begin
+        fetch_carrier_q <= list_head.carrier;
+        fetch_attempt_q <= fetch_index;
+        fetch_core_q <= fetch_core;
+        fetch_last_q <= fetch_last;
+        if (fetch_last) begin
+          list_rd_q <= list_rd_q + 1'b1;
+        end
+      end
+      if (fetch_busy_q) begin
+        stage_wr_q <= stage_wr_q + 1'b1;
+        seq_q <= seq_q + 1'b1;
+      end
+      if (rrec_fire) begin
+        stage_rrec_q <= stage_rrec_q + 1'b1;
+      end
+      if (set_fire) begin
+        stage_set_q <= stage_set_q + 1'b1;
+      end
+      if (stage_retire) begin
+        stage_rd_q <= stage_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // Done order of the two shared units
+  logic [1:0] rrec_order_q;
+  logic [1:0] rrec_order_count_q;
+  logic [1:0] set_order_q;
+  logic [1:0] set_order_count_q;
+  logic rrec_done_core;
+  logic set_done_core;
+  logic [Cores-1:0] rrec_done_now;
+  logic [Cores-1:0] set_done_now;
+
+  assign rrec_done_core = rrec_order_q[0];
+  assign set_done_core = set_order_q[0];
+
+  for (genvar k = 0; k < Cores; k++) begin : g_done_now
+    assign rrec_done_now[k] = rrec_sched_done && rrec_done_core == 1'(k);
+    assign set_done_now[k] = fset_sched_load_done && set_done_core == 1'(k);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrec_order_q <= '0;
+      rrec_order_count_q <= '0;
+      set_order_q <= '0;
+      set_order_count_q <= '0;
+    end else if (flush) begin
+      rrec_order_q <= '0;
+      rrec_order_count_q <= '0;
+      set_order_q <= '0;
+      set_order_count_q <= '0;
+    end else begin
+      case ({rrec_fire, rrec_sched_done})
+        2'b10: begin
+          rrec_order_q[rrec_order_count_q[0]] <= rrec_entry.core;
+          rrec_order_count_q <= rrec_order_count_q + 2'd1;
+        end
+        2'b01: begin
+          rrec_order_q <= {1'b0, rrec_order_q[1]};
+          rrec_order_count_q <= rrec_order_count_q - 2'd1;
+        end
+        2'b11: begin
+          if (rrec_order_count_q == 2'd1) begin
+            rrec_order_q[0] <= rrec_entry.core;
+          end else begin
+            rrec_order_q <= {rrec_entry.core, rrec_order_q[1]};
+          end
+        end
+        default: begin
+        end
+      endcase
+      case ({set_fire, fset_sched_load_done})
+        2'b10: begin
+          set_order_q[set_order_count_q[0]] <= set_entry.core;
+          set_order_count_q <= set_order_count_q + 2'd1;
+        end
+        2'b01: begin
+          set_order_q <= {1'b0, set_order_q[1]};
+          set_order_count_q <= set_order_count_q - 2'd1;
+        end
+        2'b11: begin
+          if (set_order_count_q == 2'd1) begin
+            set_order_q[0] <= set_entry.core;
+          end else begin
+            set_order_q <= {set_entry.core, set_order_q[1]};
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Start choice, one job bus for both cores
+  logic [Cores-1:0] start_ok;
+  logic [Cores-1:0] turn_busy_q;
+  logic [Cores-1:0][CYCLE_W-1:0] turn_time_q;
+  logic hold_q;
+  logic hold_core_q;
+  logic pick_valid;
+  logic pick_core;
+  logic older_zero;
+
+  for (genvar k = 0; k < Cores; k++) begin : g_start_ok
+    assign start_ok[k] = fill_valid_q[k]
+                         && (fill_rrec_done_q[k] || rrec_done_now[k])
+                         && (fill_set_done_q[k] || set_done_now[k])
+                         && (!turn_busy_q[k] || turn_time_q[k] == now);
+  end
+
+  assign older_zero = $signed(fill_q[0].seq - fill_q[1].seq) < 0;
+
+  always_comb begin
+    pick_valid = start_ok != '0;
+    pick_core = start_ok[1] && !(start_ok[0] && older_zero);
+    if (hold_q) begin
+      pick_valid = 1'b1;
+      pick_core = hold_core_q;
+    end
+  end
+
+  for (genvar k = 0; k < Cores; k++) begin : g_start
+    assign sched_core_start_valid[k] = pick_valid && pick_core == 1'(k);
+    assign start_now[k] = sched_core_start_valid[k] && core_sched_start_ready[k];
+  end
+
+  logic [CARRIER_W-1:0] job_carrier;
+
+  assign job_carrier = fill_q[pick_core].carrier;
+  assign sched_core_job = '{
+    carrier: job_carrier,
+    attempt: fill_q[pick_core].attempt,
+    mode: ctx_q[job_carrier].mode,
+    list_log: ctx_q[job_carrier].list_log,
+    early_term: ctx_q[job_carrier].early_term,
+    rnti_mask: fill_q[pick_core].rnti_mask,
+    rnti: ctx_q[job_carrier].rnti,
+    predicted: fill_q[pick_core].predicted
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      hold_core_q <= 1'b0;
+      turn_busy_q <= '0;
+      turn_time_q <= '0;
+      sched_regs_decode <= '0;
+    end else if (flush) begin
+      hold_q <= 1'b0;
+      hold_core_q <= 1'b0;
+      turn_busy_q <= '0;
+      sched_regs_decode <= '0;
+    end else begin
+      hold_q <= pick_valid && start_now == '0;
+      hold_core_q <= pick_core;
+      sched_regs_decode <= start_now;
+      for (int k = 0; k < Cores; k++) begin
+        if (start_now[k]) begin
+          turn_busy_q[k] <= 1'b1;
+          turn_time_q[k] <= now + CYCLE_W'(fill_q[k].predicted) + Turnaround;
+        end else if (turn_busy_q[k] && turn_time_q[k] == now) begin
+          turn_busy_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fill slot updates
+  for (genvar k = 0; k < Cores; k++) begin : g_fill
+    logic rrec_into;
+    logic set_into;
+    logic rrec_new;
+    logic set_new;
+
+    assign rrec_into = rrec_fire && rrec_entry.core == 1'(k);
+    assign set_into = set_fire && set_entry.core == 1'(k);
+    assign rrec_new = rrec_into
+                      && (!fill_valid_q[k] || start_now[k] || fill_q[k].seq != rrec_entry.seq);
+    assign set_new = set_into
+                     && (!fill_valid_q[k] || start_now[k] || fill_q[k].seq != set_entry.seq);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_q[k] <= '0;
+        fill_valid_q[k] <= 1'b0;
+        fill_rrec_done_q[k] <= 1'b0;
+        fill_set_done_q[k] <= 1'b0;
+      end else if (flush) begin
+        fill_valid_q[k] <= 1'b0;
+        fill_rrec_done_q[k] <= 1'b0;
+        fill_set_done_q[k] <= 1'b0;
+      end else if (rrec_new || set_new) begin
+        fill_q[k] <= rrec_new ? rrec_entry : set_entry;
+        fill_valid_q[k] <= 1'b1;
+        fill_rrec_done_q[k] <= 1'b0;
+        fill_set_done_q[k] <= 1'b0;
+      end else if (start_now[k]) begin
+        fill_valid_q[k] <= 1'b0;
+        fill_rrec_done_q[k] <= 1'b0;
+        fill_set_done_q[k] <= 1'b0;
+      end else begin
+        if (rrec_done_now[k]) begin
+          fill_rrec_done_q[k] <= 1'b1;
+        end
+        if (set_done_now[k]) begin
+          fill_set_done_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // List done after the last rate recovery of the list
+  assign dispatch_top_done_valid = rrec_sched_done && fill_q[rrec_done_core].last;
+  assign dispatch_top_done_carrier = fill_q[rrec_done_core].carrier;
+  assign dispatch_top_done_bank = ctx_q[fill_q[rrec_done_core].carrier].bank;
+
+  // Fields used only elsewhere
+  logic unused_fields;
+
+  assign unused_fields = ^{expand_dispatch_ctx.deadline, expand_dispatch_ctx.threshold,
+                           expand_dispatch_ctx.rnti_enable, expand_dispatch_ctx.timestamp,
+                           expand_dispatch_ctx.attempt_count, mem_dispatch_attempt.cand_index,
+                           mem_dispatch_attempt.size_index, mem_dispatch_attempt.invalid_reason};
+
+endmodule : tk_sched_dispatch
