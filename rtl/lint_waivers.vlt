@@ -6,3 +6,8 @@
 // unit; a build of one unit uses only some of them, so unused package
 // parameters are expected there (and only there).
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+
+// Reason: the reset synchronizer's last stage is the asynchronous reset of
+// the rest of the design while it is itself clocked from the stage before
+// it; that double use is the purpose of the cell.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/tk_rst_sync.sv"

@@ -9,6 +9,12 @@ rtl/common/tk_rst_sync.sv
 rtl/common/tk_ram_1r1w.sv
 rtl/common/tk_ram_sp.sv
 // core
+rtl/core/tk_walk.sv
+rtl/core/tk_llrpe.sv
+rtl/core/tk_psum.sv
+rtl/core/tk_sort.sv
+rtl/core/tk_crc.sv
+rtl/core/tk_core.sv
 // units
 rtl/units/tk_llrbuf.sv
 rtl/units/tk_rrec.sv
@@ -18,3 +24,9 @@ rtl/units/tk_fset.sv
 rtl/units/tk_out_dup.sv
 rtl/units/tk_out.sv
 rtl/units/tk_regs.sv
+rtl/units/tk_sched_expand.sv
+rtl/units/tk_sched_plan.sv
+rtl/units/tk_sched_dispatch.sv
+rtl/units/tk_sched_release.sv
+rtl/units/tk_sched.sv
+rtl/units/tk_top.sv
