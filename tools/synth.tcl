@@ -1,0 +1,51 @@
+# Slow-corner synthesis script
+#
+#   gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS -libs LIB... -files FILE...
+
+# Split the arguments
+lassign $argv top outdir sdc threads
+set libs {}
+set files {}
+set list ""
+foreach word [lrange $argv 4 end] {
+  switch -- $word {
+    -libs   { set list libs }
+    -files  { set list files }
+    default { lappend $list $word }
+  }
+}
+if {$top eq "" || [llength $libs] == 0 || [llength $files] == 0} {
+  puts "ERROR: synth.tcl needs TOP OUTDIR SDC THREADS -libs ... -files ..."
+  exit 2
+}
+
+# Read the libraries
+# The first library sets the time unit, so the caller lists the standard cells
+# (ps) ahead of the memory macros (ns).
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $threads
+
+# Read the design
+read_rtl -top $top $files
+set_reset_inputs rst_n
+
+# Keep every register in the polarity of the RTL so that equivalence can match it
+set_design_rules -same_polarity
+
+# Constrain and build
+read_sdc $sdc
+puts "synth: building $top"
+synthesize
+
+# Write the reports and the netlist
+report_results > $outdir/results.rpt
+report_checks -path_count 3 > $outdir/timing.rpt
+report_checks -path_count 100 -format end > $outdir/endpoints.rpt
+report_estimate -path_count 4 > $outdir/estimate.rpt
+report_design_area > $outdir/area.rpt
+report_cell_usage >> $outdir/area.rpt
+write_netlist $outdir/$top.v
+puts "synth: reports written to $outdir"
