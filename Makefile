@@ -49,6 +49,13 @@ header-test:
 	    && echo "PASS header-test $$h" || exit 1; \
 	done
 
+# Synthesis of one top at the slow corner, outside CI (reports in build/synth/)
+SYNTH_TOP   ?= tk_top
+SYNTH_FLIST ?= rtl/tk_top.f
+.PHONY: synth
+synth:
+	@bash tools/synth.sh $(SYNTH_TOP) $(SYNTH_FLIST)
+
 clean:
 	@# keeps the Python venv of .ci/run
 	if [ -d build ]; then find build -mindepth 1 -maxdepth 1 ! -name venv -exec rm -rf {} +; fi

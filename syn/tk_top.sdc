@@ -1,0 +1,31 @@
+# Turku-SCL timing constraints
+# Times in ps and loads in fF, the units of the ASAP7 libraries.
+
+# Clock
+# The setup uncertainty stands for jitter and for the skew of a clock tree
+# that is not built before placement.
+create_clock -name clk -period 1667 [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Data ports
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set data_outputs [all_outputs]
+
+# Port budget: 500 ps (30 % of the period) outside the block on each side, so a
+# path that crosses one port keeps two thirds of the cycle inside the block and
+# a path through two neighbouring units still has 40 % for its logic.
+set_input_delay  -max 500 -clock clk $data_inputs
+set_input_delay  -min  30 -clock clk $data_inputs
+set_output_delay -max 500 -clock clk $data_outputs
+set_output_delay -min  30 -clock clk $data_outputs
+
+# Drive and load at the ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 $data_outputs
+
+# Reset
+# rst_n is cut because it reaches the flops only through the reset synchronizer,
+# whose first stage takes it asynchronously. Where a unit is the top, the port
+# carries the synchronized reset, and its recovery check waits for placement,
+# because until then the reset net is one unbuffered net with thousands of loads.
+set_false_path -from [get_ports rst_n]
