@@ -167,6 +167,21 @@ def parse_junit(job):
         job.error = "ran no test case"
 
 
+def check_sim_log(job):
+    """Fail a simulation whose log shows a failed assertion or $error."""
+    # The simulator reports these on lines of its own while cocotb can still
+    # pass every test case, so the log is read as well as the report.
+    sim_log = job.folder / "sim.log"
+    if not sim_log.is_file():
+        job.error = "no sim.log"
+        return
+    with open(sim_log, errors="replace") as handle:
+        for line in handle:
+            if line.startswith("ERROR: ") or "[ProcAssertFail]" in line:
+                job.error = f"simulator error: {line.strip()[:160]}"
+                return
+
+
 def run_job(job):
     shutil.rmtree(job.folder, ignore_errors=True)
     job.folder.mkdir(parents=True)
@@ -186,6 +201,8 @@ def run_job(job):
         job.error = f"timed out after {job.timeout} s"
         return job
     parse_junit(job)
+    if job.kind == "cocotb" and job.error is None:
+        check_sim_log(job)
     if job.error is None and rc != 0:
         if not any(s == "fail" for _, s, _ in job.cases):
             job.error = f"exit code {rc}"
