@@ -79,7 +79,7 @@ There is one clock domain. The block has two resets.
 The soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It flushes the datapath and keeps every register and table, the counters, the cycle counter and the latched slot start. Its sequence is:
 
 1. ``llr_tready`` goes low on the cycle after the write response.
-2. If a record is on the results stream (at least one beat accepted and the fifth not yet accepted), its remaining beats are sent unchanged, at whatever pace the sink accepts them. No new record starts.
+2. If a record is on the results stream (its first beat presented and its fifth not yet accepted), its remaining beats are sent unchanged, at whatever pace the sink accepts them. No new record starts.
 3. On the cycle after the last beat of that record is accepted (or on the cycle after step 1 when no record is in flight), every job list, list context, window, rejection entry, result-store entry, core, the rate-recovery unit and the frozen-set cache are cleared. Every bank of every carrier becomes FREE and every carrier's write bank becomes bank 0. ``res_tvalid`` is low from this cycle.
 4. One cycle later ``CTRL.SOFT_RESET`` reads 0 and ``llr_tready`` returns high.
 
@@ -164,12 +164,12 @@ Planning and admission
 Each valid attempt's decode length ``C`` is predicted from its frozen set (see `Cycle costs`_). The list is then planned on both cores. The plan keeps these times, each with a busy flag: ``core_free[0]``, ``core_free[1]``, ``rrec_free`` and ``set_free``. When the cycle counter reaches a stored time, its flag clears, and a resource whose flag is clear counts as free now. Write ``t(x)`` for the stored time when the flag is set and for the current cycle ``now`` when it is clear. For each valid attempt in attempt order:
 
 * The core is the one with the earlier ``t(core_free)``, core 0 on a tie.
-* ``rrec_end = max(t(rrec_free), t(core_started))`` plus ``RREC(AL, N) = 7 AL + N / 16 + 4``, where ``core_started`` is the planned start of the previous attempt on the same core (the channel buffer that the new attempt fills is free only once that attempt has started), or ``now`` if there is none.
+* ``rrec_end = max(t(rrec_free), t(core_started))`` plus ``RREC(AL, N) = 7 AL + N / 16 + 4``, where ``core_started`` is the planned start of the previous admitted attempt on the same core, of this list or an earlier one, kept with a busy flag like the other times. The channel buffer that the new attempt fills is free only once that attempt has started.
 * ``set_end = max(t(set_free), t(core_started))`` plus the set cost, which is ``SET_LOAD`` (32) when the attempt's set was in the frozen-set cache and pinned at admission and ``SET_GEN + SET_LOAD`` (256 + 32) otherwise.
 * ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
 * ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
 
-The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D`` and its release window (below) overlaps no window in the table. A list with no valid attempt is only checked against the window table. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``, and if the window overlaps it is rejected with reason ``WINDOW``. A rejected list leaves every stored time and the window table as they were. Planning takes at most four cycles per attempt, and the stored times are committed only on admission.
+The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D`` and its release window (below) overlaps no window in the table. A list with no valid attempt is only checked against the window table. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``, and if the window overlaps it is rejected with reason ``WINDOW``. A rejected list leaves every stored time and the window table as they were. Planning takes at most four cycles per attempt, and the stored times are committed only on admission. Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit.
 
 Dispatch
 ~~~~~~~~
@@ -179,14 +179,14 @@ Admitted attempts are dispatched in attempt order. Rate recovery fills the plann
 List done
 ~~~~~~~~~
 
-Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). A list stays in flight from its trigger until the last beat of its last record has been accepted.
+Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). An admitted list stays in flight from its trigger until the last beat of its last record has been accepted. A rejected list is in flight from its trigger until its rejection, and its rejection record does not keep the carrier busy.
 
 Release
 ~~~~~~~
 
 An admitted list of ``n`` attempts owns the window ``[D, D + 5n)`` in a window table shared by all carriers, and record ``j`` (attempt ``j``) is presented on the results stream with its first beat on cycle ``D + 5j``. With ``res_tready`` high, the five beats of every record are accepted on consecutive cycles and the list's records leave back to back. ``res_tvalid`` is low on every cycle that belongs to no record being sent.
 
-A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, now + RELEASE_LEAD)``, or ``now + RELEASE_LEAD`` when no slot start has been latched. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. Later admissions check rejection windows like any other.
+A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, now + RELEASE_LEAD)``, or ``now + RELEASE_LEAD`` when no slot start has been latched. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. A rejection record waits until ``OUT_PREP`` (8) cycles before its release cycle, or until the stream can take it when it is late, and a rejection after that opens a new entry. Later admissions check rejection windows like any other.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
@@ -260,7 +260,7 @@ Every record is five 64-bit beats. Unused fields and bits are 0.
    * - 1
      - 47:32
      - ``METRIC``
-     - Reliability metric of the winner, 0 when nothing was decoded.
+     - Reliability metric of the winner, 0 when there is no winner.
    * - 1
      - 63:48
      - ``PREDICTED``
@@ -399,7 +399,7 @@ At an information leaf, live path slot ``l`` gives candidates ``2l`` (``u = 0``)
 
 A survivor inherits its parent's decided bits, partial sums, metric and CRC state and then applies its own bit.
 
-After every leaf, if every live path's metric is at least 2048, 2048 is subtracted from each live metric and the core's normalization count is incremented. The reliability metric of a path is its metric plus 2048 times the normalization count, saturated at 65535.
+After every leaf, once the paths that failed at it are pruned, if at least one path is live and every live path's metric is at least 2048, 2048 is subtracted from each live metric and the core's normalization count is incremented. The reliability metric of a path is its metric plus 2048 times the normalization count, saturated at 65535.
 
 CRC check and pruning
 ~~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +407,7 @@ CRC check and pruning
 Each path keeps a 24-bit syndrome ``S`` (bit 23 first) and an RNTI mask ``M``. ``S`` starts as the CRC register contribution of 24 ones in front of an ``A'``-bit message (0 in broadcast mode), and ``M`` as the attempt's RNTI mask. The information bit of decoding order ``k`` is ``c_m`` with ``m = Pi(k)``. When a path decides ``c_m = 1`` with ``m < A'`` (a payload bit), ``S`` is XORed with ``x^(24 + A' - 1 - m) mod g(x)``, where ``g`` is the CRC24C polynomial. When it decides CRC bit ``j = m - A'``, bit ``q = 23 - j`` of ``S`` is XORed with the decided bit and then checked:
 
 * for ``j < 8`` and for every ``j`` in broadcast mode, the path fails when ``S[q]`` is 1,
-* otherwise every RNTI ``r`` whose bit ``q`` differs from ``S[q]`` is cleared from ``M``, and the path fails when ``M`` becomes empty.
+* otherwise every RNTI ``r`` whose bit ``q`` differs from ``S[q]`` is cleared from ``M``, and the path fails when ``M`` is empty after the clearing. An attempt whose mask starts empty therefore fails at its first masked CRC bit.
 
 The interleaver places every CRC bit after all the payload bits that it depends on, so ``S[q]`` is final when it is checked. A failed path is pruned at once: it leaves the list and gives no candidates at later leaves. Its slot becomes free.
 

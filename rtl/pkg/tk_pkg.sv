@@ -88,6 +88,7 @@ package tk_pkg;
   localparam int RELEASE_LEAD = 16;
   localparam int PLAN_CYCLES_PER_ATTEMPT = 4;
   localparam int OUT_PREP = 8;
+  localparam int DISPATCH_LEAD = 4;
 
   // Job modes
   typedef enum logic [1:0] {
