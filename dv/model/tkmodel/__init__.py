@@ -1,0 +1,1 @@
+# Turku-SCL reference model
