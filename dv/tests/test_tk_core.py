@@ -1,0 +1,493 @@
+"""tk_core against the reference model"""
+
+import os
+import random
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from tkmodel import timing
+from tkmodel.construction import construct
+from tkmodel.encoder import bpsk_llrs, build_dci
+from tkmodel.rrec import rate_recover
+from tkmodel.scl import scl_decode
+
+CLOCK_NS = 10
+MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
+ROWS_LANES = 16
+DONE_SLACK = 64
+
+# Packed layouts, most significant field first
+JOB_FIELDS = [("carrier", 2), ("attempt", 6), ("mode", 2), ("list_log", 2), ("early_term", 1),
+              ("rnti_mask", 8), ("rnti", 128), ("predicted", 14)]
+RESULT_FIELDS = [("carrier", 2), ("attempt", 6), ("found", 1), ("rnti_index", 3),
+                 ("metric", 16), ("measured", 14), ("bits", 164)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), f"{name}={value} does not fit {width} bits"
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def as_bits(seq):
+    return [int(b) for b in np.asarray(seq).ravel()]
+
+
+class Attempt:
+    """One decode: its set, channel row words, job and the model's outcome."""
+
+    def __init__(self, label, codeset, channel, job, expect):
+        self.label, self.codeset, self.job, self.expect = label, codeset, job, expect
+        self.words = [int(w) for w in codeset.set_image()]
+        assert len(self.words) == 30, f"{label}: set image has {len(self.words)} words"
+        channel = [int(v) for v in np.asarray(channel).ravel()]
+        assert len(channel) == codeset.N
+        self.rows = []
+        for row in range(codeset.N // ROWS_LANES):
+            word = 0
+            for lane in range(ROWS_LANES):
+                word |= (channel[ROWS_LANES * row + lane] & 0xFF) << (8 * lane)
+            self.rows.append(word)
+        self.start_cycle = None
+        self.aborted = False
+
+
+def message_length(payload_size, bcast):
+    return payload_size + 24 if bcast else max(payload_size, 12) + 24
+
+
+def make_attempt(rng, label, payload_size, e, *, bcast=False, list_log=3, mode=None,
+                 early_term=0, snr_db=None, scale=4.0, wrong_rnti=False, rnti_mask=None,
+                 carrier=None, attempt=None, channel=None):
+    """Build a block, or take a given channel, and ask the model for the outcome."""
+    if mode is None:
+        mode = MODE_BCAST if bcast else MODE_BLIND
+    k = message_length(payload_size, bcast)
+    codeset = construct(k, e, bcast=bcast)
+    rntis = rng.sample(range(1 << 16), 8)
+    if rnti_mask is None:
+        rnti_mask = rng.randrange(1, 256)
+        if mode == MODE_KNOWN:
+            rnti_mask = 1 << rng.randrange(8)
+    chosen = [r for r in range(8) if rnti_mask >> r & 1]
+    if wrong_rnti:
+        tx_rnti = rng.randrange(1 << 16)
+        while tx_rnti in [rntis[r] for r in chosen]:
+            tx_rnti = rng.randrange(1 << 16)
+    else:
+        tx_rnti = rntis[rng.choice(chosen)]
+    payload = [rng.getrandbits(1) for _ in range(payload_size)]
+
+    if channel is None:
+        _, e_bits = build_dci(payload, 0 if bcast else tx_rnti, e, bcast=bcast)
+        noise = np.random.default_rng(rng.getrandbits(32))
+        llrs = bpsk_llrs(e_bits, 100.0 if snr_db is None else snr_db, noise, scale)
+        channel = rate_recover(llrs, codeset)
+
+    result = scl_decode(channel, codeset, list_log, mode, rnti_mask, rntis)
+    job = dict(carrier=rng.randrange(4) if carrier is None else carrier,
+               attempt=rng.randrange(48) if attempt is None else attempt,
+               mode=mode, list_log=list_log, early_term=early_term, rnti_mask=rnti_mask,
+               rnti=sum(v << (16 * r) for r, v in enumerate(rntis)),
+               predicted=int(codeset.predicted))
+    expect = dict(found=int(bool(result.found)), rnti_index=int(result.rnti_index),
+                  metric=int(result.metric), bits=as_bits(result.bits)[:k],
+                  cycles=int(result.cycles))
+
+    # Cross-check the model's own timing before it judges the design
+    model_cycles = timing.decode_cycles(codeset.n, k, 1 << list_log)
+    assert int(codeset.predicted) == int(model_cycles) == expect["cycles"], (
+        f"{label}: model disagrees with itself, predicted {codeset.predicted}, "
+        f"decode_cycles {model_cycles}, scl_decode {expect['cycles']}")
+    return Attempt(f"{label} N={codeset.N} K={k} E={e} L={1 << list_log} mode={mode}",
+                   codeset, channel, job, expect)
+
+
+class CoreBench:
+    """Cycle-stepped driver and monitor, everything sampled on the falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.limit = 0
+        self.running = None
+        self.done_seen = []
+        self.errors = []
+        self.last_valid = 0
+        self.last_ready = 0
+        self.idle_since = None
+        for name, width in (("sched_core_job", JOB_FIELDS), ("core_out_result", RESULT_FIELDS)):
+            size = sum(w for _, w in width)
+            assert len(getattr(dut, name)) == size, (
+                f"{name} is {len(getattr(dut, name))} bits, tk_pkg gives {size}")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.drive({})
+        dut.rst_n.value = 0
+
+    def drive(self, values):
+        dut = self.dut
+        dut.flush.value = values.get("flush", 0)
+        dut.sched_core_start_valid.value = values.get("start", 0)
+        dut.sched_core_job.value = values.get("job", 0)
+        row = values.get("row")
+        dut.rrec_core_wr_valid.value = row is not None
+        dut.rrec_core_wr_row.value = row[0] if row else 0
+        dut.rrec_core_wr_data.value = row[1] if row else 0
+        word = values.get("word")
+        dut.fset_core_wr_valid.value = word is not None
+        dut.fset_core_wr_addr.value = word[0] if word else 0
+        dut.fset_core_wr_data.value = word[1] if word else 0
+
+    def value(self, signal, name):
+        raw = signal.value
+        if not raw.is_resolvable:
+            self.errors.append(f"cycle {self.cycle}: {name} is {raw}")
+            return 0
+        return int(raw)
+
+    async def step(self, **values):
+        """Advance one cycle, check the outputs, then drive this cycle's inputs."""
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        if self.limit and self.cycle > self.limit:
+            raise AssertionError(f"watchdog: cycle {self.cycle} passed the limit {self.limit}")
+        if int(self.dut.rst_n.value):
+            self.monitor()
+        self.drive(values)
+        self.last_valid = values.get("start", 0)
+        self.last_ready = (self.value(self.dut.core_sched_start_ready, "ready")
+                           if int(self.dut.rst_n.value) else 0)
+
+    def monitor(self):
+        dut = self.dut
+        if self.last_valid and self.last_ready:
+            attempt = self.pending_start
+            attempt.start_cycle = self.cycle - 1
+            self.running = attempt
+            self.idle_since = None
+        done = self.value(dut.core_out_done_valid, "core_out_done_valid")
+        busy = self.value(dut.core_sched_busy, "core_sched_busy")
+        ready = self.value(dut.core_sched_start_ready, "core_sched_start_ready")
+        run = self.running
+        if done:
+            result = unpack(RESULT_FIELDS, self.value(dut.core_out_result, "core_out_result"))
+            self.done_seen.append((self.cycle, run, result))
+            if run is None or run.aborted:
+                self.errors.append(f"cycle {self.cycle}: done with no attempt running")
+            self.running = None
+            self.idle_since = self.cycle
+            return
+        if run is not None and not run.aborted:
+            elapsed = self.cycle - run.start_cycle
+            if elapsed > 0 and (not busy or ready):
+                self.errors.append(f"{run.label}: {elapsed} cycles after start busy={busy} "
+                                   f"ready={ready}")
+                run.aborted = True
+            if elapsed > run.job["predicted"] + DONE_SLACK:
+                raise AssertionError(f"{run.label}: no done {elapsed} cycles after start "
+                                     f"(predicted {run.job['predicted']})")
+        elif self.idle_since is not None and self.cycle > self.idle_since and (busy or not ready):
+            self.errors.append(f"cycle {self.cycle}: idle core shows busy={busy} ready={ready}")
+            self.idle_since = None
+
+    async def reset(self, cycles=4):
+        self.dut.rst_n.value = 0
+        self.running = None
+        for _ in range(cycles):
+            await self.step()
+        self.dut.rst_n.value = 1
+        await self.step()
+        self.idle_since = self.cycle
+
+    def fill_cycles(self, attempt):
+        """Per-cycle writes of one attempt's set and rows, both ports at once."""
+        writes = []
+        for i in range(max(len(attempt.words), len(attempt.rows))):
+            entry = {}
+            if i < len(attempt.words):
+                entry["word"] = (i, attempt.words[i])
+            if i < len(attempt.rows):
+                entry["row"] = (i, attempt.rows[i])
+            writes.append(entry)
+        return writes
+
+    async def fill(self, attempt):
+        for entry in self.fill_cycles(attempt):
+            await self.step(**entry)
+
+    async def start(self, attempt, writes=()):
+        """Offer the start until it is taken, writing the next fill after it."""
+        self.pending_start = attempt
+        self.limit = self.cycle + attempt.job["predicted"] + 4 * DONE_SLACK + 200
+        job = pack(JOB_FIELDS, attempt.job)
+        while True:
+            await self.step(start=1, job=job)
+            if self.last_ready:
+                break
+        writes = list(writes)
+        while writes:
+            await self.step(**writes.pop(0))
+            if attempt.start_cycle is None:
+                raise AssertionError(f"{attempt.label}: start not taken with ready high")
+
+    async def wait_done(self, attempt):
+        self.limit = self.cycle + attempt.job["predicted"] + 2 * DONE_SLACK
+        count = len(self.done_seen)
+        while len(self.done_seen) == count:
+            await self.step()
+        cycle, run, result = self.done_seen[-1]
+        return self.check(attempt, cycle, result)
+
+    def check(self, attempt, cycle, result):
+        expect, job, label = attempt.expect, attempt.job, attempt.label
+        problems = list(self.errors)
+        self.errors.clear()
+        elapsed = cycle - attempt.start_cycle
+        if elapsed != job["predicted"]:
+            problems.append(f"done {elapsed} cycles after start, predicted {job['predicted']}")
+        if result["measured"] != job["predicted"]:
+            problems.append(f"measured {result['measured']}, predicted {job['predicted']}")
+        for name in ("carrier", "attempt"):
+            if result[name] != job[name]:
+                problems.append(f"{name} {result[name]}, job gave {job[name]}")
+        if result["found"] != expect["found"]:
+            problems.append(f"found {result['found']}, model {expect['found']}")
+        elif expect["found"]:
+            if result["rnti_index"] != expect["rnti_index"]:
+                problems.append(f"rnti_index {result['rnti_index']}, model {expect['rnti_index']}")
+            if result["metric"] != expect["metric"]:
+                problems.append(f"metric {result['metric']}, model {expect['metric']}")
+            bits = [result["bits"] >> i & 1 for i in range(len(expect["bits"]))]
+            wrong = [i for i, (a, b) in enumerate(zip(bits, expect["bits"])) if a != b]
+            if wrong:
+                problems.append(f"{len(wrong)} message bits differ, first c_{wrong[0]}")
+        status = "ok" if not problems else "FAIL"
+        self.dut._log.info("%s %s: found=%d metric=%d cycles=%d", status, label,
+                           result["found"], result["metric"], elapsed)
+        return [f"{label}: {p}" for p in problems]
+
+
+async def run_attempts(bench, attempts):
+    """Run attempts back to back, each fill written while the previous one decodes."""
+    problems = []
+    await bench.fill(attempts[0])
+    for index, attempt in enumerate(attempts):
+        following = attempts[index + 1] if index + 1 < len(attempts) else None
+        await bench.start(attempt, bench.fill_cycles(following) if following else ())
+        problems += await bench.wait_done(attempt)
+    return problems
+
+
+def report(dut, problems, count):
+    for p in problems:
+        dut._log.error(p)
+    assert not problems, f"{len(problems)} mismatches in {count} attempts, first: {problems[0]}"
+
+
+async def setup(dut):
+    bench = CoreBench(dut)
+    await bench.reset()
+    return bench
+
+
+def find_code(rng, target_n, bcast, e_choices=None, tries=400):
+    """A random (payload size, E) whose code length is target_n."""
+    for _ in range(tries):
+        if e_choices:
+            e = rng.choice(e_choices)
+        else:
+            e = rng.randint(25 if bcast else 36, min(1728, 4 * target_n))
+        if e < 25:
+            continue
+        payload_size = rng.randint(1, min(140, e - 24))
+        k = message_length(payload_size, bcast)
+        if k > e:
+            continue
+        if construct(k, e, bcast=bcast).N == target_n:
+            return payload_size, e
+    raise AssertionError(f"no code of length {target_n} found in {tries} tries")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def small_codes(dut):
+    """N = 32 and 64 at their smallest and largest K."""
+    rng = random.Random(101)
+    bench = await setup(dut)
+    attempts = [
+        make_attempt(rng, "N32 smallest K", 1, 32, bcast=True),
+        make_attempt(rng, "N32 largest K", 8, 32, bcast=True),
+        make_attempt(rng, "N32 K=25 E=27", 1, 27, bcast=True, list_log=0),
+        make_attempt(rng, "N64 smallest blind K", 5, 64),
+        make_attempt(rng, "N64 largest blind K", 40, 64),
+        make_attempt(rng, "N64 largest bcast K", 40, 64, bcast=True, list_log=1),
+        make_attempt(rng, "N64 K=36 E=72", 12, 72, list_log=2),
+        make_attempt(rng, "N64 noisy", 20, 60, snr_db=2.0),
+    ]
+    for a in attempts:
+        assert a.codeset.N in (32, 64), f"{a.label}: model gives N={a.codeset.N}"
+    report(dut, await run_attempts(bench, attempts), len(attempts))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def modes_and_rntis(dut):
+    """Wrong RNTI, known candidate and broadcast, with and without early termination."""
+    rng = random.Random(202)
+    bench = await setup(dut)
+    attempts = []
+    for early_term in (0, 1):
+        attempts += [
+            make_attempt(rng, f"wrong rnti L=1 et={early_term}", 30, 216, wrong_rnti=True,
+                         list_log=0, rnti_mask=0x10, early_term=early_term),
+            make_attempt(rng, f"wrong rnti et={early_term}", 30, 216, wrong_rnti=True,
+                         early_term=early_term),
+            make_attempt(rng, f"known et={early_term}", 40, 108, mode=MODE_KNOWN,
+                         early_term=early_term),
+            make_attempt(rng, f"bcast et={early_term}", 20, 216, bcast=True,
+                         early_term=early_term),
+            make_attempt(rng, f"blind all rntis et={early_term}", 12, 108, rnti_mask=0xFF,
+                         early_term=early_term),
+        ]
+    assert any(not a.expect["found"] for a in attempts), "no attempt exercises NOT_FOUND"
+    report(dut, await run_attempts(bench, attempts), len(attempts))
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def list_sizes(dut):
+    """The same blocks at every list size."""
+    rng = random.Random(303)
+    bench = await setup(dut)
+    attempts = []
+    for snr in (None, 1.0, 0.0):
+        seed = rng.getrandbits(32)
+        for list_log in range(4):
+            attempts.append(make_attempt(random.Random(seed), f"snr={snr}", 45, 216,
+                                         list_log=list_log, snr_db=snr))
+    report(dut, await run_attempts(bench, attempts), len(attempts))
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def early_termination(dut):
+    """Early termination on and off give the same outcome on the same cycle."""
+    rng = random.Random(404)
+    bench = await setup(dut)
+    attempts = []
+    for case in range(4):
+        seed = rng.getrandbits(32)
+        for early_term in (0, 1):
+            attempts.append(make_attempt(random.Random(seed), f"case {case} et={early_term}",
+                                         16 + 17 * (case // 2), 216, wrong_rnti=case % 2 == 0,
+                                         list_log=0 if case == 0 else 2, rnti_mask=0x24,
+                                         early_term=early_term,
+                                         snr_db=1.5 if case == 3 else None))
+    assert any(not a.expect["found"] for a in attempts), "no attempt exercises NOT_FOUND"
+    problems = await run_attempts(bench, attempts)
+    for off, on in zip(attempts[0::2], attempts[1::2]):
+        if off.expect != on.expect:
+            problems.append(f"{on.label}: model outcome changes with early termination")
+    report(dut, problems, len(attempts))
+
+
+def random_attempts(rng, count, label):
+    attempts = []
+    targets = [32, 64, 128, 256, 512]
+    for index in range(count):
+        target = targets[index % len(targets)]
+        bcast = target == 32 or rng.random() < 0.2
+        if target == 512 and index % 2:
+            e_choices = [1728]
+        elif rng.random() < 0.5:
+            e_choices = [108 * al for al in (1, 2, 4, 8, 16)]
+        else:
+            e_choices = None
+        try:
+            payload_size, e = find_code(rng, target, bcast, e_choices)
+        except AssertionError:
+            payload_size, e = find_code(rng, target, bcast, None)
+        snr = rng.choice([None, None, 0.0, 1.0, 2.0, 3.0])
+        channel = None
+        if rng.random() < 0.1:
+            channel = [rng.randint(-127, 127) for _ in range(target)]
+        attempts.append(make_attempt(rng, f"{label} {index}", payload_size, e, bcast=bcast,
+                                     list_log=rng.randrange(4), snr_db=snr,
+                                     early_term=rng.getrandbits(1), channel=channel))
+    return attempts
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def random_back_to_back(dut):
+    """Random codes, each fill written during the previous decode."""
+    rng = random.Random(505)
+    bench = await setup(dut)
+    attempts = random_attempts(rng, 15, "random")
+    report(dut, await run_attempts(bench, attempts), len(attempts))
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def reset_mid_attempt(dut):
+    """rst_n and flush in the middle of a decode, each followed by a clean attempt."""
+    rng = random.Random(606)
+    bench = await setup(dut)
+    problems = []
+    for kind in ("rst_n", "flush"):
+        victim = make_attempt(rng, f"{kind} victim", 60, 432)
+        clean = make_attempt(rng, f"after {kind}", 30, 216, list_log=2)
+        await bench.fill(victim)
+        await bench.start(victim, bench.fill_cycles(clean))
+        for _ in range(victim.job["predicted"] // 2):
+            await bench.step()
+        victim.aborted = True
+        if kind == "rst_n":
+            await bench.reset(3)
+        else:
+            await bench.step(flush=1)
+            bench.running = None
+            bench.idle_since = bench.cycle
+        dut._log.info("%s at cycle %d", kind, bench.cycle)
+
+        # Watch for a stray done past the victim's planned end
+        bench.limit = bench.cycle + victim.job["predicted"] + 2 * DONE_SLACK
+        for _ in range(victim.job["predicted"] + DONE_SLACK):
+            await bench.step()
+        stray = [c for c, run, _ in bench.done_seen if run is victim]
+        if stray:
+            problems.append(f"{victim.label}: done at cycle {stray[0]} after {kind}")
+        problems += [f"{kind}: {e}" for e in bench.errors]
+        bench.errors.clear()
+
+        # Refill, since the fill select is back at its reset state
+        await bench.fill(clean)
+        await bench.start(clean)
+        problems += await bench.wait_done(clean)
+    report(dut, problems, 4)
+
+
+# Register the long sweep only when asked for, so the default run has no skipped test
+if os.environ.get("TK_CORE_SWEEP"):
+    @cocotb.test(timeout_time=5000, timeout_unit="ms")
+    async def random_sweep(dut):
+        """Long random sweep, TK_CORE_SWEEP attempts (run only when set)."""
+        count = int(os.environ.get("TK_CORE_SWEEP", "0"))
+        rng = random.Random(int(os.environ.get("TK_CORE_SEED", "707")))
+        bench = await setup(dut)
+        problems = []
+        for batch in range(0, count, 20):
+            attempts = random_attempts(rng, min(20, count - batch), f"sweep {batch}")
+            problems += await run_attempts(bench, attempts)
+            dut._log.info("sweep: %d of %d attempts, %d mismatches", batch + len(attempts), count,
+                          len(problems))
+        report(dut, problems, count)
