@@ -1,0 +1,729 @@
+"""tk_top testbench environment"""
+
+import logging
+import random
+import warnings
+from dataclasses import dataclass
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from cocotb.utils import get_sim_steps, get_sim_time
+from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame,
+                           AxiStreamSink, AxiStreamSource)
+
+from tkmodel import timing
+from tkmodel.construction import construct
+from tkmodel.encoder import bpsk_llrs, build_dci
+from tkmodel.records import REASON, STATUS, Record, apply_duplicates
+from tkmodel.rrec import rate_recover
+from tkmodel.scl import scl_decode
+
+CLOCK_NS = 10
+LANES = 16
+CCE_LLRS = 108
+CCE_BEATS = 7
+QUARTER_CCES = 32
+LLR_SAT = 31
+SYMBOLS = 14
+RECORD_BEATS = 5
+MASK32 = (1 << 32) - 1
+MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
+
+# Register map
+ID, CTRL, STATUS_REG, IRQ_STATUS, IRQ_ENABLE = 0x0000, 0x0004, 0x0008, 0x000C, 0x0010
+CYCLE, SLOT_START, SLOT_COUNT = 0x0014, 0x0018, 0x001C
+RECORD_COUNT, DETECT_COUNT, LATE_COUNT, DECODE_COUNT = 0x0020, 0x0024, 0x0028, 0x002C
+ID_VALUE = 0x544B0100
+ACTIVE = 0x200
+MODE_OFF, WINDOW_OFF, DEADLINE_OFF, THRESHOLD_OFF, SIZES_OFF = 0x000, 0x004, 0x008, 0x00C, 0x010
+IRQ_LIST_DONE, IRQ_REJECT, IRQ_OVERRUN, IRQ_INPUT_ERROR, IRQ_LATE, IRQ_DETECTION = (
+    1, 2, 4, 8, 16, 32)
+
+
+def overrun_count(c):
+    return 0x0040 + 4 * c
+
+
+def input_error_count(c):
+    return 0x0050 + 4 * c
+
+
+def reject_count(c):
+    return 0x0060 + 4 * c
+
+
+def carrier_base(c):
+    return 0x1000 + 0x400 * c
+
+
+def rnti_offset(r):
+    return 0x020 + 4 * r
+
+
+def cand_offset(i):
+    return 0x100 + 4 * i
+
+
+def saturate(llrs):
+    return np.clip(np.asarray(llrs, dtype=np.int64), -LLR_SAT, LLR_SAT)
+
+
+def message_length(size, bcast=False):
+    return size + 24 if bcast else max(size, 12) + 24
+
+
+@dataclass
+class Candidate:
+    first_cce: int
+    al_code: int
+    size_mask: int
+    rnti_mask: int = 0xFF
+    valid: int = 1
+
+    def word(self):
+        return (self.first_cce & 0x7F | (self.al_code & 7) << 7 | (self.size_mask & 0xF) << 12
+                | (self.rnti_mask & 0xFF) << 16 | (self.valid & 1) << 31)
+
+
+@dataclass
+class Settings:
+    """One carrier's settings as the shadow copy holds them."""
+    deadline: int
+    sizes: list
+    rntis: list
+    candidates: list
+    enable: int = 1
+    mode: int = MODE_BLIND
+    list_log: int = 3
+    early_term: int = 0
+    base: int = 0
+    count: int = 1
+    threshold: int = 0xFFFF
+    rnti_enable: int = 0xFF
+
+    def words(self):
+        mode = (self.enable & 1 | (self.mode & 3) << 1 | (self.list_log & 3) << 4
+                | (self.early_term & 1) << 6)
+        sizes = sum((a & 0xFF) << (8 * s) for s, a in enumerate(self.sizes))
+        regs = {MODE_OFF: mode, WINDOW_OFF: self.base & 3 | (self.count & 7) << 2,
+                DEADLINE_OFF: self.deadline & MASK32, THRESHOLD_OFF: self.threshold & 0xFFFF,
+                SIZES_OFF: sizes}
+        for r in range(8):
+            regs[rnti_offset(r)] = self.rntis[r] & 0xFFFF | (self.rnti_enable >> r & 1) << 16
+        for i in range(48):
+            regs[cand_offset(i)] = self.candidates[i].word() if i < len(self.candidates) else 0
+        return regs
+
+
+@dataclass
+class SlotStart:
+    cycle: int
+    count: int
+    dut_cycle: int = None
+
+
+@dataclass
+class Expected:
+    record: Record
+    release: int
+    label: str
+    release_max: int = None
+
+
+@dataclass
+class Seen:
+    beats: list
+    presented: int
+    accepted: int
+    finished: int
+
+
+@dataclass
+class Attempt:
+    index: int
+    candidate: int
+    size_index: int
+    first_cce: int
+    al_code: int
+    size: int
+    rnti_mask: int
+    reason: int = 0
+
+
+def expand(settings):
+    """Attempts of the settings' candidate table, as the job list expands them."""
+    attempts = []
+    enables = settings.rnti_enable & 0xFF
+    mode = MODE_BLIND if settings.mode == 3 else settings.mode
+    for index, cand in enumerate(settings.candidates):
+        if not cand.valid:
+            continue
+        sizes = [s for s in range(4) if cand.size_mask >> s & 1]
+        if mode != MODE_BLIND:
+            if index != 0 or not sizes:
+                break
+            sizes = sizes[:1]
+        for s in sizes:
+            mask = cand.rnti_mask & enables
+            if mode == MODE_KNOWN:
+                mask &= -mask
+            attempts.append(Attempt(len(attempts), index, s, cand.first_cce, cand.al_code,
+                                    settings.sizes[s], mask))
+        if mode != MODE_BLIND:
+            break
+
+    # Validity, first matching rule wins
+    for att in attempts:
+        al = 1 << att.al_code
+        K = message_length(att.size, mode == MODE_BCAST)
+        if att.size == 0 or att.size > 140:
+            att.reason = REASON["SIZE"]
+        elif att.al_code > 4:
+            att.reason = REASON["AL"]
+        elif att.first_cce + al > QUARTER_CCES * settings.count:
+            att.reason = REASON["CCE_RANGE"]
+        elif K > CCE_LLRS * al:
+            att.reason = REASON["K_OVER_E"]
+    return attempts
+
+
+def plan_span(settings, lead):
+    """Cycles from a trigger to the latest planned end, every set generated."""
+    plan = timing.Plan()
+    work = []
+    for att in expand(settings):
+        if att.reason:
+            continue
+        al = 1 << att.al_code
+        code = construct(message_length(att.size, settings.mode == MODE_BCAST), CCE_LLRS * al,
+                         settings.mode == MODE_BCAST)
+        work.append((code.predicted, al, code.N, False))
+    if not work:
+        return lead
+    planned, *_ = plan.plan(lead, None, work)
+    return max(p.end for p in planned) + timing.RESULT_LATENCY
+
+
+def expect_list(settings, region, carrier, timestamp, label):
+    """Model records of one admitted list, in attempt order."""
+    attempts = expand(settings)
+    bcast = settings.mode == MODE_BCAST
+    mode = MODE_BLIND if settings.mode == 3 else settings.mode
+    records = []
+    for att in attempts:
+        rec = Record(carrier=carrier, attempt=att.index, candidate=att.candidate,
+                     size_index=att.size_index, first_cce=att.first_cce, al_code=att.al_code,
+                     size=att.size, list_log=settings.list_log, timestamp=timestamp,
+                     payload=[0] * 140)
+        if att.reason:
+            rec.status, rec.reason = STATUS["INVALID"], att.reason
+            records.append(rec)
+            continue
+        al = 1 << att.al_code
+        K = message_length(att.size, bcast)
+        code = construct(K, CCE_LLRS * al, bcast)
+        llrs = np.concatenate([region[att.first_cce + k] for k in range(al)])
+        channel = rate_recover(llrs, code)
+        result = scl_decode(channel, code, settings.list_log, mode, att.rnti_mask,
+                            settings.rntis)
+        model_cycles = timing.decode_cycles(code.n, K, 1 << settings.list_log)
+        assert model_cycles == code.predicted == result.cycles, (
+            f"{label}: model cycle counts disagree ({model_cycles}, {code.predicted}, "
+            f"{result.cycles})")
+        rec.predicted = rec.measured = int(code.predicted)
+        if result.found:
+            rec.status = STATUS["SCREENED"] if result.metric > settings.threshold \
+                else STATUS["DETECTED"]
+            rec.rnti_index = int(result.rnti_index)
+            rec.metric = int(result.metric)
+            rec.payload = [int(b) for b in result.bits[:att.size]] + [0] * (140 - att.size)
+        else:
+            rec.status = STATUS["NOT_FOUND"]
+        records.append(rec)
+    apply_duplicates(records)
+    if records:
+        records[-1].last = 1
+    return records
+
+
+def rejection(carrier, reason, timestamp, list_log, count=0):
+    return Record(status=STATUS["REJECTED"], reason=REASON[reason], carrier=carrier, last=1,
+                  timestamp=timestamp, list_log=list_log, reject_count=count, payload=[0] * 140)
+
+
+def describe(record):
+    status = {v: k for k, v in STATUS.items()}.get(record.status, record.status)
+    reason = {v: k for k, v in REASON.items()}.get(record.reason, record.reason)
+    return (f"{status}/{reason} c{record.carrier} att{record.attempt} cand{record.candidate} "
+            f"s{record.size_index} cce{record.first_cce} al{record.al_code} A={record.size} "
+            f"r{record.rnti_index} dup{record.duplicate_of} last{record.last} "
+            f"ts={record.timestamp} m={record.metric} C={record.predicted}/{record.measured}")
+
+
+def differences(seen, want):
+    out = []
+    for name in ("status", "reason", "carrier", "attempt", "candidate", "size_index",
+                 "first_cce", "last", "al_code", "size", "rnti_index", "duplicate_of",
+                 "list_log", "reject_count", "timestamp", "metric", "predicted", "measured"):
+        a, b = getattr(seen, name), getattr(want, name)
+        if a != b:
+            out.append(f"{name} {a} (want {b})")
+    if list(seen.payload[:140]) != list(want.payload[:140]):
+        bad = [i for i in range(140) if seen.payload[i] != want.payload[i]]
+        out.append(f"payload differs at bits {bad[:12]}")
+    return out
+
+
+class Timebase:
+    """Symbol strobes with tb_count, a slot every fourteen symbols."""
+
+    def __init__(self, env, symbol_cycles):
+        self.env = env
+        self.symbol_cycles = symbol_cycles
+        self.slots = []
+        self.slot_event = Event()
+        self.task = None
+        self.slot = 1
+        env.dut.tb_strobe.value = 0
+        env.dut.tb_count.value = 0
+
+    def start(self):
+        if self.task is None:
+            self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        symbol = 0
+        while True:
+            await FallingEdge(dut.clk)
+            count = (self.slot << 4 | symbol) & MASK32
+            dut.tb_strobe.value = 1
+            dut.tb_count.value = count
+            await RisingEdge(dut.clk)
+            if symbol == 0:
+                self.slots.append(SlotStart(self.env.cycle, count))
+                self.slot_event.set()
+                self.slot_event = Event()
+            await FallingEdge(dut.clk)
+            dut.tb_strobe.value = 0
+            await ClockCycles(dut.clk, self.symbol_cycles - 1)
+            symbol += 1
+            if symbol == SYMBOLS:
+                symbol = 0
+                self.slot += 1
+
+    async def next_slot(self):
+        await self.slot_event.wait()
+        return self.slots[-1]
+
+    def latched_at(self, cycle):
+        """The slot start in force at a trigger on this cycle."""
+        earlier = [s for s in self.slots if s.cycle < cycle]
+        return earlier[-1] if earlier else None
+
+    def cycles_to_next(self):
+        if not self.slots:
+            return None
+        return self.slots[-1].cycle + SYMBOLS * self.symbol_cycles - self.env.cycle
+
+
+class TopEnv:
+    def __init__(self, dut, symbol_cycles=200, seed=1):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.zero_step = None
+        self.errors = []
+        self.shadow = {}
+        self.offset = None
+
+        # Monitor state
+        self.llr_lasts = []
+        self.llr_beats = []
+        self.tready_log = []
+        self.b_cycles = []
+        self.axil_rises = {"awvalid": [], "wvalid": [], "arvalid": []}
+        self._axil_valid = {}
+        self.records = []
+        self.record_event = Event()
+        self.beat_event = Event()
+        self._beats = []
+        self._presented = None
+        self._first = None
+        self._last_valid = 0
+        self._last_data = None
+        self._last_tready = None
+
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.period_steps = get_sim_steps(CLOCK_NS, "ns")
+        dut.rst_n.value = 0
+
+        # Quiet the per-transfer logs and notices of the bus models
+        for name in ("llr", "res", "s_axil"):
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+        warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+        self.timebase = Timebase(self, symbol_cycles)
+        self.llr = AxiStreamSource(AxiStreamBus.from_prefix(dut, "llr"), dut.clk, dut.rst_n,
+                                   reset_active_level=False)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "res"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.monitor_task = cocotb.start_soon(self.monitor())
+
+    # Cycle counter: cycle 0 is the first rising edge with rst_n high
+    @property
+    def cycle(self):
+        if self.zero_step is None:
+            return -1
+        return (get_sim_time("step") - self.zero_step) // self.period_steps
+
+    async def reset(self, cycles=8):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+        # Anchor cycle 0 on a real edge, since the clock of a new test may start off phase
+        await RisingEdge(dut.clk)
+        self.zero_step = get_sim_time("step")
+        self.offset = None
+        self.shadow = {}
+        self.timebase.slots.clear()
+        self.tready_log.clear()
+        self._last_tready = None
+        self._beats, self._presented, self._first = [], None, None
+        self.log.info("reset released, cycle %d", self.cycle)
+
+    def start_watchdog(self, cycles, what):
+        async def watch():
+            await ClockCycles(self.dut.clk, cycles)
+            raise AssertionError(f"watchdog: {what} still running after {cycles} cycles "
+                                 f"(cycle {self.cycle})")
+        return cocotb.start_soon(watch())
+
+    def error(self, text):
+        self.log.error(text)
+        self.errors.append(text)
+
+    def check(self, condition, text):
+        if not condition:
+            self.error(text)
+        return bool(condition)
+
+    def assert_clean(self):
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+    # Monitor of both streams and the write responses, sampled at each rising edge
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not dut.rst_n.value.is_resolvable or not int(dut.rst_n.value):
+                self._beats, self._presented, self._first, self._last_valid = [], None, None, 0
+                continue
+            cycle = self.cycle
+
+            tready = self.bit(dut.llr_tready)
+            if tready != self._last_tready:
+                self.tready_log.append((cycle, tready))
+                self._last_tready = tready
+            if tready and self.bit(dut.llr_tvalid):
+                user = int(dut.llr_tuser.value)
+                self.llr_beats.append((cycle, user))
+                if self.bit(dut.llr_tlast):
+                    self.llr_lasts.append((cycle, user >> 7))
+            if self.bit(dut.s_axil_bvalid) and self.bit(dut.s_axil_bready):
+                self.b_cycles.append(cycle)
+            for name in ("awvalid", "wvalid", "arvalid"):
+                level = self.bit(getattr(dut, f"s_axil_{name}"))
+                if level and not self._axil_valid.get(name):
+                    self.axil_rises[name].append(cycle)
+                self._axil_valid[name] = level
+
+            valid = self.bit(dut.res_tvalid)
+            ready = self.bit(dut.res_tready)
+            if self._last_valid and self._last_data is not None:
+                if not valid:
+                    self.error(f"cycle {cycle}: res_tvalid dropped before its beat was accepted")
+                elif int(dut.res_tdata.value) != self._last_data:
+                    self.error(f"cycle {cycle}: res_tdata changed while waiting for tready")
+            if valid and self._presented is None:
+                self._presented = cycle
+            if valid and ready:
+                data = int(dut.res_tdata.value)
+                if not self._beats:
+                    self._first = cycle
+                self._beats.append(data)
+                last = self.bit(dut.res_tlast)
+                if last != (len(self._beats) == RECORD_BEATS):
+                    self.error(f"cycle {cycle}: res_tlast={last} on beat {len(self._beats) - 1}")
+                self.beat_event.set()
+                if len(self._beats) == RECORD_BEATS or last:
+                    self.records.append(Seen(self._beats, self._presented, self._first, cycle))
+                    self._beats, self._presented, self._first = [], None, None
+                    self.record_event.set()
+                self._last_valid, self._last_data = 0, None
+            else:
+                self._last_valid = valid
+                self._last_data = int(dut.res_tdata.value) if valid else None
+
+    def bit(self, signal):
+        value = signal.value
+        if not value.is_resolvable:
+            self.error(f"cycle {self.cycle}: {signal._name} is {value}")
+            return 0
+        return int(value)
+
+    def in_record(self):
+        return len(self._beats)
+
+    async def wait_records(self, count, cycles, what="records"):
+        """Wait until count records have arrived in all, at most cycles cycles."""
+        limit = self.cycle + cycles
+        while len(self.records) < count:
+            if self.cycle >= limit:
+                await self.dump()
+                raise AssertionError(f"{what}: {len(self.records)} of {count} records after "
+                                     f"{cycles} cycles")
+            self.record_event.clear()
+            await cocotb.triggers.First(self.record_event.wait(), ClockCycles(self.dut.clk, 64))
+
+    async def dump(self):
+        """Log the status registers and counters, to help read a failure."""
+        names = [("STATUS", STATUS_REG), ("IRQ_STATUS", IRQ_STATUS), ("CTRL", CTRL),
+                 ("RECORD_COUNT", RECORD_COUNT), ("DECODE_COUNT", DECODE_COUNT),
+                 ("LATE_COUNT", LATE_COUNT)]
+        for c in range(4):
+            names += [(f"OVERRUN[{c}]", overrun_count(c)), (f"INPUT_ERROR[{c}]",
+                      input_error_count(c)), (f"REJECT[{c}]", reject_count(c))]
+        values = []
+        for name, address in names:
+            value, _ = await self.read(address)
+            values.append(f"{name}={value:#x}")
+        self.log.info("cycle %d: %s", self.cycle, " ".join(values))
+
+    # AXI4-Lite access
+    async def read(self, address):
+        resp = await self.axil.read(address, 4)
+        return int.from_bytes(resp.data, "little"), resp.resp
+
+    async def write(self, address, value):
+        resp = await self.axil.write(address, (value & MASK32).to_bytes(4, "little"))
+        return resp.resp
+
+    async def read_ok(self, address):
+        value, resp = await self.read(address)
+        self.check(resp == AxiResp.OKAY, f"read 0x{address:04x}: {resp}")
+        return value
+
+    async def write_ok(self, address, value):
+        resp = await self.write(address, value)
+        self.check(resp == AxiResp.OKAY, f"write 0x{address:04x}: {resp}")
+
+    def axil_channels(self):
+        return (self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
+                self.axil.read_if.ar_channel)
+
+    async def hold_axil_until(self, cycle):
+        """Release paused AXI4-Lite requests so that their valids are first seen on cycle."""
+        await FallingEdge(self.dut.clk)
+        while self.cycle < cycle - 2:
+            await FallingEdge(self.dut.clk)
+        self.log.info("AXI4-Lite requests released on cycle %d for cycle %d", self.cycle, cycle)
+        self.check(self.cycle == cycle - 2,
+                   f"AXI4-Lite requests for cycle {cycle} released late, at {self.cycle}")
+        for channel in self.axil_channels():
+            channel.pause = False
+
+    # Carrier settings
+    async def program(self, carrier, settings):
+        base = carrier_base(carrier)
+        for offset, value in settings.words().items():
+            if self.shadow.get(base + offset) != value:
+                await self.write_ok(base + offset, value)
+                self.shadow[base + offset] = value
+
+    async def commit(self, carrier, settings):
+        """Program the shadow copy, commit it and wait for the slot start that copies it."""
+        await self.program(carrier, settings)
+        await self.write_ok(CTRL, 1 << (4 + carrier))
+        slot = await self.timebase.next_slot()
+        for _ in range(8):
+            ctrl = await self.read_ok(CTRL)
+            if not ctrl >> (4 + carrier) & 1:
+                break
+        self.check(not ctrl >> (4 + carrier) & 1, f"CTRL.COMMIT[{carrier}] still set: {ctrl:#x}")
+        active = await self.read_ok(carrier_base(carrier) + ACTIVE + MODE_OFF)
+        self.check(active == settings.words()[MODE_OFF],
+                   f"active MODE of carrier {carrier} is {active:#x} after commit")
+        await self.note_slot(slot)
+        return slot
+
+    async def note_slot(self, slot):
+        """Read SLOT_START for a slot start and check the counter offset."""
+        start = await self.read_ok(SLOT_START)
+        count = await self.read_ok(SLOT_COUNT)
+        slot.dut_cycle = start
+        self.check(count == slot.count, f"SLOT_COUNT {count:#x}, strobe gave {slot.count:#x}")
+        offset = (slot.cycle - start) & MASK32
+        if self.offset is None:
+            self.offset = offset
+            self.log.info("slot start at cycle %d reads SLOT_START %d", slot.cycle, start)
+            self.check(offset < 4, f"SLOT_START {start} is {offset} cycles off the strobe")
+        self.check(offset == self.offset,
+                   f"SLOT_START {start} at strobe cycle {slot.cycle}: offset {offset}, "
+                   f"earlier {self.offset}")
+
+    async def wait_slot(self):
+        slot = await self.timebase.next_slot()
+        await self.note_slot(slot)
+        return slot
+
+    # LLR regions
+    def region_frame(self, carrier, region, cces=None, tlast=True):
+        """One frame of seven beats per CCE; tlast only on the frame's last beat."""
+        data = bytearray()
+        users = []
+        for cce in (sorted(region) if cces is None else cces):
+            llrs = [int(v) for v in region[cce]]
+            assert len(llrs) == CCE_LLRS
+            padded = llrs + [self.rng.randrange(-128, 128) for _ in range(4)]
+            for b in range(CCE_BEATS):
+                for lane in range(LANES):
+                    data.append(padded[LANES * b + lane] & 0xFF)
+                users += [carrier << 7 | cce] * LANES
+        return AxiStreamFrame(bytes(data), tuser=users)
+
+    async def write_region(self, carrier, region, cces=None):
+        """Send a region and return the cycle its last beat was accepted."""
+        before = len(self.llr_lasts)
+        await self.llr.send(self.region_frame(carrier, region, cces))
+        await self.llr.wait()
+        for _ in range(8):
+            if len(self.llr_lasts) > before:
+                break
+            await RisingEdge(self.dut.clk)
+        assert len(self.llr_lasts) > before, "region's last beat was never accepted"
+        cycle, who = self.llr_lasts[-1]
+        assert who == carrier
+        return cycle
+
+    def noise_region(self, cces, scale=6):
+        return {c: np.array([self.rng.randint(-scale, scale) for _ in range(CCE_LLRS)])
+                for c in cces}
+
+    # Scoreboard
+    async def decode_slot(self, carrier, settings, region, slot, label, sent=()):
+        """Write a region in this slot, then check the list's records and their release.
+
+        sent holds (candidate, size index, payload, RNTI index) of the blocks placed in
+        the region; each such attempt must detect exactly that payload.
+        """
+        view = {c: saturate(v) for c, v in region.items()}
+        records = expect_list(settings, view, carrier, slot.count, label)
+        attempts = expand(settings)
+        for cand, size_index, payload, rnti_index in sent:
+            hits = [r for a, r in zip(attempts, records)
+                    if a.candidate == cand and a.size_index == size_index]
+            assert hits, f"{label}: no attempt decodes candidate {cand} size {size_index}"
+            for r in hits:
+                assert r.status in (STATUS["DETECTED"], STATUS["DUPLICATE"],
+                                    STATUS["SCREENED"]) and r.payload[:r.size] == payload \
+                    and r.rnti_index == rnti_index, (
+                        f"{label}: the model misses the block sent on candidate {cand}: "
+                        f"{describe(r)}")
+        self.log.info("%s: %d attempts, model: %s", label, len(records),
+                      ", ".join({v: k for k, v in STATUS.items()}[r.status] for r in records))
+
+        start = len(self.records)
+        trigger = await self.write_region(carrier, region)
+        latched = self.timebase.latched_at(trigger)
+        assert latched is slot, f"{label}: trigger on cycle {trigger} fell in another slot"
+        deadline = slot.cycle + settings.deadline
+        assert trigger + timing.RELEASE_LEAD <= deadline, f"{label}: trigger too late for the test"
+        self.log.info("%s: trigger on cycle %d, D = %d", label, trigger, deadline)
+        expected = [Expected(r, deadline + RECORD_BEATS * j, f"{label} record {j}")
+                    for j, r in enumerate(records)]
+        await self.wait_records(start + len(expected),
+                                deadline - self.cycle + RECORD_BEATS * len(expected) + 200, label)
+        self.compare(self.records[start:start + len(expected)], expected)
+        return records
+
+    def deadline_for(self, settings, margin=600):
+        """A DEADLINE that the plan meets with margin when the region follows the slot start."""
+        lead = 100 + CCE_BEATS * QUARTER_CCES * settings.count
+        valid = sum(1 for a in expand(settings) if not a.reason)
+        return plan_span(settings, lead) + margin + 100 * valid
+
+    def compare(self, seen, expected):
+        """Check received records against expected ones, in order."""
+        ok = self.check(len(seen) == len(expected),
+                        f"{len(seen)} records, expected {len(expected)}")
+        for got, want in zip(seen, expected):
+            record = Record.unpack(got.beats)
+            diff = differences(record, want.record)
+            if diff:
+                self.error(f"{want.label}: {'; '.join(diff)}")
+                self.log.info("    seen %s", describe(record))
+                self.log.info("    want %s", describe(want.record))
+                ok = False
+            else:
+                self.log.info("  %s ok: %s", want.label, describe(record))
+            if want.release is not None:
+                high = want.release if want.release_max is None else want.release_max
+                if not self.check(want.release <= got.presented <= high,
+                                  f"{want.label}: first beat presented on cycle {got.presented}, "
+                                  f"release {want.release}"
+                                  + (f" to {high}" if high != want.release else "")):
+                    ok = False
+        return ok
+
+
+def place_dci(region, first_cce, e_llrs):
+    """Write a block's LLRs over CCEs first_cce onward."""
+    al = len(e_llrs) // CCE_LLRS
+    for k in range(al):
+        region[first_cce + k] = np.asarray(e_llrs[CCE_LLRS * k:CCE_LLRS * (k + 1)])
+
+
+def make_block(rng, noise, size, rnti, al, snr_db=None, scale=2.0, clip=LLR_SAT):
+    """A DCI block's channel LLRs: noiseless at full scale, or BPSK over AWGN.
+
+    With clip above 31 the noisy LLRs are only limited to the lane's 8 bits, so the
+    block's own saturation is exercised.
+    """
+    payload = [rng.getrandbits(1) for _ in range(size)]
+    _, e_bits = build_dci(payload, rnti, CCE_LLRS * al)
+    if snr_db is None:
+        llrs = clip * (1 - 2 * np.asarray(e_bits))
+        return payload, np.clip(llrs, -128, 127)
+    _, natural = bpsk_llrs(e_bits, snr_db, noise, scale, soft=True)
+    return payload, np.clip(np.rint(scale * natural), -min(clip, 128), min(clip, 127)).astype(int)
+
+
+def small_slot(rng, noise, rntis=None, sizes=(20, 36, 12, 0),
+               blocks=((0, 1, 1, 3), (4, 0, 0, 5))):
+    """A short list: blocks (first CCE, AL code, size index, RNTI index) on noise.
+
+    Each block gets one candidate, and one more candidate looks at noise with no
+    RNTI enabled, so it decodes to NOT_FOUND.
+    """
+    if rntis is None:
+        rntis = rng.sample(range(1, 1 << 16), 8)
+    region = {c: np.array([rng.randint(-20, 20) for _ in range(CCE_LLRS)]) for c in range(32)}
+    sent, candidates = [], []
+    for index, (cce, al_code, size_index, rnti) in enumerate(blocks):
+        payload, llrs = make_block(rng, noise, sizes[size_index], rntis[rnti], 1 << al_code)
+        place_dci(region, cce, llrs)
+        sent.append((index, size_index, payload, rnti))
+        candidates.append(Candidate(cce, al_code, 1 << size_index))
+    candidates.append(Candidate(31, 0, 0b0001, 0x00))
+    settings = Settings(deadline=0, sizes=list(sizes), rntis=rntis, candidates=candidates)
+    return settings, region, sent
