@@ -1,0 +1,1492 @@
+"""tk_sched against the planning model"""
+
+import copy
+import functools
+import os
+import random
+import time
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from tkmodel.construction import RM_CODES, construct
+from tkmodel.timing import (MASK32, RECORD_BEATS, RELEASE_LEAD, SET_GEN, SET_LOAD, TURNAROUND,
+                            Plan, before, rrec_cycles)
+
+CLOCK_NS = 10
+CARRIERS = 4
+CANDIDATES = 48
+ATTEMPT_MAX = 48
+OUT_PREP = 8
+ENTRIES = 4
+
+# List-done of a list that needs no read, and after the last read otherwise
+DONE_PROMPT = 4
+
+# Only for diagnosis: lets later checks run past a start that is late by a few cycles
+START_SLACK = int(os.environ.get("TK_START_SLACK", 0))
+
+MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
+REASONS = {"NO_SLOT": 1, "LATE_TRIGGER": 2, "DEADLINE": 3, "IN_FLIGHT": 4, "WINDOW": 5,
+           "EMPTY": 6, "TOO_MANY": 7, "K_OVER_E": 8, "CCE_RANGE": 9, "AL": 10, "SIZE": 11}
+REASON_NAMES = {v: k for k, v in REASONS.items()}
+
+# Packed layouts, most significant field first
+CFG_FIELDS = [("enable", 1), ("mode", 2), ("list_log", 2), ("early_term", 1),
+              ("window_base", 2), ("window_count", 3), ("deadline_offset", 32),
+              ("threshold", 16), ("sizes", 32), ("rnti_enable", 8), ("rnti", 128)]
+CTX_FIELDS = [("mode", 2), ("list_log", 2), ("early_term", 1), ("deadline", 32),
+              ("threshold", 16), ("rnti_enable", 8), ("rnti", 128), ("timestamp", 32),
+              ("attempt_count", 7)]
+ATTEMPT_FIELDS = [("cand_index", 6), ("size_index", 2), ("first_cce", 7), ("al_code", 3),
+                  ("payload_size", 8), ("rnti_mask", 8), ("invalid_reason", 4),
+                  ("predicted", 14)]
+KEY_FIELDS = [("bcast", 1), ("k", 8), ("e", 11)]
+RREC_FIELDS = [("core", 1), ("bank", 1), ("window_base", 2), ("first_cce", 7), ("al_code", 3),
+               ("code_log", 4), ("rm_mode", 2), ("e", 11)]
+JOB_FIELDS = [("carrier", 2), ("attempt", 6), ("mode", 2), ("list_log", 2), ("early_term", 1),
+              ("rnti_mask", 8), ("rnti", 128), ("predicted", 14)]
+
+
+def width(fields):
+    return sum(w for _, w in fields)
+
+
+CFG_W = width(CFG_FIELDS)
+
+
+def pack(fields, values):
+    word = 0
+    for name, w in fields:
+        word = (word << w) | (int(values.get(name, 0)) & ((1 << w) - 1))
+    return word
+
+
+def unpack(fields, word):
+    out = {}
+    shift = width(fields)
+    for name, w in fields:
+        shift -= w
+        out[name] = (word >> shift) & ((1 << w) - 1)
+    return out
+
+
+def cand(first_cce=0, al_code=0, size_mask=1, rnti_mask=0xFF, valid=1):
+    return ((valid & 1) << 31) | ((rnti_mask & 0xFF) << 16) | ((size_mask & 0xF) << 12) \
+        | ((al_code & 7) << 7) | (first_cce & 0x7F)
+
+
+def cand_fields(word):
+    return dict(valid=word >> 31 & 1, rnti_mask=word >> 16 & 0xFF, size_mask=word >> 12 & 0xF,
+                al_code=word >> 7 & 7, first_cce=word & 0x7F)
+
+
+def key_word(bcast, k, e):
+    return (int(bcast) << 19) | ((k & 0xFF) << 11) | (e & 0x7FF)
+
+
+@functools.lru_cache(maxsize=None)
+def code_of(k, e, bcast):
+    return construct(k, e, bcast=bcast)
+
+
+def lowest_bit(mask):
+    return mask & -mask
+
+
+def default_cfg(carrier):
+    return dict(enable=1, mode=MODE_BLIND, list_log=3, early_term=0, window_base=carrier,
+                window_count=1, deadline_offset=20000, threshold=0x7FFF,
+                sizes=[40, 60, 100, 0], rnti_enable=0x0F,
+                rnti=[0x1000 + 0x111 * carrier + r for r in range(8)])
+
+
+def cfg_word(cfg):
+    values = dict(cfg)
+    values["sizes"] = sum((s & 0xFF) << (8 * i) for i, s in enumerate(cfg["sizes"]))
+    values["rnti"] = sum((r & 0xFFFF) << (16 * i) for i, r in enumerate(cfg["rnti"]))
+    return pack(CFG_FIELDS, values)
+
+
+def expand(cfg, table):
+    """Attempts of one list in expansion order, or a rejection reason."""
+    mode = cfg["mode"]
+    bcast = mode == MODE_BCAST
+    picks = []
+    if mode in (MODE_KNOWN, MODE_BCAST):
+        entry = cand_fields(table[0])
+        enabled = [s for s in range(4) if entry["size_mask"] >> s & 1]
+        if entry["valid"] and enabled:
+            mask = 0 if bcast else lowest_bit(entry["rnti_mask"] & cfg["rnti_enable"])
+            picks.append((0, enabled[0], entry, mask))
+    else:
+        for index in range(CANDIDATES):
+            entry = cand_fields(table[index])
+            if not entry["valid"]:
+                continue
+            for s in range(4):
+                if entry["size_mask"] >> s & 1:
+                    picks.append((index, s, entry, entry["rnti_mask"] & cfg["rnti_enable"]))
+    if not picks:
+        return "EMPTY", []
+
+    attempts = []
+    for number, (index, s, entry, mask) in enumerate(picks):
+        size = cfg["sizes"][s]
+        al = 1 << entry["al_code"]
+        e = 108 * al
+        k = size + 24 if bcast else max(size, 12) + 24
+        if size == 0 or size > 140:
+            reason = "SIZE"
+        elif entry["al_code"] > 4:
+            reason = "AL"
+        elif entry["first_cce"] + al > 32 * cfg["window_count"]:
+            reason = "CCE_RANGE"
+        elif k > e:
+            reason = "K_OVER_E"
+        else:
+            reason = None
+        attempt = dict(number=number, cand_index=index, size_index=s,
+                       first_cce=entry["first_cce"], al_code=entry["al_code"], payload_size=size,
+                       rnti_mask=mask, invalid=reason, al=al, k=k, e=e, bcast=bcast)
+        if reason is None:
+            code = code_of(k, e, bcast)
+            attempt.update(key=key_word(bcast, k, e), cycles=int(code.predicted), code_log=code.n,
+                           rm=RM_CODES[code.rm], n_code=code.N)
+        attempts.append(attempt)
+    if len(attempts) > ATTEMPT_MAX:
+        return "TOO_MANY", attempts
+    return None, attempts
+
+
+class List:
+    """One trigger and everything expected of it."""
+
+    def __init__(self, ident, carrier, bank, cycle):
+        self.ident, self.carrier, self.bank, self.cycle = ident, carrier, bank, cycle
+        self.cfg = self.table = None
+        self.outcome = None          # expected trigger-check or expansion rejection
+        self.attempts = []
+        self.valid = []
+        self.predictions = []        # fset answers in attempt order of the valid attempts
+        self.resolved = None         # "admitted" or a reason
+        self.event = None            # cycle of the ctx or reject event
+        self.done = []               # list-done cycles
+        self.flushed = False
+        self.deadline = None
+        self.left = None
+        self.slot_count = 0
+        self.plan = None
+        self.items = []
+        self.expanding = 0
+
+    def name(self):
+        return f"list {self.ident} (carrier {self.carrier}, trigger at {self.cycle})"
+
+
+class Item:
+    """One admitted valid attempt on its way through dispatch."""
+
+    def __init__(self, lst, attempt, planned, prediction):
+        self.list, self.attempt, self.planned, self.prediction = lst, attempt, planned, prediction
+        self.rrec_at = self.rrec_done = self.load_at = self.load_done = None
+        self.start = None
+
+
+class Bench:
+    """Scheduler with behavioural neighbours, stepped one cycle at a time."""
+
+    def __init__(self, dut, seed, name):
+        self.dut = dut
+        self.name = name
+        self.rng = random.Random(seed)
+        self.errors = []
+        self.limit = 0
+        self.wall = time.monotonic()
+        self.handles = {}
+        self.written = {}
+        self.cfg = [default_cfg(c) for c in range(CARRIERS)]
+        self.table = [[None] * CANDIDATES for _ in range(CARRIERS)]
+        self.cfg_dirty = True
+        self.table_writes = []
+        self.live = False
+        self.verbose = bool(os.environ.get("TK_VERBOSE"))
+        self.now = 0
+        self.pending_trigger = None
+        self.pending_strobe = None
+        self.pending_flush = False
+
+        # neighbour settings
+        self.pred_latency = lambda hit: self.rng.randint(2, 12)
+        self.load_latency = lambda pinned: SET_LOAD if pinned else SET_GEN + SET_LOAD
+        self.release_ready_p = 1.0
+        self.hold_ready = False
+        self.sink_hold = False
+        self.next_bank = [0] * CARRIERS
+        self.reset_state()
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+
+    def log(self, text):
+        print(f"[{self.name} {time.monotonic() - self.wall:6.1f}s cycle {self.now}] {text}",
+              flush=True)
+
+    def error(self, text):
+        if len(self.errors) < 200:
+            self.errors.append(f"cycle {self.now}: {text}")
+        if len(self.errors) <= 20:
+            print(f"ERROR cycle {self.now}: {text}", flush=True)
+
+    # -- signal access
+
+    def h(self, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(self.dut, name)
+        return handle
+
+    def get(self, name):
+        raw = self.h(name).value
+        if not raw.is_resolvable:
+            self.error(f"{name} is {raw}")
+            return 0
+        return int(raw)
+
+    def put(self, name, value):
+        value = int(value)
+        if self.written.get(name) != value:
+            self.h(name).value = value
+            self.written[name] = value
+
+    # -- state
+
+    def reset_state(self):
+        self.plan = Plan()
+        self.lists = []
+        self.slot_seen = False
+        self.slot_cycle = 0
+        self.slot_count = 0
+        self.closed_at = [None] * CARRIERS
+        self.waiting_reject = [None] * CARRIERS
+        self.items = []
+        self.rrec_ptr = 0
+        self.load_ptr = 0
+        self.core_queue = [[], []]
+        self.core_last = [None, None]
+        self.releases = []
+        self.release_last_handshake = None
+        self.ready_history = {}
+        self.reject_pulses = [0] * CARRIERS
+        self.reject_events = [0] * CARRIERS
+        self.decode_pulses = [0, 0]
+        self.starts = [0, 0]
+        self.reset_neighbours()
+
+    def reset_neighbours(self):
+        self.cache_keys = [None] * ENTRIES
+        self.pins = [0] * ENTRIES
+        self.lru = []
+        self.pred_pending = None
+        self.load_pending = None
+        self.rrec_pending = None
+        self.core_done = [None, None]
+        self.core_started_at = [None, None]
+        self.out_queue = []
+        self.out_free = 0
+        self.out_done_at = {}
+        self.drive_state = {}
+
+    # -- stimulus
+
+    def set_cfg(self, carrier, **fields):
+        self.cfg[carrier].update(fields)
+        self.cfg_dirty = True
+
+    def load_table(self, carrier, entries):
+        entries = list(entries) + [0] * (CANDIDATES - len(entries))
+        for index, word in enumerate(entries):
+            if self.table[carrier][index] != word:
+                self.table_writes.append((carrier, index, word))
+            self.table[carrier][index] = word
+
+    async def settle_tables(self):
+        while self.table_writes or self.cfg_dirty:
+            await self.step()
+
+    async def slot_start(self, count, symbol=0):
+        self.pending_strobe = ((count << 4) | symbol) & MASK32
+        await self.step()
+
+    async def trigger(self, carrier, bank=None, at=None):
+        if at is not None:
+            while before((self.now + 1) & MASK32, at):
+                await self.step()
+        if bank is None:
+            bank = self.next_bank[carrier]
+        self.next_bank[carrier] = bank ^ 1
+        self.pending_trigger = (carrier, bank)
+        await self.step()
+        return self.lists[-1]
+
+    async def flush(self):
+        self.pending_flush = True
+        await self.step()
+
+    # -- stepping
+
+    async def reset(self, cycles=4):
+        self.live = False
+        self.put("rst_n", 0)
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.put("rst_n", 1)
+        await FallingEdge(self.dut.clk)
+        await ReadOnly()
+        self.now = self.get("sched_all_now")
+        if self.now > 1:
+            self.error(f"cycle counter reads {self.now} in the first cycle after reset")
+        self.reset_state()
+        self.live = True
+
+    def idle_inputs(self):
+        for name in ["flush", "tb_strobe", "tb_count", "table_we", "table_carrier", "table_index",
+                     "table_data", "llrbuf_sched_trigger_valid", "llrbuf_sched_trigger_carrier",
+                     "llrbuf_sched_trigger_bank", "fset_sched_pred_ready",
+                     "fset_sched_pred_valid", "fset_sched_pred_code_log", "fset_sched_pred_rm",
+                     "fset_sched_pred_cycles", "fset_sched_pred_entry", "fset_sched_pred_pinned",
+                     "fset_sched_load_ready", "fset_sched_load_done", "rrec_sched_ready",
+                     "rrec_sched_done", "core_sched_start_ready", "core_sched_busy",
+                     "out_sched_release_ready", "out_sched_list_done_valid",
+                     "out_sched_list_done_carrier"]:
+            self.put(name, 0)
+        self.put("cfg_flat", sum(cfg_word(self.cfg[c]) << (CFG_W * c) for c in range(CARRIERS)))
+        self.cfg_dirty = False
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        cur = (self.now + 1) & MASK32
+        if self.limit and not before(cur, self.limit):
+            raise AssertionError(f"watchdog: cycle {cur} reached the limit {self.limit}")
+        self.drive(cur)
+        await ReadOnly()
+        now = self.get("sched_all_now")
+        if now != cur:
+            self.error(f"cycle counter reads {now}, expected {cur}")
+        self.now = cur
+        self.monitor(cur)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, condition, cycles, what):
+        start = self.now
+        while not condition():
+            if (self.now - start) & MASK32 > cycles:
+                self.dump()
+                raise AssertionError(f"watchdog: {what} not seen within {cycles} cycles")
+            await self.step()
+
+    async def idle(self, cycles):
+        """Let the clock run without stepping the testbench; everything must be quiet."""
+        if not self.quiet():
+            raise AssertionError("idle gap asked for while work is pending")
+        # Readies stay low so that a stray request holds its valid and is seen afterwards
+        await FallingEdge(self.dut.clk)
+        for name in ["fset_sched_pred_ready", "fset_sched_load_ready", "rrec_sched_ready",
+                     "core_sched_start_ready", "out_sched_release_ready"]:
+            self.put(name, 0)
+        pulses = self.get("tb_pulses")
+        await Timer(CLOCK_NS * (cycles - 2) + 2, unit="ns")
+        await FallingEdge(self.dut.clk)
+        await ReadOnly()
+        now = self.get("sched_all_now")
+        expected = (self.now + cycles) & MASK32
+        if now != expected:
+            self.error(f"cycle counter reads {now} after an idle gap of {cycles}, "
+                       f"expected {expected}")
+        self.now = now
+        if self.get("tb_pulses") != pulses:
+            self.error(f"{self.get('tb_pulses') - pulses} event pulses during the idle gap")
+        for name in ["sched_fset_pred_valid", "sched_fset_load_valid", "sched_rrec_valid",
+                     "sched_core_start_valid", "sched_out_release_valid"]:
+            if self.get(name):
+                self.error(f"{name} high after an idle gap with nothing to do")
+
+    def dump(self):
+        names = ["sched_fset_pred_valid", "sched_fset_load_valid", "sched_rrec_valid",
+                 "sched_core_start_valid", "sched_out_release_valid", "sched_regs_in_flight",
+                 "sched_regs_expanding"]
+        self.log("state: " + ", ".join(f"{n}={self.get(n)}" for n in names))
+        for lst in self.lists:
+            self.log(f"  {lst.name()}: outcome {lst.outcome}, resolved {lst.resolved}, "
+                     f"predictions {len(lst.predictions)}/{len(lst.valid)}, done {lst.done}, "
+                     f"left {lst.left}")
+        self.log(f"  releases waiting {[(r['carrier'], r['attempt'], sorted(r['cycles'])[:2]) for r in self.releases]}")
+        self.log(f"  items {[(i.attempt['number'], i.rrec_at, i.load_at, i.start) for i in self.items]}")
+
+    def quiet(self):
+        return (not self.pending_work() and self.pred_pending is None
+                and self.load_pending is None and self.rrec_pending is None
+                and not self.out_queue and all(c is None or not before(self.now, c)
+                                               for c in self.core_done))
+
+    def pending_work(self):
+        for lst in self.lists:
+            if lst.flushed:
+                continue
+            if lst.resolved is None or not lst.done:
+                return True
+        if any(item.start is None for item in self.items):
+            return True
+        if self.releases or self.out_queue:
+            return True
+        return any(self.open_list(c) is not None for c in range(CARRIERS))
+
+    def open_list(self, carrier):
+        # A list is in flight from its trigger until its last record has left
+        for lst in self.lists:
+            if lst.carrier == carrier and not lst.flushed and lst.left is None \
+                    and lst.outcome != "IN_FLIGHT":
+                return lst
+        return None
+
+    async def drain(self, cycles, what="the lists to finish"):
+        await self.run_until(lambda: not self.pending_work() and not self.out_queue,
+                             cycles, what)
+        await self.run(8)
+
+    # -- drive one cycle
+
+    def drive(self, cur):
+        rng = self.rng
+        self.put("flush", self.pending_flush)
+        flushing = self.pending_flush
+
+        # timebase
+        if self.pending_strobe is not None:
+            self.put("tb_strobe", 1)
+            self.put("tb_count", self.pending_strobe)
+            self.strobe_now = self.pending_strobe
+            self.pending_strobe = None
+        else:
+            self.put("tb_strobe", 0)
+            self.strobe_now = None
+
+        # settings and table
+        if self.cfg_dirty:
+            self.put("cfg_flat", sum(cfg_word(self.cfg[c]) << (CFG_W * c)
+                                     for c in range(CARRIERS)))
+            self.cfg_dirty = False
+        if self.table_writes:
+            carrier, index, word = self.table_writes.pop(0)
+            self.put("table_we", 1)
+            self.put("table_carrier", carrier)
+            self.put("table_index", index)
+            self.put("table_data", word)
+        else:
+            self.put("table_we", 0)
+
+        # trigger
+        if self.pending_trigger is not None:
+            carrier, bank = self.pending_trigger
+            self.put("llrbuf_sched_trigger_valid", 1)
+            self.put("llrbuf_sched_trigger_carrier", carrier)
+            self.put("llrbuf_sched_trigger_bank", bank)
+            self.trigger_now = self.pending_trigger
+            self.pending_trigger = None
+        else:
+            self.put("llrbuf_sched_trigger_valid", 0)
+            self.trigger_now = None
+
+        hold = self.hold_ready or flushing
+
+        # frozen-set generator: prediction answers
+        answer = self.pred_pending
+        if answer is not None and answer["at"] == cur:
+            self.put("fset_sched_pred_valid", 1)
+            self.put("fset_sched_pred_code_log", answer["code_log"])
+            self.put("fset_sched_pred_rm", answer["rm"])
+            self.put("fset_sched_pred_cycles", answer["cycles"])
+            self.put("fset_sched_pred_entry", answer["entry"])
+            self.put("fset_sched_pred_pinned", answer["pinned"])
+            self.pred_pending = None
+            self.pred_ready = 0
+        else:
+            self.put("fset_sched_pred_valid", 0)
+            self.pred_ready = int(self.pred_pending is None and not hold)
+        self.put("fset_sched_pred_ready", self.pred_ready)
+
+        # frozen-set generator: loads
+        load_done = self.load_pending is not None and self.load_pending == cur
+        self.put("fset_sched_load_done", load_done)
+        if load_done:
+            self.load_pending = None
+        self.load_ready = int(self.load_pending is None and not hold)
+        self.put("fset_sched_load_ready", self.load_ready)
+
+        # rate recovery
+        rrec_done = self.rrec_pending is not None and self.rrec_pending == cur
+        self.put("rrec_sched_done", rrec_done)
+        if rrec_done:
+            self.rrec_pending = None
+        self.rrec_ready = int(self.rrec_pending is None and not hold)
+        self.put("rrec_sched_ready", self.rrec_ready)
+
+        # cores
+        ready = busy = 0
+        for core in range(2):
+            done = self.core_done[core]
+            running = done is not None and not before(done, cur) \
+                and before(self.core_started_at[core], cur)
+            if running:
+                busy |= 1 << core
+            elif not hold and (done is None or before(done, cur)):
+                ready |= 1 << core
+        self.core_ready = ready
+        self.put("core_sched_start_ready", ready)
+        self.put("core_sched_busy", busy)
+
+        # output unit
+        out_ready = int(not hold and rng.random() < self.release_ready_p)
+        self.release_ready = out_ready
+        self.ready_history[cur] = out_ready
+        self.put("out_sched_release_ready", out_ready)
+        done = self.out_done_at.pop(cur, None)
+        self.put("out_sched_list_done_valid", done is not None)
+        self.put("out_sched_list_done_carrier", done[0] if done else 0)
+        self.out_done_now = done
+        self.pending_flush = False
+
+    # -- monitor one cycle
+
+    def monitor(self, now):
+        if self.written.get("flush"):
+            self.apply_flush(now)
+            return
+        self.watch_timebase(now)
+        if self.trigger_now is not None:
+            self.on_trigger(now, *self.trigger_now)
+        self.watch_expanding(now)
+        self.watch_cores(now)
+        self.watch_fset(now)
+        self.watch_rrec(now)
+        self.watch_events(now)
+        self.watch_release(now)
+        self.watch_output(now)
+        self.watch_in_flight(now)
+
+    def apply_flush(self, now):
+        self.log("flush")
+        for lst in self.lists:
+            lst.flushed = True
+        self.flushed_lists = list(self.lists)
+        keep = (self.slot_seen, self.slot_cycle, self.slot_count)
+        lists = self.lists
+        self.reset_state()
+        self.slot_seen, self.slot_cycle, self.slot_count = keep
+        self.old_lists = lists
+        self.flush_cycle = now
+
+    def watch_timebase(self, now):
+        if self.strobe_now is not None and self.strobe_now & 0xF == 0:
+            self.slot_seen = True
+            self.slot_cycle = now
+            self.slot_count = self.strobe_now
+            self.slot_expected = now
+        pulse = self.get("sched_regs_slot_start")
+        if pulse:
+            expected = getattr(self, "slot_expected", None)
+            if expected is None or (now - expected) & MASK32 > 2:
+                self.error("sched_regs_slot_start without a slot start strobe")
+            else:
+                self.slot_expected = None
+                if self.get("sched_regs_slot_cycle") != self.slot_cycle:
+                    self.error(f"sched_regs_slot_cycle {self.get('sched_regs_slot_cycle')}, "
+                               f"expected the counter at the strobe {self.slot_cycle}")
+                if self.get("sched_regs_slot_count") != self.slot_count:
+                    self.error(f"sched_regs_slot_count {self.get('sched_regs_slot_count'):#x}, "
+                               f"expected {self.slot_count:#x}")
+        elif getattr(self, "slot_expected", None) is not None \
+                and (now - self.slot_expected) & MASK32 >= 2:
+            self.error(f"no sched_regs_slot_start for the strobe at {self.slot_expected}")
+            self.slot_expected = None
+        seen = self.get("sched_regs_slot_seen")
+        lag = getattr(self, "slot_expected", None) is not None
+        if seen != int(self.slot_seen) and not lag:
+            self.error(f"sched_regs_slot_seen {seen}, expected {int(self.slot_seen)}")
+
+    def on_trigger(self, now, carrier, bank):
+        lst = List(len(self.lists), carrier, bank, now)
+        running = self.open_list(carrier)
+        self.lists.append(lst)
+        lst.cfg = copy.deepcopy(self.cfg[carrier])
+        lst.table = list(self.table[carrier])
+        lst.slot_count = self.slot_count if self.slot_seen else 0
+        lst.deadline = (self.slot_cycle + lst.cfg["deadline_offset"]) & MASK32
+        reason, attempts = expand(lst.cfg, lst.table)
+        if not self.slot_seen:
+            lst.outcome = "NO_SLOT"
+        elif running is not None:
+            lst.outcome = "IN_FLIGHT"
+        elif before(lst.deadline, (now + RELEASE_LEAD) & MASK32):
+            lst.outcome = "LATE_TRIGGER"
+        elif reason is not None:
+            lst.outcome = reason
+            lst.attempts = attempts if reason == "TOO_MANY" else []
+        else:
+            lst.attempts = attempts
+        if lst.outcome in (None, "TOO_MANY"):
+            lst.valid = [a for a in lst.attempts[:ATTEMPT_MAX] if a.get("key") is not None]
+        self.log(f"trigger carrier {carrier} bank {bank}: D={lst.deadline}, "
+                 f"{len(lst.attempts)} attempts, {len(lst.valid)} valid, "
+                 f"expect {lst.outcome or 'plan'}")
+
+    def watch_expanding(self, now):
+        expanding = self.get("sched_regs_expanding")
+        if expanding:
+            for lst in self.lists:
+                if lst.resolved is None and lst.outcome in (None, "EMPTY", "TOO_MANY") \
+                        and expanding >> lst.carrier & 1:
+                    lst.expanding += 1
+                    break
+
+    # -- frozen-set generator
+
+    def touch(self, entry):
+        if entry in self.lru:
+            self.lru.remove(entry)
+        self.lru.append(entry)
+
+    def watch_fset(self, now):
+        if self.get("sched_fset_pred_valid") and self.pred_ready:
+            key = self.get("sched_fset_pred_key")
+            lst, attempt = self.owner_of_prediction(key)
+            if key in self.cache_keys:
+                entry, pinned = self.cache_keys.index(key), 1
+            else:
+                free = [e for e in range(ENTRIES) if self.cache_keys[e] is None]
+                spare = [e for e in self.lru if self.pins[e] == 0]
+                entry = free[0] if free else (spare[0] if spare else None)
+                pinned = int(entry is not None)
+                if entry is None:
+                    entry = 0
+                else:
+                    self.cache_keys[entry] = key
+                    self.pins[entry] = 0
+            if pinned:
+                self.pins[entry] += 1
+                self.touch(entry)
+            fields = unpack(KEY_FIELDS, key)
+            code = code_of(fields["k"], fields["e"], bool(fields["bcast"]))
+            latency = max(1, self.pred_latency(bool(pinned)))
+            self.pred_pending = dict(at=(now + latency) & MASK32, code_log=code.n,
+                                     rm=RM_CODES[code.rm], cycles=int(code.predicted),
+                                     entry=entry, pinned=pinned, key=key)
+            if self.verbose:
+                self.log(f"prediction {key:#x} taken, answer at {self.pred_pending['at']} "
+                         f"entry {entry} pinned {pinned}")
+            if lst is not None:
+                lst.predictions.append(dict(entry=entry, pinned=pinned, key=key, at=now,
+                                            answer=self.pred_pending["at"]))
+        if self.get("sched_fset_unpin_valid"):
+            entry = self.get("sched_fset_unpin_entry")
+            if self.pins[entry] == 0:
+                self.error(f"unpin of cache entry {entry}, which holds no pin")
+            else:
+                self.pins[entry] -= 1
+                self.unpins = getattr(self, "unpins", 0) + 1
+        if self.get("sched_fset_load_valid") and self.load_ready:
+            core = self.get("sched_fset_load_core")
+            key = self.get("sched_fset_load_key")
+            entry = self.get("sched_fset_load_entry")
+            pinned = self.get("sched_fset_load_pinned")
+            if self.load_ptr >= len(self.items):
+                self.error(f"set load (core {core}, key {key:#x}) with no admitted attempt left")
+                self.load_pending = (now + SET_LOAD) & MASK32
+                return
+            item = self.items[self.load_ptr]
+            self.load_ptr += 1
+            want = item.prediction
+            label = f"set load of {item.list.name()} attempt {item.attempt['number']}"
+            if core != item.planned.core:
+                self.error(f"{label}: core {core}, planned core {item.planned.core}")
+            if key != item.attempt["key"]:
+                self.error(f"{label}: key {key:#x}, expected {item.attempt['key']:#x}")
+            if pinned != want["pinned"] or (pinned and entry != want["entry"]):
+                self.error(f"{label}: entry {entry} pinned {pinned}, prediction answered "
+                           f"entry {want['entry']} pinned {want['pinned']}")
+            self.check_fill_order(item, now, "set load")
+            if pinned:
+                if self.pins[entry] == 0:
+                    self.error(f"{label}: pinned load of entry {entry}, which holds no pin")
+                else:
+                    self.pins[entry] -= 1
+                if self.cache_keys[entry] != key:
+                    self.error(f"{label}: entry {entry} holds another set")
+            latency = self.load_latency(bool(pinned))
+            limit = SET_LOAD if pinned else SET_GEN + SET_LOAD
+            latency = max(1, min(latency, limit))
+            self.load_pending = (now + latency) & MASK32
+            item.load_at = now
+            item.load_done = self.load_pending
+
+    def owner_of_prediction(self, key):
+        for lst in self.lists:
+            if lst.flushed or lst.resolved is not None:
+                continue
+            if lst.outcome not in (None, "TOO_MANY"):
+                continue
+            if len(lst.predictions) >= len(lst.valid):
+                continue
+            want = lst.valid[len(lst.predictions)]
+            if want["key"] != key:
+                self.error(f"prediction key {key:#x} for {lst.name()} attempt {want['number']}, "
+                           f"expected {want['key']:#x}")
+            return lst, want
+        self.error(f"prediction request {key:#x} with no list waiting for one")
+        return None, None
+
+    # -- rate recovery
+
+    def check_fill_order(self, item, now, what):
+        earlier = [other for other in self.items
+                   if other is not item and other.planned.core == item.planned.core
+                   and self.items.index(other) < self.items.index(item)]
+        if earlier and (earlier[-1].start is None or before(now, earlier[-1].start)):
+            self.error(f"{what} for {item.list.name()} attempt {item.attempt['number']} on core "
+                       f"{item.planned.core} before the core's previous attempt started")
+
+    def watch_rrec(self, now):
+        if not (self.get("sched_rrec_valid") and self.rrec_ready):
+            return
+        job = unpack(RREC_FIELDS, self.get("sched_rrec_job"))
+        if self.rrec_ptr >= len(self.items):
+            self.error(f"rate-recovery request {job} with no admitted attempt left")
+            self.rrec_pending = (now + 20) & MASK32
+            return
+        item = self.items[self.rrec_ptr]
+        self.rrec_ptr += 1
+        a = item.attempt
+        want = dict(core=item.planned.core, bank=item.list.bank,
+                    window_base=item.list.cfg["window_base"], first_cce=a["first_cce"],
+                    al_code=a["al_code"], code_log=a["code_log"], rm_mode=a["rm"], e=a["e"])
+        for name, value in want.items():
+            if job[name] != value:
+                self.error(f"rate-recovery job of {item.list.name()} attempt {a['number']}: "
+                           f"{name} {job[name]}, expected {value}")
+        self.check_fill_order(item, now, "rate recovery")
+        self.rrec_pending = (now + rrec_cycles(a["al"], a["n_code"])) & MASK32
+        item.rrec_at = now
+        item.rrec_done = self.rrec_pending
+
+    # -- cores
+
+    def watch_cores(self, now):
+        valid = self.get("sched_core_start_valid")
+        taken = valid & self.core_ready
+        if taken == 3:
+            self.error("both cores started in one cycle with one job bus")
+        for core in range(2):
+            if not taken >> core & 1:
+                continue
+            job = unpack(JOB_FIELDS, self.get("sched_core_job"))
+            self.starts[core] += 1
+            queue = self.core_queue[core]
+            if not queue:
+                self.error(f"core {core} started (carrier {job['carrier']} attempt "
+                           f"{job['attempt']}) with nothing planned on it")
+                self.core_done[core] = (now + max(job["predicted"], 1)) & MASK32
+                self.core_started_at[core] = now
+                continue
+            item = queue.pop(0)
+            lst, a = item.list, item.attempt
+            label = f"{lst.name()} attempt {a['number']} on core {core}"
+            want = dict(carrier=lst.carrier, attempt=a["number"], list_log=lst.cfg["list_log"],
+                        early_term=lst.cfg["early_term"], rnti_mask=a["rnti_mask"],
+                        rnti=sum(r << (16 * i) for i, r in enumerate(lst.cfg["rnti"])),
+                        predicted=a["cycles"])
+            for name, value in want.items():
+                if job[name] != value:
+                    self.error(f"core job of {label}: {name} {job[name]:#x}, expected {value:#x}")
+            mode = lst.cfg["mode"]
+            if job["mode"] != mode and not (mode == 3 and job["mode"] == MODE_BLIND):
+                self.error(f"core job of {label}: mode {job['mode']}, expected {mode}")
+            if self.verbose:
+                self.log(f"{label} started, rate recovery {item.rrec_at}..{item.rrec_done}, "
+                         f"set load {item.load_at}..{item.load_done}, planned {item.planned}")
+            if START_SLACK and before(item.planned.start, now):
+                self.late_starts = getattr(self, "late_starts", 0) + 1
+                self.log(f"{label} late by {(now - item.planned.start) & MASK32}")
+            if before((item.planned.start + START_SLACK) & MASK32, now):
+                self.error(f"{label} started at {now}, after its planned start "
+                           f"{item.planned.start} (late by {(now - item.planned.start) & MASK32})")
+            if item.rrec_done is None or before(now, item.rrec_done):
+                self.error(f"{label} started at {now} before its rate recovery was done "
+                           f"({item.rrec_done})")
+            if item.load_done is None or before(now, item.load_done):
+                self.error(f"{label} started at {now} before its set load was done "
+                           f"({item.load_done})")
+            last = self.core_last[core]
+            if last is not None and before(now, (last + TURNAROUND) & MASK32):
+                self.error(f"{label} started at {now}, before the turnaround after {last}")
+            item.start = now
+            self.core_started_at[core] = now
+            self.core_done[core] = (now + job["predicted"]) & MASK32
+            self.core_last[core] = self.core_done[core]
+
+    # -- context, rejections, list-done, events
+
+    def watch_events(self, now):
+        decode = self.get("sched_regs_decode")
+        for core in range(2):
+            self.decode_pulses[core] += decode >> core & 1
+        rejects = self.get("sched_regs_reject")
+        for c in range(CARRIERS):
+            self.reject_pulses[c] += rejects >> c & 1
+        if self.get("sched_out_ctx_valid"):
+            self.on_ctx(now, self.get("sched_out_ctx_carrier"),
+                        unpack(CTX_FIELDS, self.get("sched_out_ctx")))
+        if self.get("sched_out_reject_valid"):
+            self.on_reject(now, self.get("sched_out_reject_carrier"),
+                           self.get("sched_out_reject_reason"),
+                           self.get("sched_out_reject_timestamp"),
+                           self.get("sched_out_reject_list_log"))
+        if self.get("sched_llrbuf_done_valid"):
+            self.on_done(now, self.get("sched_llrbuf_done_carrier"),
+                         self.get("sched_llrbuf_done_bank"))
+
+    def oldest(self, carrier, planned_only):
+        for lst in self.lists:
+            if lst.carrier != carrier or lst.resolved is not None or lst.flushed:
+                continue
+            if planned_only and lst.outcome is not None:
+                continue
+            return lst
+        return None
+
+    def plan_inputs(self, lst):
+        return [(a["cycles"], a["al"], a["n_code"], bool(p["pinned"]))
+                for a, p in zip(lst.valid, lst.predictions)]
+
+    def model_admission(self, lst, now):
+        """Model verdicts at the trigger and at the event; they must agree."""
+        if len(lst.predictions) != len(lst.valid):
+            self.error(f"{lst.name()} planned after {len(lst.predictions)} predictions, "
+                       f"expected {len(lst.valid)}")
+            return None
+        for p in lst.predictions:
+            if before(now, p["answer"]):
+                self.error(f"{lst.name()} planned at {now} before the prediction answer "
+                           f"at {p['answer']}")
+        verdicts = []
+        for when in (lst.cycle, now):
+            plan = copy.deepcopy(self.plan)
+            plan.retire(when)
+            verdicts.append((plan, plan.admit(when, lst.deadline, self.plan_inputs(lst),
+                                              len(lst.attempts))))
+        early, late = verdicts[0][1], verdicts[1][1]
+        if (early.admitted, early.reason) != (late.admitted, late.reason):
+            self.error(f"{lst.name()}: test too close to a boundary, the model admits "
+                       f"{early.admitted}/{early.reason} at the trigger and "
+                       f"{late.admitted}/{late.reason} at {now}")
+        return verdicts[1]
+
+    def on_ctx(self, now, carrier, ctx):
+        lst = self.oldest(carrier, planned_only=False)
+        if lst is None:
+            self.error(f"list context of carrier {carrier} with no list waiting")
+            return
+        lst.event = now
+        if lst.outcome is not None:
+            self.error(f"{lst.name()} admitted, expected rejection {lst.outcome}")
+            lst.resolved = "admitted"
+            return
+        verdict = self.model_admission(lst, now)
+        lst.resolved = "admitted"
+        if verdict is None:
+            return
+        plan, result = verdict
+        if not result.admitted:
+            self.error(f"{lst.name()} admitted at {now}, model rejects it with {result.reason}")
+            return
+        self.plan = plan
+        cfg = lst.cfg
+        want = dict(mode=cfg["mode"] if cfg["mode"] != 3 else ctx["mode"],
+                    list_log=cfg["list_log"], early_term=cfg["early_term"],
+                    deadline=lst.deadline, threshold=cfg["threshold"],
+                    rnti_enable=cfg["rnti_enable"],
+                    rnti=sum(r << (16 * i) for i, r in enumerate(cfg["rnti"])),
+                    timestamp=lst.slot_count, attempt_count=len(lst.attempts))
+        for name, value in want.items():
+            if ctx[name] != value:
+                self.error(f"context of {lst.name()}: {name} {ctx[name]:#x}, expected {value:#x}")
+        if lst.expanding == 0:
+            self.error(f"{lst.name()}: sched_regs_expanding never high during its expansion")
+        lst.plan = result
+        self.log(f"{lst.name()} admitted at {now}: window {result.window}, "
+                 f"starts {[p.start for p in result.attempts]}, "
+                 f"cores {[p.core for p in result.attempts]}")
+        for attempt, planned, prediction in zip(lst.valid, result.attempts, lst.predictions):
+            item = Item(lst, attempt, planned, prediction)
+            lst.items.append(item)
+            self.items.append(item)
+            self.core_queue[planned.core].append(item)
+        for j, attempt in enumerate(lst.attempts):
+            self.releases.append(dict(list=lst, carrier=carrier, attempt=j, reject=0,
+                                      last=int(j == len(lst.attempts) - 1),
+                                      cycles={(lst.deadline + RECORD_BEATS * j) & MASK32},
+                                      fields=attempt))
+
+    def on_reject(self, now, carrier, reason, timestamp, list_log):
+        self.reject_events[carrier] += 1
+        lst = self.oldest(carrier, planned_only=False)
+        name = REASON_NAMES.get(reason, str(reason))
+        if lst is None:
+            self.error(f"rejection {name} of carrier {carrier} with no list waiting")
+            return
+        lst.event = now
+        lst.resolved = name
+        expected = lst.outcome
+        if expected is None:
+            verdict = self.model_admission(lst, now)
+            if verdict is not None:
+                expected = verdict[1].reason or "admitted"
+        if name != expected:
+            self.error(f"{lst.name()} rejected with {name}, expected {expected}")
+        if timestamp != lst.slot_count:
+            self.error(f"rejection of {lst.name()}: timestamp {timestamp:#x}, "
+                       f"expected {lst.slot_count:#x}")
+        if list_log != lst.cfg["list_log"]:
+            self.error(f"rejection of {lst.name()}: list size code {list_log}, "
+                       f"expected {lst.cfg['list_log']}")
+        self.log(f"{lst.name()} rejected at {now} with {name}")
+
+        # Window of the rejection record, or only a count when one waits
+        if self.waiting_reject[carrier] is not None:
+            return
+        choices = set()
+        first = lst.cycle
+        deadline = None if lst.outcome == "NO_SLOT" else lst.deadline
+        for offset in range(((now - first) & MASK32) + 1):
+            when = (first + offset) & MASK32
+            plan = Plan(windows=[w for w in self.plan.windows if before(when, w[1])])
+            choices.add(plan.reject_window(when, deadline)[0])
+        # Keep the latest choice in the model until the command shows the real one
+        latest = max(choices, key=lambda c: (c - first) & MASK32)
+        window = (latest, (latest + RECORD_BEATS) & MASK32)
+        self.plan.windows.append(window)
+        release = dict(list=lst, carrier=carrier, attempt=0, reject=1, last=1,
+                       cycles=choices, fields=None, window=window)
+        self.releases.append(release)
+        self.waiting_reject[carrier] = release
+
+    def on_done(self, now, carrier, bank):
+        for lst in self.lists:
+            if lst.carrier == carrier and lst.bank == bank and not lst.done:
+                if lst.flushed:
+                    self.error(f"list-done for {lst.name()} after the flush")
+                lst.done.append(now)
+                self.check_done_timing(lst, now)
+                return
+        self.error(f"list-done for carrier {carrier} bank {bank} with no list open")
+
+    def check_done_timing(self, lst, now):
+        if lst.resolved is None and lst.outcome is None:
+            self.error(f"list-done for {lst.name()} at {now} before it was admitted or rejected")
+            return
+        reads = [item.rrec_done for item in lst.items]
+        if lst.resolved == "admitted" and reads:
+            if any(r is None for r in reads):
+                self.error(f"list-done for {lst.name()} at {now} before every rate recovery "
+                           f"was requested")
+                return
+            last = max(reads, key=lambda r: (r - lst.cycle) & MASK32)
+            if before(now, last) or (now - last) & MASK32 > DONE_PROMPT:
+                self.error(f"list-done for {lst.name()} at {now}, last rate recovery done at "
+                           f"{last}")
+        else:
+            self.pending_prompt = getattr(self, "pending_prompt", []) + [lst]
+
+    # -- release commands
+
+    def watch_release(self, now):
+        if not self.get("sched_out_release_valid"):
+            return
+        cycle = self.get("sched_out_release_cycle")
+        carrier = self.get("sched_out_release_carrier")
+        reject = self.get("sched_out_release_reject")
+        if before(now, (cycle - OUT_PREP) & MASK32):
+            self.error(f"release command for cycle {cycle} (carrier {carrier}) offered at {now}, "
+                       f"before {(cycle - OUT_PREP) & MASK32}")
+        if not self.release_ready:
+            return
+        attempt = self.get("sched_out_release_attempt")
+        last = self.get("sched_out_release_last")
+        fields = unpack(ATTEMPT_FIELDS, self.get("sched_out_release_fields"))
+        match = None
+        for want in self.releases:
+            if want["carrier"] == carrier and want["reject"] == reject \
+                    and (reject or want["attempt"] == attempt):
+                match = want
+                break
+        label = f"release command carrier {carrier} attempt {attempt} reject {reject}"
+        if match is None:
+            self.error(f"{label} for cycle {cycle} with none expected")
+            self.out_accept(now, cycle, carrier, last, reject, None)
+            return
+        head = min(self.releases, key=lambda w: min((c - now + (1 << 30)) & MASK32
+                                                    for c in w["cycles"]))
+        if head is not match:
+            self.error(f"{label} for cycle {cycle} out of release order, "
+                       f"{head['carrier']}/{head['attempt']} for {sorted(head['cycles'])} is due first")
+        self.releases.remove(match)
+        if cycle not in match["cycles"]:
+            self.error(f"{label} of {match['list'].name()}: release cycle {cycle}, expected "
+                       f"{sorted(match['cycles'])[:4]}")
+        if reject and match["window"] in self.plan.windows:
+            self.plan.windows.remove(match["window"])
+            self.plan.windows.append((cycle, (cycle + RECORD_BEATS) & MASK32))
+        if reject and self.waiting_reject[carrier] is match:
+            self.waiting_reject[carrier] = None
+        if last != match["last"]:
+            self.error(f"{label}: last {last}, expected {match['last']}")
+        if match["fields"] is not None:
+            a = match["fields"]
+            want = dict(cand_index=a["cand_index"], size_index=a["size_index"],
+                        first_cce=a["first_cce"], al_code=a["al_code"],
+                        payload_size=a["payload_size"], rnti_mask=a["rnti_mask"],
+                        invalid_reason=REASONS[a["invalid"]] if a["invalid"] else 0)
+            if a["invalid"] is None:
+                want["predicted"] = a["cycles"]
+            for name, value in want.items():
+                if fields[name] != value:
+                    self.error(f"{label} of {match['list'].name()}: {name} {fields[name]}, "
+                               f"expected {value}")
+
+        # Issue at T - 8 or the first ready cycle after it
+        lower = (cycle - OUT_PREP) & MASK32
+        previous = self.release_last_handshake
+        if previous is not None and before(lower, (previous + 1) & MASK32):
+            lower = (previous + 1) & MASK32
+        if not before(now, lower):
+            waited = [c for c in range((now - lower) & MASK32)
+                      if self.ready_history.get((lower + c) & MASK32)]
+            if waited:
+                self.error(f"{label} for cycle {cycle} taken at {now}, although the output unit "
+                           f"was ready at {(lower + waited[0]) & MASK32}")
+        self.release_last_handshake = now
+        if self.verbose:
+            self.log(f"{label} for cycle {cycle} taken")
+        self.out_accept(now, cycle, carrier, last, reject, match["list"])
+
+    def out_accept(self, now, cycle, carrier, last, reject, lst):
+        self.out_queue.append(dict(cycle=cycle, carrier=carrier, last=last, reject=reject,
+                                   list=lst))
+
+    def watch_output(self, now):
+        # Records leave from their release cycle once the stream is free
+        if self.out_queue and not self.sink_hold:
+            head = self.out_queue[0]
+            start = head.get("start")
+            if start is None and not before(now, head["cycle"]) \
+                    and not before(now, self.out_free):
+                head["start"] = start = now
+            if start is not None and ((now - start) & MASK32) == RECORD_BEATS - 1:
+                self.out_queue.pop(0)
+                self.out_free = (now + 1) & MASK32
+                if head["last"]:
+                    self.out_done_at[(now + 1) & MASK32] = (head["carrier"], head["list"])
+        if self.out_done_now is not None:
+            carrier, lst = self.out_done_now
+            if self.verbose:
+                self.log(f"output list-done carrier {carrier}")
+            if lst is not None and lst.outcome != "IN_FLIGHT":
+                lst.left = now
+            self.closed_at[carrier] = now
+
+    def watch_in_flight(self, now):
+        flags = self.get("sched_regs_in_flight")
+        for c in range(CARRIERS):
+            lst = self.open_list(c)
+            flag = flags >> c & 1
+            if lst is not None and (now - lst.cycle) & MASK32 > 2 and not flag:
+                self.error(f"sched_regs_in_flight[{c}] low while {lst.name()} is in flight")
+            closed = self.closed_at[c]
+            settled = closed is None or (now - closed) & MASK32 > 2
+            # A rejection record of the carrier may keep the flag until it has left
+            records = any(r["carrier"] == c for r in self.releases + self.out_queue) \
+                or any(d[0] == c for d in self.out_done_at.values())
+            if lst is None and settled and not records and flag:
+                self.error(f"sched_regs_in_flight[{c}] high with no list in flight")
+
+    # -- end of test
+
+    def final_checks(self):
+        for lst in getattr(self, "pending_prompt", []):
+            if lst.event is None or lst.flushed:
+                continue
+            first = lst.done[0]
+            early = before(first, lst.event)
+            if before(first, lst.cycle) or (early and lst.outcome is None) \
+                    or (not early and (first - lst.event) & MASK32 > DONE_PROMPT):
+                self.error(f"list-done for {lst.name()} at {first}, "
+                           f"resolved at {lst.event}, expected at once")
+        for lst in self.lists:
+            if lst.flushed:
+                continue
+            if lst.resolved is None:
+                self.error(f"{lst.name()} never admitted or rejected")
+            if len(lst.done) != 1:
+                self.error(f"{lst.name()}: {len(lst.done)} list-done events, expected one")
+        for item in self.items:
+            if item.start is None:
+                self.error(f"{item.list.name()} attempt {item.attempt['number']} never started")
+        for release in self.releases:
+            self.error(f"release of {release['list'].name()} attempt {release['attempt']} "
+                       f"(reject {release['reject']}) never issued")
+        if any(self.pins):
+            self.error(f"pins left in the set cache: {self.pins}")
+        lists = [l for l in self.lists if not l.flushed]
+        for c in range(CARRIERS):
+            rejected = sum(1 for l in lists if l.carrier == c and l.resolved not in
+                           (None, "admitted"))
+            if self.reject_events[c] != rejected or self.reject_pulses[c] != rejected:
+                self.error(f"carrier {c}: {self.reject_events[c]} rejection events and "
+                           f"{self.reject_pulses[c]} sched_regs_reject pulses, expected {rejected}")
+        for core in range(2):
+            if self.decode_pulses[core] != self.starts[core]:
+                self.error(f"core {core}: {self.decode_pulses[core]} decode events for "
+                           f"{self.starts[core]} starts")
+
+    def finish(self):
+        self.final_checks()
+        self.log(f"{len(self.lists)} lists, {len(self.items)} dispatched attempts, "
+                 f"{len(self.errors)} errors")
+        if self.errors:
+            raise AssertionError(f"{len(self.errors)} errors, first: " + " | ".join(self.errors[:5]))
+
+
+async def start(dut, name, seed, limit):
+    bench = Bench(dut, seed, name)
+    bench.put("rst_n", 0)
+    await bench.reset()
+    bench.limit = (bench.now + limit) & MASK32
+    bench.log(f"start, seed {seed}, watchdog at {limit} cycles")
+    return bench
+
+
+async def slot(bench, count):
+    await bench.slot_start(count)
+    await bench.run(2)
+
+
+# -- scenarios
+
+
+def blind_table():
+    return [
+        cand(first_cce=0, al_code=2, size_mask=0b0011, rnti_mask=0xFF),
+        cand(first_cce=4, al_code=2, size_mask=0b0011, valid=0),
+        cand(first_cce=3, al_code=0, size_mask=0b0100, rnti_mask=0x01),
+        cand(first_cce=0, al_code=5, size_mask=0b0001, rnti_mask=0x02),
+        0,
+        cand(first_cce=28, al_code=3, size_mask=0b0001, rnti_mask=0x04),
+        cand(first_cce=4, al_code=1, size_mask=0b1000, rnti_mask=0x08),
+        cand(first_cce=16, al_code=4, size_mask=0b0001, rnti_mask=0x05),
+        cand(first_cce=2, al_code=6, size_mask=0b1000, rnti_mask=0x01),
+        cand(first_cce=31, al_code=7, size_mask=0b0001, rnti_mask=0x01),
+        cand(first_cce=40, al_code=0, size_mask=0b0100, rnti_mask=0x01),
+    ] + [0] * 36 + [cand(first_cce=30, al_code=1, size_mask=0b0010, rnti_mask=0x32)]
+
+
+@cocotb.test()
+async def test_timebase_and_no_slot(dut):
+    """Counter, slot start, a trigger before any slot start and a normal slot after it"""
+    bench = await start(dut, "timebase", 101, 60000)
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0001)])
+    await bench.settle_tables()
+
+    # Symbol strobes that are not slot starts latch nothing
+    await bench.slot_start(0x35, symbol=3)
+    await bench.run(4)
+    await bench.trigger(0)
+    await bench.run_until(lambda: bench.lists[-1].resolved, 200, "the NO_SLOT rejection")
+    await bench.drain(400)
+
+    await slot(bench, 0x36)
+    bench.log(f"slot start latched at {bench.slot_cycle}")
+    await bench.trigger(0)
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_blind_expansion(dut):
+    """Blind lists with every invalid reason, RNTI masks and reserved mode 3"""
+    bench = await start(dut, "blind", 102, 80000)
+    bench.load_table(0, blind_table())
+    table = blind_table()
+    table[0] = cand(first_cce=8, al_code=2, size_mask=0b1001, rnti_mask=0xF0)
+    bench.load_table(1, table)
+    bench.set_cfg(1, mode=3, sizes=[30, 60, 100, 150], rnti_enable=0xFF, list_log=1,
+                  early_term=1, window_count=2, window_base=2, deadline_offset=24000)
+    await bench.settle_tables()
+    await slot(bench, 0x100)
+    await bench.trigger(0)
+    await bench.trigger(1)
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_known_and_broadcast(dut):
+    """Known-candidate and broadcast lists take candidate 0 at its lowest size"""
+    bench = await start(dut, "known", 103, 60000)
+    bench.load_table(2, [cand(first_cce=4, al_code=2, size_mask=0b1100, rnti_mask=0x60),
+                         cand(first_cce=8, al_code=2, size_mask=0b0001)])
+    bench.set_cfg(2, mode=MODE_KNOWN, sizes=[40, 60, 8, 90], rnti_enable=0xE0)
+    bench.load_table(3, [cand(first_cce=0, al_code=2, size_mask=0b0110, rnti_mask=0xFF),
+                         cand(first_cce=8, al_code=2, size_mask=0b0001)])
+    bench.set_cfg(3, mode=MODE_BCAST, sizes=[40, 8, 60, 90], deadline_offset=22000)
+    bench.load_table(1, [cand(first_cce=0, al_code=0, size_mask=0b0001)])
+    bench.set_cfg(1, mode=MODE_KNOWN, sizes=[100, 0, 0, 0], deadline_offset=26000)
+    await bench.settle_tables()
+    await slot(bench, 0x200)
+    await bench.trigger(2)
+    await bench.trigger(3)
+    await bench.trigger(1)
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_rejections(dut):
+    """EMPTY, TOO_MANY, LATE_TRIGGER, DEADLINE and WINDOW, with their order and windows"""
+    bench = await start(dut, "reject", 104, 200000)
+    small = [cand(first_cce=0, al_code=2, size_mask=0b0001)]
+    invalid48 = [cand(first_cce=i % 32, al_code=5, size_mask=0b1111) for i in range(12)]
+    too_many = [cand(first_cce=i % 32, al_code=5, size_mask=0b1111) for i in range(13)]
+    bench.load_table(0, [])
+    bench.load_table(1, too_many)
+    bench.load_table(2, invalid48)
+    bench.load_table(3, small)
+    bench.set_cfg(2, deadline_offset=3000)
+    bench.set_cfg(3, deadline_offset=9000)
+    await bench.settle_tables()
+
+    bench.log("empty, oversized and exactly 48 invalid attempts")
+    await slot(bench, 0x300)
+    await bench.trigger(0)
+    await bench.trigger(1)
+    await bench.trigger(2)
+    await bench.drain(40000)
+
+    bench.log("late trigger one cycle past the lead, and after the deadline")
+    await slot(bench, 0x301)
+    deadline = (bench.slot_cycle + 9000) & MASK32
+    await bench.trigger(3, at=(deadline - RELEASE_LEAD + 1) & MASK32)
+    bench.load_table(0, [])
+    await bench.settle_tables()
+    bench.set_cfg(0, deadline_offset=9000)
+    await bench.trigger(0, at=(deadline + 50) & MASK32)
+    await bench.drain(40000)
+
+    bench.log("trigger exactly at the lead misses the plan")
+    await slot(bench, 0x302)
+    deadline = (bench.slot_cycle + 9000) & MASK32
+    await bench.trigger(3, at=(deadline - RELEASE_LEAD) & MASK32)
+    await bench.drain(40000)
+
+    bench.log("deadline and window")
+    bench.set_cfg(3, deadline_offset=1500)
+    bench.set_cfg(0, deadline_offset=12000)
+    bench.set_cfg(1, deadline_offset=12000)
+    bench.set_cfg(2, deadline_offset=12000)
+    bench.load_table(0, small)
+    bench.load_table(1, small)
+    bench.load_table(2, small)
+    await bench.settle_tables()
+    await slot(bench, 0x303)
+    await bench.trigger(3)
+    await bench.trigger(0)
+    await bench.trigger(1)
+    bench.set_cfg(2, deadline_offset=1500)
+    await bench.run(2)
+    await bench.trigger(2)
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_in_flight(dut):
+    """A second trigger while records are held back keeps the running list intact"""
+    bench = await start(dut, "inflight", 105, 120000)
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
+                         cand(first_cce=4, al_code=1, size_mask=0b0010),
+                         cand(first_cce=0, al_code=5, size_mask=0b0001)])
+    bench.set_cfg(0, deadline_offset=9000)
+    await bench.settle_tables()
+    await slot(bench, 0x400)
+    first = await bench.trigger(0)
+    await bench.run_until(lambda: first.resolved, 2000, "admission of the first list")
+
+    # Stall the output past the list's release cycles
+    bench.release_ready_p = 0.0
+    bench.sink_hold = True
+    await bench.run_until(lambda: bench.items and all(i.start is not None for i in first.items),
+                          20000, "every start of the first list")
+    # Each rejected trigger frees its bank before the next one, as the buffer needs
+    late = await bench.trigger(0, bank=1, at=(first.deadline + 40) & MASK32)
+    await bench.run_until(lambda: late.done, 400, "list-done of the rejected trigger")
+    await slot(bench, 0x401)
+    bench.log("trigger while the first list is held back, after a new slot start")
+    for _ in range(2):
+        again = await bench.trigger(0, bank=1)
+        await bench.run_until(lambda: again.done, 400, "list-done of the rejected trigger")
+    await bench.run(200)
+    bench.release_ready_p = 0.7
+    bench.sink_hold = False
+    await bench.drain(40000)
+    for lst in bench.lists[1:]:
+        if lst.resolved != "IN_FLIGHT":
+            bench.error(f"{lst.name()} resolved {lst.resolved}, expected IN_FLIGHT")
+
+    bench.log("normal slot after the running list left")
+    await slot(bench, 0x402)
+    await bench.trigger(0)
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_pinned_sets_not_delayed(dut):
+    """A second list whose predictions miss with every entry pinned does not delay the first"""
+    bench = await start(dut, "pinned", 106, 120000)
+    first = []
+    for al_code, sizes in ((2, 0b0011), (3, 0b0011)):
+        first.append(cand(first_cce=0, al_code=al_code, size_mask=sizes))
+        first.append(cand(first_cce=8, al_code=al_code, size_mask=sizes))
+    bench.load_table(0, first)
+    bench.set_cfg(0, deadline_offset=16000)
+    bench.load_table(1, [cand(first_cce=0, al_code=1, size_mask=0b0011),
+                         cand(first_cce=0, al_code=4, size_mask=0b0011)])
+    bench.set_cfg(1, deadline_offset=30000, sizes=[30, 50, 0, 0])
+    await bench.settle_tables()
+
+    # Walks of missed sets take long, as the generator's would
+    bench.pred_latency = lambda hit: 6 if hit else 240
+    await slot(bench, 0x500)
+    lst = await bench.trigger(0)
+    await bench.run_until(lambda: lst.resolved, 4000, "admission of the first list")
+    bench.log(f"pins after the first admission: {bench.pins}")
+    if not all(bench.pins):
+        bench.error(f"scenario needs every cache entry pinned by the first list, pins {bench.pins}")
+    second = await bench.trigger(1)
+    await bench.run_until(lambda: second.resolved, 8000, "admission of the second list")
+    missed = [p["pinned"] for p in second.predictions]
+    bench.log(f"second list pinned flags {missed}")
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_idle_gap(dut):
+    """After a long idle gap, stored times are in the past and idle cores are used at once"""
+    bench = await start(dut, "idle", 107, 2000000)
+    gap = int(os.environ.get("TK_IDLE_GAP", 300000))
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011)])
+    bench.set_cfg(0, deadline_offset=8000)
+    await bench.settle_tables()
+
+    bench.log(f"idle gap of {gap} cycles after reset")
+    await bench.idle(gap)
+    await slot(bench, 0x600)
+    lst = await bench.trigger(0)
+    await bench.drain(40000)
+    check_idle_starts(bench, lst)
+
+    bench.log(f"idle gap of {gap} cycles after a list")
+    await bench.idle(gap)
+    await slot(bench, 0x601)
+    lst = await bench.trigger(0)
+    await bench.drain(40000)
+    check_idle_starts(bench, lst)
+    bench.log(f"counter at {bench.now}; the wrap at 2^32 cannot be reached from the ports")
+    bench.finish()
+
+
+def check_idle_starts(bench, lst):
+    if lst.resolved != "admitted":
+        bench.error(f"{lst.name()} after the idle gap: {lst.resolved}")
+        return
+    cores = [item.planned.core for item in lst.items]
+    if cores[:2] != [0, 1]:
+        bench.error(f"{lst.name()}: planned cores {cores}, expected both idle cores at once")
+    first = lst.items[0]
+    bound = (lst.event + SET_GEN + SET_LOAD) & MASK32
+    if first.start is None or before(bound, first.start):
+        bench.error(f"{lst.name()}: first start {first.start}, expected by {bound} on an idle core")
+
+
+@cocotb.test()
+async def test_flush_mid_list(dut):
+    """A flush in the middle of a list clears it; the next slot runs normally"""
+    bench = await start(dut, "flush", 108, 120000)
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
+                         cand(first_cce=8, al_code=2, size_mask=0b0011),
+                         cand(first_cce=16, al_code=3, size_mask=0b0001)])
+    bench.load_table(1, [cand(first_cce=0, al_code=1, size_mask=0b0011)])
+    bench.set_cfg(0, deadline_offset=20000)
+    bench.set_cfg(1, deadline_offset=21000)
+    await bench.settle_tables()
+    await slot(bench, 0x700)
+    lst = await bench.trigger(0)
+    await bench.trigger(1)
+    await bench.run_until(lambda: sum(i.start is not None for i in bench.items) >= 2, 20000,
+                          "two starts")
+    slot_cycle = bench.slot_cycle
+    await bench.flush()
+    await bench.run(3000)
+    if not bench.get("sched_regs_slot_seen") or bench.get("sched_regs_slot_cycle") != slot_cycle:
+        bench.error("the latched slot start did not survive the flush")
+    if bench.get("sched_regs_in_flight"):
+        bench.error(f"sched_regs_in_flight {bench.get('sched_regs_in_flight'):#x} after the flush")
+
+    bench.log("next slot after the flush")
+    await slot(bench, 0x701)
+    await bench.trigger(0, bank=0)
+    await bench.trigger(1, bank=0)
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_random_lists(dut):
+    """Random tables on four carriers with random neighbour latencies and output readiness"""
+    bench = await start(dut, "random", 109, 400000)
+    rng = random.Random(1109)
+    bench.pred_latency = lambda hit: rng.randint(1, 30 if hit else 120)
+    bench.load_latency = lambda pinned: rng.randint(1, SET_LOAD if pinned else SET_GEN + SET_LOAD)
+    bench.release_ready_p = 0.6
+    for round_index in range(4):
+        for c in range(CARRIERS):
+            entries = []
+            for index in range(rng.choice([2, 3, 4, 6])):
+                entries.append(cand(first_cce=rng.randrange(0, 32), al_code=rng.choice([0, 1, 2, 3, 4, 5]),
+                                    size_mask=rng.randrange(0, 16), rnti_mask=rng.randrange(256),
+                                    valid=int(rng.random() < 0.85)))
+            bench.load_table(c, entries)
+            bench.set_cfg(c, mode=rng.choice([0, 0, 1, 2]), list_log=rng.randrange(4),
+                          sizes=[rng.choice([0, 12, 20, 40, 64, 100, 140, 141]) for _ in range(4)],
+                          rnti_enable=rng.randrange(256),
+                          deadline_offset=rng.choice([6000, 12000, 18000, 24000]) + 37 * c)
+        await bench.settle_tables()
+        await slot(bench, 0x800 + round_index)
+        for c in rng.sample(range(CARRIERS), CARRIERS):
+            await bench.trigger(c)
+            await bench.run(rng.randrange(0, 400))
+        await bench.drain(80000)
+        bench.log(f"round {round_index} done")
+    bench.finish()

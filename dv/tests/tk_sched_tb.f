@@ -1,0 +1,1 @@
+dv/tests/tk_sched_tb.sv
