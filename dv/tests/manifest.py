@@ -31,4 +31,18 @@ COCOTB_TESTS = [
          parameters={"WIDTH": 16, "DEPTH": 48}, seed=5, timeout=300),
     dict(name="rst_sync", toplevel="tk_rst_sync", filelist=SIM, module="test_tk_rst_sync",
          seed=6, timeout=300),
+    # Decoder core and frozen-set generator against the reference model.
+    dict(name="core", toplevel="tk_core", filelist=SIM, module="test_tk_core",
+         seed=21, timeout=900),
+    dict(name="fset", toplevel="tk_fset", filelist=SIM, module="test_tk_fset",
+         seed=22, timeout=600),
+    # Whole block against the reference model, one module per entry to run in parallel.
+    dict(name="top", toplevel="tk_top", filelist=SIM, module="test_top", seed=31, timeout=600),
+    dict(name="top_errors", toplevel="tk_top", filelist=SIM, module="test_top_errors", seed=32,
+         timeout=600),
+    dict(name="top_reset", toplevel="tk_top", filelist=SIM, module="test_top_reset", seed=33,
+         timeout=600),
+    # Scheduler with behavioural neighbours against the planning model.
+    dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
+         module="test_tk_sched", seed=23, timeout=600),
 ]
