@@ -18,7 +18,7 @@ RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
 FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
-.PHONY: all lint elab test tables header-test clean
+.PHONY: all lint elab test tables header-test accuracy timing-study mutants clean
 .DEFAULT_GOAL := all
 all: lint elab test
 
@@ -35,6 +35,18 @@ elab:
 # K=substring runs only the tests whose name contains it.
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) $(if $(K),-k $(K))
+
+# Fixed-point loss against the floating-point twin, outside CI (minutes)
+accuracy:
+	$(PYTHON) dv/accuracy.py --blocks 5000
+
+# Decode length of the fast-node walk against the attempt budget
+timing-study:
+	$(PYTHON) dv/timing_study.py
+
+# One-line RTL faults of the units listed in dv/mutants/enabled.txt
+mutants:
+	$(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 tables:
 	$(PYTHON) rtl/pkg/gen_tables.py
