@@ -523,7 +523,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
      - RW
      - Rejected lists of carrier ``c``, including those only counted in a waiting record.
 
-Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's list is being expanded in that cycle, the copy and the clearing wait for the cycle after the expansion ends. A shadow write in the cycle of the copy reaches only the shadow.
+Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's list is being expanded in that cycle, the copy and the clearing wait for the cycle after the expansion ends. A shadow write in the cycle of the copy reaches only the shadow. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``.
 
 .. list-table:: Per-carrier settings (offset from 0x1000 + 0x400 c)
    :header-rows: 1
