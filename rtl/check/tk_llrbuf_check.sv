@@ -19,6 +19,7 @@ module tk_llrbuf_check
     input logic [     CARRIER_W-1:0] sched_llrbuf_done_carrier,
     input logic                      sched_llrbuf_done_bank,
     input logic [      CARRIERS-1:0] llrbuf_regs_overrun,
+    input logic [      CARRIERS-1:0][1:0] llrbuf_regs_input_error,
     input logic [      CARRIERS-1:0] llrbuf_regs_write_bank,
     input logic                      rrec_llrbuf_rd_valid,
     input logic                      rrec_llrbuf_rd_bank,
@@ -110,6 +111,19 @@ module tk_llrbuf_check
   a_overrun_one_carrier :
   assert property (@(posedge clk) disable iff (!checking_q) $onehot0(llrbuf_regs_overrun));
 
+  // Input errors: a cut CCE and one bad beat at most
+  logic [3:0] input_error_total;
+
+  always_comb begin
+    input_error_total = '0;
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      input_error_total = input_error_total + 4'(llrbuf_regs_input_error[carrier]);
+    end
+  end
+
+  a_input_error_bound :
+  assert property (@(posedge clk) disable iff (!checking_q) input_error_total <= 4'd2);
+
   // Macro access
   a_no_macro_clash :
   assert property (@(posedge clk) disable iff (!checking_q || flush)
@@ -143,6 +157,7 @@ bind tk_llrbuf tk_llrbuf_check u_llrbuf_check (
     .sched_llrbuf_done_carrier(sched_llrbuf_done_carrier),
     .sched_llrbuf_done_bank(sched_llrbuf_done_bank),
     .llrbuf_regs_overrun(llrbuf_regs_overrun),
+    .llrbuf_regs_input_error(llrbuf_regs_input_error),
     .llrbuf_regs_write_bank(llrbuf_regs_write_bank),
     .rrec_llrbuf_rd_valid(rrec_llrbuf_rd_valid),
     .rrec_llrbuf_rd_bank(rrec_llrbuf_rd_bank),

@@ -10,7 +10,7 @@ module tk_out_check
   input logic                res_tready,
   input logic [RECORD_W-1:0] res_tdata,
   input logic                res_tlast,
-  input logic [         2:0] beat,
+  input logic                beat_first,
   input logic [ CYCLE_W-1:0] sched_all_now,
   input logic [ CYCLE_W-1:0] head_release_cycle,
   input logic                store_read,
@@ -69,7 +69,12 @@ module tk_out_check
   // First beat not before its release cycle
   first_beat_time_a :
   assert property (@(posedge clk) disable iff (!checks_on)
-      res_tvalid && beat == '0 |-> $signed(sched_all_now - head_release_cycle) >= 0);
+      res_tvalid && beat_first |-> $signed(sched_all_now - head_release_cycle) >= 0);
+
+  // Cycle counter advances every cycle
+  now_counts_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      $past(checks_on) |-> sched_all_now == $past(sched_all_now) + 1'b1);
 
   // Store port and result FIFO
   store_port_a :
@@ -92,9 +97,9 @@ bind tk_out tk_out_check u_out_check (
   .res_tready         (res_tready),
   .res_tdata          (res_tdata),
   .res_tlast          (res_tlast),
-  .beat               (beat),
+  .beat_first         (u_stream.beat_hot[0]),
   .sched_all_now      (sched_all_now),
-  .head_release_cycle (head_record.release_cycle),
+  .head_release_cycle (u_stream.head_record.compare_cycle + 32'd3),
   .store_read         (store_read_s1),
   .store_write        (store_write),
   .fifo_count         (fifo_count),

@@ -20,7 +20,7 @@ module tk_llrbuf
     input  logic            [     CARRIER_W-1:0]            sched_llrbuf_done_carrier,
     input  logic                                            sched_llrbuf_done_bank,
     output logic            [      CARRIERS-1:0]            llrbuf_regs_overrun,
-    output logic            [      CARRIERS-1:0]            llrbuf_regs_input_error,
+    output logic            [      CARRIERS-1:0][      1:0] llrbuf_regs_input_error,
     output logic            [      CARRIERS-1:0]            llrbuf_regs_write_bank,
     input  logic                                            rrec_llrbuf_rd_valid,
     input  logic                                            rrec_llrbuf_rd_bank,
@@ -203,10 +203,19 @@ module tk_llrbuf
   logic [CARRIERS-1:0] beat_error_hot_s0;
   logic [CARRIERS-1:0] cce_cut_hot_s0;
   logic [CARRIERS-1:0] beat_overrun_hot_s0;
+  logic [CARRIERS-1:0][1:0] input_error_count_s0;
 
   assign beat_error_hot_s0 = beat_error_s0 ? CARRIERS'(1) << beat_carrier_s0 : '0;
   assign cce_cut_hot_s0 = cce_cut_s0 ? CARRIERS'(1) << last_tag_q[TUSER_W-1-:CARRIER_W] : '0;
   assign beat_overrun_hot_s0 = beat_overrun_s0 ? CARRIERS'(1) << beat_carrier_s0 : '0;
+
+  // Count both errors when a cut CCE and a bad new beat hit the same carrier
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      input_error_count_s0[carrier] = {1'b0, beat_error_hot_s0[carrier]}
+                                    + {1'b0, cce_cut_hot_s0[carrier]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,7 +235,7 @@ module tk_llrbuf
       llrbuf_regs_input_error <= '0;
     end else begin
       write_valid_s1 <= beat_write_s0;
-      if (beat_write_s0) begin
+      if (beat_accept_s0) begin
         write_bank_s1 <= beat_bank_s0;
         write_quarter_s1 <= beat_quarter_s0;
         write_addr_s1 <= beat_addr_s0;
@@ -237,12 +246,13 @@ module tk_llrbuf
         llrbuf_sched_trigger_bank <= beat_bank_s0;
       end
       llrbuf_regs_overrun <= beat_overrun_hot_s0;
-      llrbuf_regs_input_error <= beat_error_hot_s0 | cce_cut_hot_s0;
+      llrbuf_regs_input_error <= input_error_count_s0;
     end
   end
 
+  // Capture every accepted beat, because only write_valid_s1 decides whether it is written
   always_ff @(posedge clk) begin
-    if (beat_write_s0) begin
+    if (beat_accept_s0) begin
       write_data_s1 <= beat_lanes_s0;
     end
   end

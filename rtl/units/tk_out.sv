@@ -46,7 +46,6 @@ module tk_out
   localparam int FIFO_PTR_W = 2;
   localparam int RECORD_SLOTS = 3;
   localparam int SLOT_PTR_W = 2;
-  localparam int BEAT_IDX_W = 3;
 
   // Result-store word
   typedef struct packed {
@@ -89,16 +88,6 @@ module tk_out
     logic [1:0] list_log;
     logic [CYCLE_W-1:0] timestamp;
   } context_t;
-
-  // Queued record
-  typedef struct packed {
-    logic [RECORD_BEATS-1:0][RECORD_W-1:0] beats;
-    logic [CYCLE_W-1:0] release_cycle;
-    logic [CYCLE_W-1:0] decide_cycle;
-    logic list_last;
-    logic detected;
-    logic [CARRIER_W-1:0] carrier;
-  } queued_record_t;
 
   // Store address of an attempt, 48 carrier + attempt
   function automatic logic [STORE_ADDR_W-1:0] store_addr(input logic [CARRIER_W-1:0] carrier,
@@ -438,7 +427,7 @@ module tk_out
   tk_record_info_t info_s4;
   logic payload_shown_s4;
   logic [3*RECORD_W-1:0] tail_s4;
-  queued_record_t record_s4;
+  logic [RECORD_BEATS-1:0][RECORD_W-1:0] beats_s4;
 
   assign status_s4 = dup_out_duplicate_s4 ? STATUS_DUPLICATE : base_status_s4;
   assign payload_shown_s4 = decoded_s4 && outcome_s4.found;
@@ -489,113 +478,39 @@ module tk_out
   end
 
   always_comb begin
-    record_s4.beats[0] = head_s4;
-    record_s4.beats[1] = info_s4;
-    record_s4.beats[2] = tail_s4[0+:RECORD_W];
-    record_s4.beats[3] = tail_s4[RECORD_W+:RECORD_W];
-    record_s4.beats[4] = tail_s4[2*RECORD_W+:RECORD_W];
-    record_s4.release_cycle = cmd_s4.release_cycle;
-    record_s4.decide_cycle = cmd_s4.release_cycle - CYCLE_W'(1'b1);
-    record_s4.list_last = !cmd_s4.reject && cmd_s4.last;
-    record_s4.detected = status_s4 == STATUS_DETECTED;
-    record_s4.carrier = cmd_s4.carrier;
+    beats_s4[0] = head_s4;
+    beats_s4[1] = info_s4;
+    beats_s4[2] = tail_s4[0+:RECORD_W];
+    beats_s4[3] = tail_s4[RECORD_W+:RECORD_W];
+    beats_s4[4] = tail_s4[2*RECORD_W+:RECORD_W];
   end
 
-  // Record queue
-  queued_record_t [RECORD_SLOTS-1:0] queue;
-  logic [SLOT_PTR_W-1:0] queue_write_ptr;
-  logic [SLOT_PTR_W-1:0] queue_read_ptr;
-  logic [SLOT_PTR_W-1:0] queue_next_ptr;
-  logic [SLOT_PTR_W-1:0] queue_count;
-
-  function automatic logic [SLOT_PTR_W-1:0] slot_after(input logic [SLOT_PTR_W-1:0] slot);
-    return (slot == SLOT_PTR_W'(RECORD_SLOTS - 1)) ? '0 : slot + SLOT_PTR_W'(1);
-  endfunction
-
-  assign queue_next_ptr = slot_after(queue_read_ptr);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_write_ptr <= '0;
-      queue_read_ptr <= '0;
-      queue_count <= '0;
-    end else if (flush) begin
-      queue_write_ptr <= '0;
-      queue_read_ptr <= '0;
-      queue_count <= '0;
-    end else begin
-      if (valid_s4) queue_write_ptr <= slot_after(queue_write_ptr);
-      if (record_done) queue_read_ptr <= queue_next_ptr;
-      queue_count <= queue_count + SLOT_PTR_W'(valid_s4) - SLOT_PTR_W'(record_done);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue <= '0;
-    end else if (valid_s4) begin
-      queue[queue_write_ptr] <= record_s4;
-    end
-  end
-
-  // Results stream
-  queued_record_t head_record;
-  queued_record_t next_record;
-  logic [BEAT_IDX_W-1:0] beat;
-  logic beat_accept;
-  logic next_ready;
-  logic next_due;
-  logic record_start;
-  logic beat_advance;
-
-  assign head_record = queue[queue_read_ptr];
-  assign beat_accept = res_tvalid && res_tready;
-  assign record_done = beat_accept && beat == BEAT_IDX_W'(RECORD_BEATS - 1);
-  assign beat_advance = beat_accept && !record_done;
-  assign next_record = record_done ? queue[queue_next_ptr] : head_record;
-  assign next_ready = record_done ? queue_count >= SLOT_PTR_W'(2) : queue_count != '0;
-  assign next_due = $signed(sched_all_now - next_record.decide_cycle) >= 0;
-  assign record_start = (!res_tvalid || record_done) && next_ready && next_due && !regs_all_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_tvalid <= 1'b0;
-      beat <= '0;
-    end else if (flush) begin
-      res_tvalid <= 1'b0;
-      beat <= '0;
-    end else if (record_start) begin
-      res_tvalid <= 1'b1;
-      beat <= '0;
-    end else if (beat_advance) begin
-      beat <= beat + BEAT_IDX_W'(1);
-    end else if (record_done) begin
-      res_tvalid <= 1'b0;
-      beat <= '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_tdata <= '0;
-      res_tlast <= 1'b0;
-    end else if (record_start) begin
-      res_tdata <= next_record.beats[0];
-      res_tlast <= 1'b0;
-    end else if (beat_advance) begin
-      res_tdata <= head_record.beats[beat+BEAT_IDX_W'(1)];
-      res_tlast <= beat == BEAT_IDX_W'(RECORD_BEATS - 2);
-    end
-  end
-
-  // Output events
-  assign out_regs_idle = !res_tvalid;
-  assign out_regs_record = record_done;
-  assign out_regs_detect = record_done && head_record.detected;
-  assign out_regs_list_done = record_done && head_record.list_last;
-  assign out_regs_late = beat_accept && beat == '0 && sched_all_now != head_record.release_cycle;
-  assign out_sched_list_done_valid = out_regs_list_done;
-  assign out_sched_list_done_carrier = head_record.carrier;
+  // Record queue and results stream
+  tk_out_stream u_stream (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .flush                      (flush),
+    .regs_all_hold              (regs_all_hold),
+    .sched_all_now              (sched_all_now),
+    .out_stream_valid_s4        (valid_s4),
+    .out_stream_beats_s4        (beats_s4),
+    .out_stream_release_cycle_s4(cmd_s4.release_cycle),
+    .out_stream_list_last_s4    (!cmd_s4.reject && cmd_s4.last),
+    .out_stream_detected_s4     (status_s4 == STATUS_DETECTED),
+    .out_stream_carrier_s4      (cmd_s4.carrier),
+    .stream_out_record_done     (record_done),
+    .res_tvalid                 (res_tvalid),
+    .res_tready                 (res_tready),
+    .res_tdata                  (res_tdata),
+    .res_tlast                  (res_tlast),
+    .out_regs_idle              (out_regs_idle),
+    .out_regs_record            (out_regs_record),
+    .out_regs_detect            (out_regs_detect),
+    .out_regs_late              (out_regs_late),
+    .out_regs_list_done         (out_regs_list_done),
+    .out_sched_list_done_valid  (out_sched_list_done_valid),
+    .out_sched_list_done_carrier(out_sched_list_done_carrier)
+  );
 
   // Unused inputs and fields
   logic unused_inputs;
@@ -611,11 +526,7 @@ module tk_out
     store_rdata[STORE_W-1:OUTCOME_W],
     cmd_s4.fields.rnti_mask,
     reject_s4.valid,
-    context_s4.threshold,
-    next_record.release_cycle,
-    next_record.list_last,
-    next_record.detected,
-    next_record.carrier
+    context_s4.threshold
   };
 
 endmodule

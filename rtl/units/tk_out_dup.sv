@@ -121,11 +121,17 @@ module tk_out_dup
 
   // Pick the lowest matching attempt
   logic [ATTEMPT_MAX-1:0] duplicate_vector;
+  logic [ATTEMPT_MAX-1:0] attempt_hot_s4;
+  logic previous_duplicate_s4;
+  logic any_duplicate_s4;
+
+  assign previous_duplicate_s4 = previous_match_s4 && previous_kept;
 
   always_comb begin
-    duplicate_vector = match_s4;
-    if (previous_match_s4 && previous_kept) begin
-      duplicate_vector[previous_attempt] = 1'b1;
+    for (int i = 0; i < ATTEMPT_MAX; i++) begin
+      duplicate_vector[i] = match_s4[i] ||
+          (previous_duplicate_s4 && previous_attempt == ATTEMPT_W'(i));
+      attempt_hot_s4[i] = attempt_s4 == ATTEMPT_W'(i);
     end
     dup_out_duplicate_of_s4 = '0;
     for (int i = ATTEMPT_MAX - 1; i >= 0; i--) begin
@@ -133,8 +139,9 @@ module tk_out_dup
     end
   end
 
-  assign dup_out_duplicate_s4 = valid_s4 && detected_s4 && duplicate_vector != '0;
-  assign kept_s4 = valid_s4 && detected_s4 && duplicate_vector == '0;
+  assign any_duplicate_s4 = match_s4 != '0 || previous_duplicate_s4;
+  assign dup_out_duplicate_s4 = valid_s4 && detected_s4 && any_duplicate_s4;
+  assign kept_s4 = valid_s4 && detected_s4 && !any_duplicate_s4;
 
   // Clear at a list's first record and drop the previous list's last insert.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,18 +149,26 @@ module tk_out_dup
       cam_valid <= '0;
     end else if (flush || new_list_s3) begin
       cam_valid <= '0;
-    end else if (kept_s4) begin
-      cam_valid[attempt_s4] <= 1'b1;
+    end else begin
+      for (int i = 0; i < ATTEMPT_MAX; i++) begin
+        if (kept_s4 && attempt_hot_s4[i]) cam_valid[i] <= 1'b1;
+      end
     end
   end
 
+  // Store every record's key and let the valid bit decide
+  // Each attempt of a list arrives once, so the entry written here is never a kept one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cam_key <= '0;
       cam_range <= '0;
-    end else if (kept_s4) begin
-      cam_key[attempt_s4] <= key_s4;
-      cam_range[attempt_s4] <= range_s4;
+    end else begin
+      for (int i = 0; i < ATTEMPT_MAX; i++) begin
+        if (valid_s4 && attempt_hot_s4[i]) begin
+          cam_key[i] <= key_s4;
+          cam_range[i] <= range_s4;
+        end
+      end
     end
   end
 

@@ -40,7 +40,7 @@ module tk_regs
   input  logic                                 out_regs_idle,
   output logic                                 regs_all_flush,
   input  logic            [      CARRIERS-1:0] llrbuf_regs_overrun,
-  input  logic            [      CARRIERS-1:0] llrbuf_regs_input_error,
+  input  logic            [      CARRIERS-1:0][1:0] llrbuf_regs_input_error,
   input  logic            [      CARRIERS-1:0] llrbuf_regs_write_bank,
   input  logic            [      CARRIERS-1:0] sched_regs_reject,
   input  logic            [               1:0] sched_regs_decode,
@@ -60,6 +60,7 @@ module tk_regs
   localparam int CAND_WORD_BASE = 64;
   localparam int RNTI_WORD_BASE = 8;
   localparam int WINDOW_QUARTERS = 4;
+  localparam int INPUT_ERROR_W = 2;
 
   // Global word indices (offset / 4)
   localparam logic [4:0] WORD_ID = 5'd0;
@@ -79,39 +80,12 @@ module tk_regs
   localparam logic [2:0] GROUP_REJECT = 3'd6;
 
   // Carrier word indices (offset from the carrier base / 4)
-  localparam logic [CARRIER_WORD_W-1:0] WORD_MODE = 7'd0;
   localparam logic [CARRIER_WORD_W-1:0] WORD_WINDOW = 7'd1;
-  localparam logic [CARRIER_WORD_W-1:0] WORD_DEADLINE = 7'd2;
-  localparam logic [CARRIER_WORD_W-1:0] WORD_THRESHOLD = 7'd3;
   localparam logic [CARRIER_WORD_W-1:0] WORD_SIZES = 7'd4;
 
   // Register regions, address bits [15:12]
   localparam logic [3:0] REGION_GLOBAL = 4'h0;
   localparam logic [3:0] REGION_CARRIER = 4'h1;
-
-  // Stored candidate, reserved bits dropped
-  typedef struct packed {
-    logic valid;
-    logic [RNTIS-1:0] rnti_mask;
-    logic [SIZES-1:0] size_mask;
-    logic [2:0] al_code;
-    logic [CCE_W-1:0] first_cce;
-  } cand_store_t;
-
-  // Stored settings, MODE kept as written
-  typedef struct packed {
-    logic enable;
-    logic [1:0] mode;
-    logic [1:0] list_log;
-    logic early_term;
-    logic [1:0] window_base;
-    logic [2:0] window_count;
-    logic [CYCLE_W-1:0] deadline_offset;
-    logic [REL_W-1:0] threshold;
-    logic [SIZES-1:0][7:0] sizes;
-    logic [RNTIS-1:0] rnti_enable;
-    logic [RNTIS-1:0][RNTI_W-1:0] rnti;
-  } settings_t;
 
   // Decoded register address
   typedef struct packed {
@@ -162,46 +136,6 @@ module tk_regs
       end
     end
     return decoded;
-  endfunction
-
-  // Read one word of a carrier's settings
-  function automatic logic [31:0] carrier_word_value(
-      input settings_t settings, input cand_store_t [CAND_MAX-1:0] cands,
-      input logic [CARRIER_WORD_W-1:0] word);
-    logic [31:0] value;
-    logic [CARRIER_WORD_W-1:0] index;
-    cand_store_t cand;
-    value = '0;
-    cand  = '0;
-    index = word - 7'(CAND_WORD_BASE);
-    for (int i = 0; i < CAND_MAX; i++) begin
-      if (index == 7'(i)) cand = cands[i];
-    end
-    if (word == WORD_MODE) begin
-      value[0]   = settings.enable;
-      value[2:1] = settings.mode;
-      value[5:4] = settings.list_log;
-      value[6]   = settings.early_term;
-    end else if (word == WORD_WINDOW) begin
-      value[1:0] = settings.window_base;
-      value[4:2] = settings.window_count;
-    end else if (word == WORD_DEADLINE) begin
-      value = settings.deadline_offset;
-    end else if (word == WORD_THRESHOLD) begin
-      value[REL_W-1:0] = settings.threshold;
-    end else if (word == WORD_SIZES) begin
-      value = settings.sizes;
-    end else if (word >= 7'(RNTI_WORD_BASE) && word < 7'(RNTI_WORD_BASE + RNTIS)) begin
-      value[RNTI_W-1:0] = settings.rnti[word[2:0]];
-      value[RNTI_W] = settings.rnti_enable[word[2:0]];
-    end else if (word >= 7'(CAND_WORD_BASE)) begin
-      value[6:0] = cand.first_cce;
-      value[9:7] = cand.al_code;
-      value[15:12] = cand.size_mask;
-      value[23:16] = cand.rnti_mask;
-      value[31] = cand.valid;
-    end
-    return value;
   endfunction
 
   // Write channel
@@ -310,68 +244,6 @@ module tk_regs
     end
   end
 
-  // Shadow settings
-  settings_t [CARRIERS-1:0] shadow_settings;
-  settings_t [CARRIERS-1:0] active_settings;
-  cand_store_t [CARRIERS-1:0][CAND_MAX-1:0] shadow_cands;
-  cand_store_t [CARRIERS-1:0][CAND_MAX-1:0] active_cands;
-  logic [CARRIER_WORD_W-1:0] write_cand_index;
-
-  assign write_cand_index = write_reg.carrier_word - 7'(CAND_WORD_BASE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_settings <= '0;
-    end else begin
-      for (int c = 0; c < CARRIERS; c++) begin
-        if (write_carrier[c] && write_reg.carrier_word == WORD_MODE) begin
-          shadow_settings[c].enable <= write_data[0];
-          shadow_settings[c].mode <= write_data[2:1];
-          shadow_settings[c].list_log <= write_data[5:4];
-          shadow_settings[c].early_term <= write_data[6];
-        end
-        if (write_carrier[c] && write_reg.carrier_word == WORD_WINDOW) begin
-          shadow_settings[c].window_base  <= write_data[1:0];
-          shadow_settings[c].window_count <= write_data[4:2];
-        end
-        if (write_carrier[c] && write_reg.carrier_word == WORD_DEADLINE) begin
-          shadow_settings[c].deadline_offset <= write_data;
-        end
-        if (write_carrier[c] && write_reg.carrier_word == WORD_THRESHOLD) begin
-          shadow_settings[c].threshold <= write_data[REL_W-1:0];
-        end
-        if (write_carrier[c] && write_reg.carrier_word == WORD_SIZES) begin
-          shadow_settings[c].sizes <= write_data;
-        end
-        for (int r = 0; r < RNTIS; r++) begin
-          if (write_carrier[c] && write_reg.carrier_word == 7'(RNTI_WORD_BASE + r)) begin
-            shadow_settings[c].rnti[r] <= write_data[RNTI_W-1:0];
-            shadow_settings[c].rnti_enable[r] <= write_data[RNTI_W];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_cands <= '0;
-    end else begin
-      for (int c = 0; c < CARRIERS; c++) begin
-        for (int i = 0; i < CAND_MAX; i++) begin
-          if (write_carrier[c] && write_reg.carrier_word >= 7'(CAND_WORD_BASE) &&
-              write_cand_index == 7'(i)) begin
-            shadow_cands[c][i].first_cce <= write_data[6:0];
-            shadow_cands[c][i].al_code <= write_data[9:7];
-            shadow_cands[c][i].size_mask <= write_data[15:12];
-            shadow_cands[c][i].rnti_mask <= write_data[23:16];
-            shadow_cands[c][i].valid <= write_data[31];
-          end
-        end
-      end
-    end
-  end
-
   // Commit and swap
   logic [CARRIERS-1:0] commit_pending;
   logic [CARRIERS-1:0] commit_waiting;
@@ -380,8 +252,10 @@ module tk_regs
   logic [CARRIERS-1:0] swap;
 
   assign commit_write = write_ctrl ? write_data[7:4] : '0;
+  // Swap at once until the first slot start, so carriers can be set up early
   assign commit_due = commit_waiting |
-      (sched_regs_slot_start ? (commit_pending | commit_write) : '0);
+      (sched_regs_slot_start ? (commit_pending | commit_write) : '0) |
+      (sched_regs_slot_seen ? '0 : commit_pending);
   assign swap = commit_due & ~sched_regs_expanding;
 
   // A COMMIT written during a delayed swap stays pending for the next slot start.
@@ -394,56 +268,6 @@ module tk_regs
           (commit_write & ~(swap & {CARRIERS{sched_regs_slot_start}}));
       commit_waiting <= commit_due & ~swap;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_settings <= '0;
-      active_cands <= '0;
-    end else begin
-      for (int c = 0; c < CARRIERS; c++) begin
-        if (swap[c]) begin
-          active_settings[c] <= shadow_settings[c];
-          active_cands[c] <= shadow_cands[c];
-        end
-      end
-    end
-  end
-
-  // Active settings to the units
-  always_comb begin
-    for (int c = 0; c < CARRIERS; c++) begin
-      regs_all_cfg[c].enable = active_settings[c].enable;
-      regs_all_cfg[c].mode = (active_settings[c].mode == 2'd3) ? MODE_BLIND :
-          tk_mode_e'(active_settings[c].mode);
-      regs_all_cfg[c].list_log = active_settings[c].list_log;
-      regs_all_cfg[c].early_term = active_settings[c].early_term;
-      regs_all_cfg[c].window_base = active_settings[c].window_base;
-      regs_all_cfg[c].window_count = active_settings[c].window_count;
-      regs_all_cfg[c].deadline_offset = active_settings[c].deadline_offset;
-      regs_all_cfg[c].threshold = active_settings[c].threshold;
-      regs_all_cfg[c].sizes = active_settings[c].sizes;
-      regs_all_cfg[c].rnti_enable = active_settings[c].rnti_enable;
-      regs_all_cfg[c].rnti = active_settings[c].rnti;
-    end
-  end
-
-  // Active candidate read
-  cand_store_t cand_read;
-
-  always_comb begin
-    cand_read = '0;
-    for (int i = 0; i < CAND_MAX; i++) begin
-      if (sched_regs_cand_index == CAND_W'(i)) begin
-        cand_read = active_cands[sched_regs_cand_carrier][i];
-      end
-    end
-    regs_sched_cand = '0;
-    regs_sched_cand.valid = cand_read.valid;
-    regs_sched_cand.rnti_mask = cand_read.rnti_mask;
-    regs_sched_cand.size_mask = cand_read.size_mask;
-    regs_sched_cand.al_code = cand_read.al_code;
-    regs_sched_cand.first_cce = cand_read.first_cce;
   end
 
   // Soft reset sequence
@@ -483,7 +307,7 @@ module tk_regs
   assign irq_events = {
     out_regs_detect,
     out_regs_late,
-    |llrbuf_regs_input_error,
+    llrbuf_regs_input_error != '0,
     |llrbuf_regs_overrun,
     |sched_regs_reject,
     out_regs_list_done
@@ -510,12 +334,14 @@ module tk_regs
     end
   end
 
-  // Event counters
-  logic [COUNTERS-1:0][31:0] counters;
+  // Register the counter events
+  // An event that meets a clearing write is dropped here, so the increment is lost as the
+  // register map requires even though the counter adds it one cycle later.
   logic [COUNTERS-1:0][1:0] counter_inc;
-  logic [CARRIERS-1:0][31:0] overrun_count;
-  logic [CARRIERS-1:0][31:0] input_error_count;
-  logic [CARRIERS-1:0][31:0] reject_count;
+  logic [COUNTERS-1:0][1:0] counter_inc_q;
+  logic [CARRIERS-1:0] overrun_inc_q;
+  logic [CARRIERS-1:0][INPUT_ERROR_W-1:0] input_error_inc_q;
+  logic [CARRIERS-1:0] reject_inc_q;
 
   assign counter_inc[0] = {1'b0, out_regs_record};
   assign counter_inc[1] = {1'b0, out_regs_detect};
@@ -524,13 +350,37 @@ module tk_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      counter_inc_q <= '0;
+      overrun_inc_q <= '0;
+      input_error_inc_q <= '0;
+      reject_inc_q <= '0;
+    end else begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        counter_inc_q[i] <= write_counter[i] ? '0 : counter_inc[i];
+      end
+      for (int c = 0; c < CARRIERS; c++) begin
+        overrun_inc_q[c] <= llrbuf_regs_overrun[c] && !write_overrun[c];
+        input_error_inc_q[c] <= write_input_error[c] ? '0 : llrbuf_regs_input_error[c];
+        reject_inc_q[c] <= sched_regs_reject[c] && !write_reject[c];
+      end
+    end
+  end
+
+  // Event counters
+  logic [COUNTERS-1:0][31:0] counters;
+  logic [CARRIERS-1:0][31:0] overrun_count;
+  logic [CARRIERS-1:0][31:0] input_error_count;
+  logic [CARRIERS-1:0][31:0] reject_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       counters <= '0;
     end else begin
       for (int i = 0; i < COUNTERS; i++) begin
         if (write_counter[i]) begin
           counters[i] <= '0;
-        end else if (counter_inc[i] != '0) begin
-          counters[i] <= counters[i] + 32'(counter_inc[i]);
+        end else if (counter_inc_q[i] != '0) begin
+          counters[i] <= counters[i] + 32'(counter_inc_q[i]);
         end
       end
     end
@@ -545,17 +395,17 @@ module tk_regs
       for (int c = 0; c < CARRIERS; c++) begin
         if (write_overrun[c]) begin
           overrun_count[c] <= '0;
-        end else if (llrbuf_regs_overrun[c]) begin
+        end else if (overrun_inc_q[c]) begin
           overrun_count[c] <= overrun_count[c] + 32'd1;
         end
         if (write_input_error[c]) begin
           input_error_count[c] <= '0;
-        end else if (llrbuf_regs_input_error[c]) begin
-          input_error_count[c] <= input_error_count[c] + 32'd1;
+        end else if (input_error_inc_q[c] != '0) begin
+          input_error_count[c] <= input_error_count[c] + 32'(input_error_inc_q[c]);
         end
         if (write_reject[c]) begin
           reject_count[c] <= '0;
-        end else if (sched_regs_reject[c]) begin
+        end else if (reject_inc_q[c]) begin
           reject_count[c] <= reject_count[c] + 32'd1;
         end
       end
@@ -570,11 +420,8 @@ module tk_regs
   reg_addr_t read_reg_s1;
   logic read_mapped_s2;
   logic read_global_s2;
-  logic [CARRIER_W-1:0] read_carrier_s2;
-  logic read_active_s2;
   logic [31:0] global_value_s1;
   logic [31:0] global_value_s2;
-  logic [CARRIERS-1:0][1:0][31:0] carrier_value_s2;
   logic read_s1_next;
   logic read_s2_next;
   logic rvalid_next;
@@ -649,24 +496,34 @@ module tk_regs
     if (!rst_n) begin
       read_mapped_s2 <= 1'b0;
       read_global_s2 <= 1'b0;
-      read_carrier_s2 <= '0;
-      read_active_s2 <= 1'b0;
       global_value_s2 <= '0;
-      carrier_value_s2 <= '0;
     end else if (read_s1) begin
       read_mapped_s2 <= read_reg_s1.mapped;
       read_global_s2 <= read_reg_s1.is_global;
-      read_carrier_s2 <= read_reg_s1.carrier;
-      read_active_s2 <= read_reg_s1.active;
       global_value_s2 <= global_value_s1;
-      for (int c = 0; c < CARRIERS; c++) begin
-        carrier_value_s2[c][0] <= carrier_word_value(
-            shadow_settings[c], shadow_cands[c], read_reg_s1.carrier_word);
-        carrier_value_s2[c][1] <= carrier_word_value(
-            active_settings[c], active_cands[c], read_reg_s1.carrier_word);
-      end
     end
   end
+
+  // Shadow and active settings
+  logic [31:0] settings_value_s2;
+
+  tk_regs_settings u_settings (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .regs_settings_write          (write_carrier),
+    .regs_settings_write_word     (write_reg.carrier_word),
+    .regs_settings_write_data     (write_data),
+    .regs_settings_swap           (swap),
+    .regs_settings_read_s1        (read_s1),
+    .regs_settings_read_carrier_s1(read_reg_s1.carrier),
+    .regs_settings_read_active_s1 (read_reg_s1.active),
+    .regs_settings_read_word_s1   (read_reg_s1.carrier_word),
+    .settings_regs_read_data_s2   (settings_value_s2),
+    .regs_all_cfg                 (regs_all_cfg),
+    .sched_regs_cand_carrier      (sched_regs_cand_carrier),
+    .sched_regs_cand_index        (sched_regs_cand_index),
+    .regs_sched_cand              (regs_sched_cand)
+  );
 
   // Select the read word
   always_ff @(posedge clk or negedge rst_n) begin
@@ -681,7 +538,7 @@ module tk_regs
         s_axil_rdata <= global_value_s2;
         s_axil_rresp <= RESP_OKAY;
       end else begin
-        s_axil_rdata <= carrier_value_s2[read_carrier_s2][read_active_s2];
+        s_axil_rdata <= settings_value_s2;
         s_axil_rresp <= RESP_OKAY;
       end
     end
