@@ -148,6 +148,15 @@ module tk_fset_check
   assert property (@(posedge clk) disable iff (!active_q || flush)
     !load_running_q |-> fset_sched_load_ready);
 
+  // Take the next load in the done cycle, one load at a time
+  a_load_ready_done :
+  assert property (@(posedge clk) disable iff (!active_q || flush)
+    fset_sched_load_done |-> fset_sched_load_ready);
+
+  a_load_one_open :
+  assert property (@(posedge clk) disable iff (!active_q || flush)
+    load_accept |-> !load_running_q || fset_sched_load_done);
+
   // Load done within its bound
   a_load_bound :
   assert property (@(posedge clk) disable iff (!active_q || flush)

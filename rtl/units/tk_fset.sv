@@ -46,8 +46,9 @@ module tk_fset
     PRED_STORE
   } pred_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LOAD_IDLE,
+    LOAD_START,
     LOAD_BUILD,
     LOAD_COPY,
     LOAD_FINISH
@@ -80,6 +81,7 @@ module tk_fset
   // Loads
   load_state_e                                         load_state_q;
   logic                                                load_core_q;
+  tk_set_key_t                                         load_key_q;
   logic        [             ENTRY_W-1:0]              load_entry_q;
   logic                                                load_pinned_q;
   logic        [        WORD_INDEX_W-1:0]              load_word_q;
@@ -89,7 +91,6 @@ module tk_fset
   logic                                                copy_last_c1;
   logic                                                copy_ram_c1;
   logic        [        WORD_INDEX_W-1:0]              copy_index_c1;
-  logic        [              WORD_W-1:0]              copy_word_c1;
   logic        [               CORES-1:0]              write_valid_c2;
   logic        [        WORD_INDEX_W-1:0]              write_index_c2;
   logic        [              WORD_W-1:0]              write_word_c2;
@@ -97,7 +98,7 @@ module tk_fset
 
   logic                                                pred_accept;
   logic                                                load_accept;
-  logic                                                load_gen_start;
+  logic                                                load_start;
   logic                                                load_engine_busy;
   logic                                                pred_start;
   logic                                                pred_abort;
@@ -110,6 +111,7 @@ module tk_fset
   logic                                                answer_hit;
   logic                                                answer_uncached;
   logic                                                store_write;
+  logic        [        WORD_INDEX_W-1:0]              store_select;
   logic                                                store_finish;
   logic                                                touch_valid;
   logic        [             ENTRY_W-1:0]              touch_entry;
@@ -134,10 +136,12 @@ module tk_fset
   logic        [              WORD_W-1:0]              ram_read_data;
 
   assign fset_sched_pred_ready = pred_state_q == PRED_IDLE;
-  assign fset_sched_load_ready = load_state_q == LOAD_IDLE;
+
+  // Take the next load in the done cycle of the last one
+  assign fset_sched_load_ready = load_state_q == LOAD_IDLE || load_done_c2;
   assign pred_accept = sched_fset_pred_valid && fset_sched_pred_ready;
   assign load_accept = sched_fset_load_valid && fset_sched_load_ready;
-  assign load_gen_start = load_accept && !sched_fset_load_pinned;
+  assign load_start = load_state_q == LOAD_START;
   assign load_engine_busy = load_state_q != LOAD_IDLE && !load_pinned_q;
 
   // Look up the key
@@ -177,19 +181,22 @@ module tk_fset
   // A generating load takes the engine from a prediction, which starts again
   // from its key once the load is done. The set is answered as pinned only after
   // it is written, so that a pinned load always completes in SET_LOAD_CYCLES.
-  assign pred_start = pred_state_q == PRED_QUEUE && !load_engine_busy && !load_gen_start;
-  assign pred_abort = load_gen_start && (pred_state_q == PRED_BUILD || pred_state_q == PRED_STORE);
-  assign engine_start = load_gen_start || pred_start;
-  assign engine_key = load_gen_start ? sched_fset_load_key : pred_key_q;
+  assign pred_start = pred_state_q == PRED_QUEUE && !load_engine_busy;
+  assign pred_abort = load_start && (pred_state_q == PRED_BUILD || pred_state_q == PRED_STORE);
+  assign engine_start = load_start || pred_start;
+  assign engine_key = load_start ? load_key_q : pred_key_q;
   assign answer_hit = pred_state_q == PRED_LOOKUP && hit;
   assign answer_uncached = pred_state_q == PRED_BUILD && !pred_abort && !store_q
                            && engine_header_valid;
   assign engine_stop = answer_uncached;
-  assign engine_word_index = load_engine_busy ? load_word_q : store_word_q;
 
   // Write the finished set into its entry when no load reads
+  // The engine word arrives a cycle after its index, so the store selects the
+  // word that it will write next.
   assign store_write = pred_state_q == PRED_STORE && !pred_abort && !ram_read;
   assign store_finish = store_write && store_word_q == LAST_WORD;
+  assign store_select = store_word_q + WORD_INDEX_W'(store_write);
+  assign engine_word_index = load_engine_busy ? load_word_q : store_select;
   assign touch_valid = answer_hit || store_finish;
   assign touch_entry = answer_hit ? hit_entry : victim_q;
 
@@ -341,6 +348,7 @@ module tk_fset
     if (!rst_n) begin
       load_state_q  <= LOAD_IDLE;
       load_core_q   <= 1'b0;
+      load_key_q    <= '0;
       load_entry_q  <= '0;
       load_pinned_q <= 1'b0;
       load_word_q   <= '0;
@@ -348,21 +356,17 @@ module tk_fset
       load_state_q  <= LOAD_IDLE;
       load_pinned_q <= 1'b0;
       load_word_q   <= '0;
+    end else if (load_accept) begin
+      load_core_q   <= sched_fset_load_core;
+      load_key_q    <= sched_fset_load_key;
+      load_entry_q  <= sched_fset_load_entry;
+      load_pinned_q <= sched_fset_load_pinned;
+      load_word_q   <= '0;
+      load_state_q  <= sched_fset_load_pinned ? LOAD_COPY : LOAD_START;
     end else begin
       case (load_state_q)
-        LOAD_IDLE: begin
-          if (load_accept) begin
-            load_core_q   <= sched_fset_load_core;
-            load_entry_q  <= sched_fset_load_entry;
-            load_pinned_q <= sched_fset_load_pinned;
-            if (sched_fset_load_pinned) begin
-              load_word_q  <= WORD_INDEX_W'(1);
-              load_state_q <= LOAD_COPY;
-            end else begin
-              load_word_q  <= '0;
-              load_state_q <= LOAD_BUILD;
-            end
-          end
+        LOAD_START: begin
+          load_state_q <= LOAD_BUILD;
         end
         LOAD_BUILD: begin
           if (engine_image_valid) begin
@@ -375,34 +379,25 @@ module tk_fset
             load_state_q <= LOAD_FINISH;
           end
         end
-        default: begin
+        LOAD_FINISH: begin
           if (load_done_c2) begin
             load_state_q <= LOAD_IDLE;
           end
+        end
+        default: begin
         end
       endcase
     end
   end
 
-  // Issue one image word per cycle, the first in the handshake cycle of a pinned load
-  always_comb begin
-    copy_valid_c0 = 1'b0;
-    copy_ram_c0   = load_pinned_q;
-    copy_index_c0 = load_word_q;
-    if (load_accept && sched_fset_load_pinned) begin
-      copy_valid_c0 = 1'b1;
-      copy_ram_c0   = 1'b1;
-      copy_index_c0 = '0;
-    end else if (load_state_q == LOAD_COPY) begin
-      copy_valid_c0 = 1'b1;
-    end
-  end
+  // Issue one image word per cycle
+  assign copy_valid_c0 = load_state_q == LOAD_COPY;
+  assign copy_ram_c0 = load_pinned_q;
+  assign copy_index_c0 = load_word_q;
 
   assign ram_read = copy_valid_c0 && copy_ram_c0;
   assign ram_enable = ram_read || store_write;
-  assign ram_address = ram_read
-                       ? {(load_accept ? sched_fset_load_entry : load_entry_q), copy_index_c0}
-                       : {victim_q, store_word_q};
+  assign ram_address = ram_read ? {load_entry_q, copy_index_c0} : {victim_q, store_word_q};
 
   tk_ram_sp #(
       .WIDTH(WORD_W),
@@ -442,7 +437,6 @@ module tk_fset
       copy_last_c1 <= 1'b0;
       copy_ram_c1 <= 1'b0;
       copy_index_c1 <= '0;
-      copy_word_c1 <= '0;
       write_valid_c2 <= '0;
       write_index_c2 <= '0;
       write_word_c2 <= '0;
@@ -458,13 +452,12 @@ module tk_fset
       if (copy_valid_c0) begin
         copy_ram_c1   <= copy_ram_c0;
         copy_index_c1 <= copy_index_c0;
-        copy_word_c1  <= engine_word;
       end
       write_valid_c2 <= '0;
       if (copy_valid_c1) begin
         write_valid_c2[load_core_q] <= 1'b1;
         write_index_c2 <= copy_index_c1;
-        write_word_c2 <= copy_ram_c1 ? ram_read_data : copy_word_c1;
+        write_word_c2 <= copy_ram_c1 ? ram_read_data : engine_word;
       end
       load_done_c2 <= copy_last_c1;
     end

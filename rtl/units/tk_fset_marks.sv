@@ -145,22 +145,28 @@ module tk_fset_marks
   // Register lane selection and compaction
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_m1  <= 1'b0;
-      keep_m1   <= '0;
-      value_m1  <= '0;
-      valid_m2  <= 1'b0;
-      count_m2  <= '0;
-      packed_m2 <= '0;
+      valid_m1 <= 1'b0;
+      valid_m2 <= 1'b0;
     end else if (flush || stop || start) begin
       valid_m1 <= 1'b0;
       valid_m2 <= 1'b0;
     end else begin
       valid_m1 <= issue_q;
+      valid_m2 <= valid_m1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_m1   <= '0;
+      value_m1  <= '0;
+      count_m2  <= '0;
+      packed_m2 <= '0;
+    end else begin
       if (issue_q) begin
         keep_m1  <= keep_s0;
         value_m1 <= value_s0;
       end
-      valid_m2 <= valid_m1;
       if (valid_m1) begin
         count_m2  <= count_s1;
         packed_m2 <= packed_s1;
@@ -174,15 +180,11 @@ module tk_fset_marks
       staging_q <= '0;
       fill_q <= '0;
       word_q <= '0;
-      done_q <= 1'b0;
       marks <= '0;
-    end else if (flush || stop) begin
-      done_q <= 1'b0;
     end else if (start) begin
       staging_q <= '0;
       fill_q <= '0;
       word_q <= '0;
-      done_q <= 1'b0;
       marks <= '0;
     end else begin
       if (valid_m2) begin
@@ -196,12 +198,20 @@ module tk_fset_marks
           fill_q <= LANE_W'(total_s2);
         end
       end
-      if (finish) begin
-        if (fill_q != '0) begin
-          marks[word_q] <= staging_q[WORD_W-1:0];
-        end
-        done_q <= 1'b1;
+      if (finish && fill_q != '0) begin
+        marks[word_q] <= staging_q[WORD_W-1:0];
       end
+    end
+  end
+
+  // Flag the marks complete
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else if (flush || stop || start) begin
+      done_q <= 1'b0;
+    end else if (finish) begin
+      done_q <= 1'b1;
     end
   end
 

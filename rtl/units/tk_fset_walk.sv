@@ -158,6 +158,7 @@ module tk_fset_walk
   logic           [  CODE_MAX-1:0]              taken_s5;
   logic                                         walk_end;
   tk_set_header_t                               header;
+  logic           [    WORD_W-1:0]              word_s0;
 
   // Pick n from the rate rule
   always_comb begin
@@ -210,11 +211,41 @@ module tk_fset_walk
     end
   end
 
-  // Control and setup
+  // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= WALK_IDLE;
       setup_step_q <= '0;
+    end else if (flush || stop) begin
+      state_q <= WALK_IDLE;
+      setup_step_q <= '0;
+    end else if (start) begin
+      state_q <= WALK_SETUP;
+      setup_step_q <= '0;
+    end else begin
+      case (state_q)
+        WALK_SETUP: begin
+          setup_step_q <= setup_step_q + 1'b1;
+          if (setup_step_q == 2'd2) begin
+            state_q <= WALK_RUN;
+          end
+        end
+        WALK_RUN: begin
+          if (walk_end && marks_done) begin
+            state_q <= WALK_DONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Derive the code one step at a time from the registered key
+  // A new start always runs the three steps again, so these registers need no
+  // flush.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       key_q <= '0;
       e_log_q <= '0;
       k_log_q <= '0;
@@ -228,45 +259,27 @@ module tk_fset_walk
       high_cut_q <= '0;
       prefreeze_q <= '0;
       cycles_q <= '0;
-    end else if (flush || stop) begin
-      state_q <= WALK_IDLE;
-      setup_step_q <= '0;
     end else if (start) begin
-      state_q <= WALK_SETUP;
-      setup_step_q <= '0;
       key_q <= key;
-    end else begin
-      case (state_q)
-        WALK_SETUP: begin
-          setup_step_q <= setup_step_q + 1'b1;
-          case (setup_step_q)
-            2'd0: begin
-              e_log_q <= bit_length(key_q.e - 1'b1);
-              k_log_q <= bit_length(E_W'(key_q.k) - 1'b1);
-              rate_low_q <= ((E_W + 4)'(key_q.k) << 4) < (E_W + 4)'(key_q.e) * 9;
-              rate_puncture_q <= ((E_W + 4)'(key_q.k) << 4) <= (E_W + 4)'(key_q.e) * 7;
-            end
-            2'd1: begin
-              code_log_q <= code_log_s1;
-              block_shift_q <= SHIFT_W'(code_log_s1 - LOG_W'(CODE_LOG_MIN));
-            end
-            default: begin
-              code_size_q <= code_size_s2;
-              rm_q <= rm_s2;
-              low_cut_q <= low_cut_s2;
-              high_cut_q <= high_cut_s2;
-              prefreeze_q <= prefreeze_s2;
-              cycles_q <= DECODE_COSTS[code_log_q] + COST_W'(key_q.k) * COST_W'(LEAF_EXTRA);
-              state_q <= WALK_RUN;
-            end
-          endcase
+    end else if (state_q == WALK_SETUP) begin
+      case (setup_step_q)
+        2'd0: begin
+          e_log_q <= bit_length(key_q.e - 1'b1);
+          k_log_q <= bit_length(E_W'(key_q.k) - 1'b1);
+          rate_low_q <= ((E_W + 4)'(key_q.k) << 4) < (E_W + 4)'(key_q.e) * 9;
+          rate_puncture_q <= ((E_W + 4)'(key_q.k) << 4) <= (E_W + 4)'(key_q.e) * 7;
         end
-        WALK_RUN: begin
-          if (walk_end && marks_done) begin
-            state_q <= WALK_DONE;
-          end
+        2'd1: begin
+          code_log_q <= code_log_s1;
+          block_shift_q <= SHIFT_W'(code_log_s1 - LOG_W'(CODE_LOG_MIN));
         end
         default: begin
+          code_size_q <= code_size_s2;
+          rm_q <= rm_s2;
+          low_cut_q <= low_cut_s2;
+          high_cut_q <= high_cut_s2;
+          prefreeze_q <= prefreeze_s2;
+          cycles_q <= DECODE_COSTS[code_log_q] + COST_W'(key_q.k) * COST_W'(LEAF_EXTRA);
         end
       endcase
     end
@@ -352,28 +365,14 @@ module tk_fset_walk
   assign walk_end = state_q == WALK_RUN && !issue_q
                     && !valid_w1 && !valid_w2 && !valid_w3 && !valid_w4 && !valid_w5;
 
-  // Walk pipeline registers
+  // Walk pipeline valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_w1 <= 1'b0;
-      pos_w1 <= '0;
       valid_w2 <= 1'b0;
-      in_code_w2 <= '0;
-      prefrozen_w2 <= '0;
-      block_w2 <= '0;
-      low_w2 <= '0;
-      pos_w2 <= '0;
       valid_w3 <= 1'b0;
-      usable_w3 <= '0;
-      pos_w3 <= '0;
       valid_w4 <= 1'b0;
-      usable_w4 <= '0;
-      prefix_w4 <= '0;
-      count_w4 <= '0;
-      pos_w4 <= '0;
       valid_w5 <= 1'b0;
-      take_w5 <= '0;
-      pos_w5 <= '0;
     end else if (flush || stop || start) begin
       valid_w1 <= 1'b0;
       valid_w2 <= 1'b0;
@@ -382,10 +381,34 @@ module tk_fset_walk
       valid_w5 <= 1'b0;
     end else begin
       valid_w1 <= issue_q;
+      valid_w2 <= valid_w1;
+      valid_w3 <= valid_w2;
+      valid_w4 <= valid_w3;
+      valid_w5 <= valid_w4;
+    end
+  end
+
+  // Walk pipeline data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_w1 <= '0;
+      in_code_w2 <= '0;
+      prefrozen_w2 <= '0;
+      block_w2 <= '0;
+      low_w2 <= '0;
+      pos_w2 <= '0;
+      usable_w3 <= '0;
+      pos_w3 <= '0;
+      usable_w4 <= '0;
+      prefix_w4 <= '0;
+      count_w4 <= '0;
+      pos_w4 <= '0;
+      take_w5 <= '0;
+      pos_w5 <= '0;
+    end else begin
       if (issue_q) begin
         pos_w1 <= pos_s0;
       end
-      valid_w2 <= valid_w1;
       if (valid_w1) begin
         in_code_w2 <= in_code_s1;
         prefrozen_w2 <= prefrozen_s1;
@@ -395,19 +418,16 @@ module tk_fset_walk
           pos_w2[lane] <= pos_w1[lane][BIT_W-1:0];
         end
       end
-      valid_w3 <= valid_w2;
       if (valid_w2) begin
         usable_w3 <= usable_s2;
         pos_w3 <= pos_w2;
       end
-      valid_w4 <= valid_w3;
       if (valid_w3) begin
         usable_w4 <= usable_w3;
         prefix_w4 <= prefix_s3;
         count_w4 <= count_s3;
         pos_w4 <= pos_w3;
       end
-      valid_w5 <= valid_w4;
       if (valid_w4) begin
         take_w5 <= take_s4;
         pos_w5  <= pos_w4;
@@ -468,21 +488,30 @@ module tk_fset_walk
 
   // Select one image word
   always_comb begin
-    word = '0;
+    word_s0 = '0;
     if (word_index == '0) begin
-      word = WORD_W'(header);
+      word_s0 = WORD_W'(header);
     end else if (word_index < WORD_INDEX_W'(FIRST_MARK_WORD)) begin
       for (int unsigned index = 0; index < MAP_WORDS; index++) begin
         if (word_index == WORD_INDEX_W'(1 + index)) begin
-          word = frozen_q[index*WORD_W+:WORD_W];
+          word_s0 = frozen_q[index*WORD_W+:WORD_W];
         end
       end
     end else begin
       for (int unsigned index = 0; index < MARK_WORDS; index++) begin
         if (word_index == WORD_INDEX_W'(FIRST_MARK_WORD + index)) begin
-          word = marks[index];
+          word_s0 = marks[index];
         end
       end
+    end
+  end
+
+  // Register the selected word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word <= '0;
+    end else begin
+      word <= word_s0;
     end
   end
 

@@ -29,8 +29,12 @@ module tk_rrec
   localparam int unsigned SlotW = $clog2(QUARTER_CCES);
   localparam int unsigned CceCountW = 5;
   localparam int unsigned SubW = $clog2(TK_SUBBLOCK_PATTERN_N);
+  localparam int unsigned Shifts = CODE_LOG_MAX - CODE_LOG_MIN + 1;
   localparam int unsigned Window = 2 * LANES;
   localparam int unsigned WindowW = $clog2(Window);
+  localparam int unsigned PickCodes = 8;
+  localparam int unsigned PickCodeW = $clog2(PickCodes);
+  localparam logic [PickCodeW-1:0] PickForce = PickCodeW'(PickCodes - 1);
   localparam int unsigned ShortLanes = CCE_LLRS - (CCE_WORDS - 1) * LANES;
   localparam logic [WordW-1:0] WordLast = WordW'(CCE_WORDS - 1);
   localparam logic [QUARTER_ADDR_W-1:0] AddrLast = QUARTER_ADDR_W'(QUARTER_WORDS - 1);
@@ -38,6 +42,8 @@ module tk_rrec
   localparam logic signed [LLR_W-1:0] AccMin = -AccMax;
 
   typedef logic [TK_SUBBLOCK_PATTERN_N-1:0][SubW-1:0] sub_table_t;
+  typedef logic [LANES-1:0][PickCodes-1:0][WindowW-1:0] pick_source_t;
+  typedef logic [LANES-1:0][Window-1:0][PickCodeW-1:0] pick_code_t;
 
   function automatic sub_table_t invert_pattern();
     sub_table_t inverse;
@@ -52,13 +58,11 @@ module tk_rrec
 
   // Accumulator entry m whose codeword position J(m) is lane of row
   function automatic logic [EntryW-1:0] source_entry(
-      input logic [3:0] code_log, input logic [RowW-1:0] row, input logic [LaneW-1:0] lane);
+      input logic [2:0] shift, input logic [RowW-1:0] row, input logic [LaneW-1:0] lane);
     logic [EntryW-1:0] position;
-    logic [2:0] shift;
-    logic [SubW-1:0] sub;
+    logic [  SubW-1:0] sub;
     logic [EntryW-1:0] low_mask;
     position = {row, lane};
-    shift = 3'(code_log - 4'(CODE_LOG_MIN));
     sub = SubW'(position >> shift);
     low_mask = (EntryW'(1) << shift) - 1'b1;
     return (EntryW'(SubblockInverse[sub]) << shift) | (position & low_mask);
@@ -69,10 +73,11 @@ module tk_rrec
     for (int code_log = CODE_LOG_MIN; code_log <= CODE_LOG_MAX; code_log++) begin
       for (int row = 0; row < (1 << (code_log - LaneW)); row++) begin
         logic [RowW-1:0] first_row;
-        first_row = RowW'(source_entry(4'(code_log), RowW'(row), '0) >> LaneW);
+        first_row = RowW'(source_entry(3'(code_log - CODE_LOG_MIN), RowW'(row), '0) >> LaneW);
         for (int lane = 0; lane < LANES; lane++) begin
           logic [RowW-1:0] lane_row;
-          lane_row = RowW'(source_entry(4'(code_log), RowW'(row), LaneW'(lane)) >> LaneW);
+          lane_row =
+              RowW'(source_entry(3'(code_log - CODE_LOG_MIN), RowW'(row), LaneW'(lane)) >> LaneW);
           if (lane_row != first_row && lane_row != first_row + 1'b1) return 1'b0;
         end
       end
@@ -80,8 +85,82 @@ module tk_rrec
     return 1'b1;
   endfunction
 
+  // Window position that lane takes for one output row
+  function automatic logic [WindowW-1:0] window_pick(
+      input logic [2:0] shift, input logic [RowW-1:0] row, input logic [LaneW-1:0] lane);
+    logic [EntryW-1:0] first;
+    logic [EntryW-1:0] entry;
+    first = source_entry(shift, row, '0);
+    entry = source_entry(shift, row, lane);
+    return {entry[LaneW] ^ first[LaneW], entry[LaneW-1:0]};
+  endfunction
+
+  // List the window positions each lane can take over every code length
+  function automatic pick_source_t pick_sources();
+    pick_source_t sources;
+    sources = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int count;
+      count = 0;
+      for (int code_log = CODE_LOG_MIN; code_log <= CODE_LOG_MAX; code_log++) begin
+        for (int row = 0; row < (1 << (code_log - LaneW)); row++) begin
+          logic [WindowW-1:0] pick;
+          bit known;
+          pick  = window_pick(3'(code_log - CODE_LOG_MIN), RowW'(row), LaneW'(lane));
+          known = 1'b0;
+          for (int code = 0; code < count; code++) begin
+            if (sources[lane][code] == pick) known = 1'b1;
+          end
+          if (!known) begin
+            if (count < PickCodes - 1) sources[lane][count] = pick;
+            count++;
+          end
+        end
+      end
+    end
+    return sources;
+  endfunction
+
+  // Count the positions of the busiest lane
+  function automatic int pick_count_max();
+    int largest;
+    largest = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int count;
+      logic [Window-1:0] seen;
+      seen = '0;
+      for (int code_log = CODE_LOG_MIN; code_log <= CODE_LOG_MAX; code_log++) begin
+        for (int row = 0; row < (1 << (code_log - LaneW)); row++) begin
+          seen[window_pick(3'(code_log-CODE_LOG_MIN), RowW'(row), LaneW'(lane))] = 1'b1;
+        end
+      end
+      count = $countones(seen);
+      if (count > largest) largest = count;
+    end
+    return largest;
+  endfunction
+
+  // Number the positions of each lane, leaving the last code for the forced value
+  function automatic pick_code_t pick_codes(input pick_source_t sources);
+    pick_code_t codes;
+    codes = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int code = PickCodes - 2; code >= 0; code--) begin
+        codes[lane][sources[lane][code]] = PickCodeW'(code);
+      end
+    end
+    return codes;
+  endfunction
+
+  localparam pick_source_t PickSource = pick_sources();
+  localparam pick_code_t PickCode = pick_codes(PickSource);
+
   if (!gather_fits()) begin : g_gather_check
     $error("tk_rrec: an output row needs more than two accumulator rows");
+  end
+
+  if (pick_count_max() > PickCodes - 1) begin : g_pick_check
+    $error("tk_rrec: a lane takes more window positions than the pick codes hold");
   end
 
   // Accept job
@@ -93,7 +172,7 @@ module tk_rrec
 
   // Latch job settings
   logic job_core_q;
-  logic [3:0] job_code_log_q;
+  logic [Shifts-1:0] job_shift_hot_q;
   logic job_shorten_q;
   logic [E_W-1:0] job_e_q;
   logic [EntryW-1:0] entry_mask_q;
@@ -104,13 +183,13 @@ module tk_rrec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_core_q <= 1'b0;
-      job_code_log_q <= 4'(CODE_LOG_MIN);
+      job_shift_hot_q <= '0;
       job_shorten_q <= 1'b0;
       job_e_q <= '0;
       entry_mask_q <= '0;
     end else if (job_start_s0) begin
       job_core_q <= sched_rrec_job.core;
-      job_code_log_q <= sched_rrec_job.code_log;
+      job_shift_hot_q <= Shifts'(1) << (sched_rrec_job.code_log - 4'(CODE_LOG_MIN));
       job_shorten_q <= sched_rrec_job.rm_mode == RM_SHORTEN;
       job_e_q <= sched_rrec_job.e;
       entry_mask_q <= start_mask_s0;
@@ -243,26 +322,36 @@ module tk_rrec
   logic [LANES-1:0][LLR_W-1:0] acc_addend_s2;
   logic [LANES-1:0] acc_lane_valid_s2;
   logic [LANES-1:0] acc_upper_s2;
+  logic [RowW-1:0] acc_row_s2;
+  logic [RowW-1:0] acc_next_row_s2;
   logic [Rows-1:0] acc_row_hot_s2;
   logic [Rows-1:0] acc_next_row_hot_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_valid_s2 <= 1'b0;
-      acc_lane_valid_s2 <= '0;
-      acc_upper_s2 <= '0;
-      acc_row_hot_s2 <= '0;
-      acc_next_row_hot_s2 <= '0;
     end else if (flush) begin
       acc_valid_s2 <= 1'b0;
     end else begin
       acc_valid_s2 <= data_valid_s1;
-      if (data_valid_s1) begin
-        acc_lane_valid_s2 <= data_rotated_valid_s1;
-        acc_upper_s2 <= data_upper_s1;
-        acc_row_hot_s2 <= Rows'(1'b1) << data_row_s1;
-        acc_next_row_hot_s2 <= Rows'(1'b1) << data_next_row_s1;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_lane_valid_s2 <= '0;
+      acc_upper_s2 <= '0;
+      acc_row_s2 <= '0;
+      acc_next_row_s2 <= '0;
+      acc_row_hot_s2 <= '0;
+      acc_next_row_hot_s2 <= '0;
+    end else if (data_valid_s1) begin
+      acc_lane_valid_s2 <= data_rotated_valid_s1;
+      acc_upper_s2 <= data_upper_s1;
+      acc_row_s2 <= data_row_s1;
+      acc_next_row_s2 <= data_next_row_s1;
+      acc_row_hot_s2 <= Rows'(1'b1) << data_row_s1;
+      acc_next_row_hot_s2 <= Rows'(1'b1) << data_next_row_s1;
     end
   end
 
@@ -295,60 +384,108 @@ module tk_rrec
     end
   end
 
-  // Map channel positions to accumulator entries
+  // Map channel positions to accumulator entries, one candidate per code length
   logic [LANES-1:0][EntryW-1:0] gather_entry_c0;
-  logic [RowW-1:0] gather_first_row_c0;
-  logic [LANES-1:0][WindowW-1:0] gather_pick_c0;
-  logic [LANES-1:0] gather_force_c0;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      gather_entry_c0[lane] = source_entry(job_code_log_q, gather_row_c0, LaneW'(lane));
+      gather_entry_c0[lane] = '0;
+      for (int shift = 0; shift < Shifts; shift++) begin
+        logic [EntryW-1:0] candidate;
+        candidate = source_entry(3'(shift), gather_row_c0, LaneW'(lane));
+        gather_entry_c0[lane] = gather_entry_c0[lane]
+                                | (candidate & {EntryW{job_shift_hot_q[shift]}});
+      end
     end
   end
 
-  assign gather_first_row_c0 = gather_entry_c0[0][EntryW-1:LaneW];
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      gather_pick_c0[lane] = {
-        gather_entry_c0[lane][LaneW] ^ gather_first_row_c0[0], gather_entry_c0[lane][LaneW-1:0]
-      };
-      gather_force_c0[lane] = job_shorten_q & (E_W'(gather_entry_c0[lane]) >= job_e_q);
-    end
-  end
-
-  // Select accumulator rows
-  logic [RowW-1:0] row_a_q;
-  logic [RowW-1:0] row_b_q;
+  logic gather_valid_c1;
+  logic gather_last_c1;
+  logic [RowW-1:0] gather_row_c1;
+  logic [LANES-1:0][EntryW-1:0] gather_entry_c1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_a_q <= '0;
-      row_b_q <= '0;
-    end else if (data_valid_s1) begin
-      row_a_q <= data_row_s1;
-      row_b_q <= data_next_row_s1;
-    end else if (gather_valid_c0) begin
-      row_a_q <= gather_first_row_c0;
-      row_b_q <= gather_first_row_c0 + 1'b1;
+      gather_valid_c1 <= 1'b0;
+      gather_last_c1  <= 1'b0;
+    end else if (flush) begin
+      gather_valid_c1 <= 1'b0;
+      gather_last_c1  <= 1'b0;
+    end else begin
+      gather_valid_c1 <= gather_valid_c0;
+      gather_last_c1  <= gather_valid_c0 & gather_last_c0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gather_row_c1   <= gather_row_c0;
+    gather_entry_c1 <= gather_entry_c0;
+  end
+
+  // Code each lane's window position, forced entries on the last code
+  logic [RowW-1:0] gather_first_row_c1;
+  logic [LANES-1:0][PickCodeW-1:0] gather_code_c1;
+
+  assign gather_first_row_c1 = gather_entry_c1[0][EntryW-1:LaneW];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [WindowW-1:0] pick;
+      pick = {
+        gather_entry_c1[lane][LaneW] ^ gather_first_row_c1[0], gather_entry_c1[lane][LaneW-1:0]
+      };
+      if (job_shorten_q && E_W'(gather_entry_c1[lane]) >= job_e_q) begin
+        gather_code_c1[lane] = PickForce;
+      end else begin
+        gather_code_c1[lane] = PickCode[lane][pick];
+      end
+    end
+  end
+
+  // Read two accumulator rows
+  // A row read while the word ahead of it is being added takes the new sum of
+  // every lane that the word writes, so that back-to-back words accumulate.
+  logic [LANES-1:0][LLR_W-1:0] acc_sum_s2;
+  logic [Rows-1:0][LANES-1:0][LLR_W-1:0] acc_q;
+  logic window_load;
+  logic [RowW-1:0] window_row_a;
+  logic [RowW-1:0] window_row_b;
+  logic [LANES-1:0][LLR_W-1:0] window_a_s1;
+  logic [LANES-1:0][LLR_W-1:0] window_b_s1;
+  logic [LANES-1:0][LLR_W-1:0] window_a_q;
+  logic [LANES-1:0][LLR_W-1:0] window_b_q;
+
+  assign window_load  = data_valid_s1 | gather_valid_c1;
+  assign window_row_a = data_valid_s1 ? data_row_s1 : gather_first_row_c1;
+  assign window_row_b = data_valid_s1 ? data_next_row_s1 : gather_first_row_c1 + 1'b1;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic written;
+      logic [RowW-1:0] written_row;
+      written = acc_valid_s2 & acc_lane_valid_s2[lane];
+      written_row = acc_upper_s2[lane] ? acc_row_s2 : acc_next_row_s2;
+      window_a_s1[lane] = (written && written_row == window_row_a)
+                          ? acc_sum_s2[lane] : acc_q[window_row_a][lane];
+      window_b_s1[lane] = (written && written_row == window_row_b)
+                          ? acc_sum_s2[lane] : acc_q[window_row_b][lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_load) begin
+      window_a_q <= window_a_s1;
+      window_b_q <= window_b_s1;
     end
   end
 
   // Add words into accumulator
-  logic [Rows-1:0][LANES-1:0][LLR_W-1:0] acc_q;
-  logic [LANES-1:0][LLR_W-1:0] acc_row_a;
-  logic [LANES-1:0][LLR_W-1:0] acc_row_b;
-  logic [LANES-1:0][LLR_W-1:0] acc_sum_s2;
-
-  assign acc_row_a = acc_q[row_a_q];
-  assign acc_row_b = acc_q[row_b_q];
-
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [LLR_W:0] sum;
-      sum = $signed({acc_upper_s2[lane] ? acc_row_a[lane][LLR_W-1] : acc_row_b[lane][LLR_W-1],
-                     acc_upper_s2[lane] ? acc_row_a[lane] : acc_row_b[lane]}) +
+      logic [LLR_W-1:0] current;
+      current = acc_upper_s2[lane] ? window_a_q[lane] : window_b_q[lane];
+      sum = $signed({current[LLR_W-1], current}) +
           $signed({acc_addend_s2[lane][LLR_W-1], acc_addend_s2[lane]});
       if (sum > (LLR_W + 1)'(LLR_MAX)) begin
         acc_sum_s2[lane] = AccMax;
@@ -360,8 +497,19 @@ module tk_rrec
     end
   end
 
+  // Clear the accumulator the cycle after the request, ahead of the first word
+  logic acc_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_clear_q <= 1'b0;
+    end else begin
+      acc_clear_q <= job_start_s0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (job_start_s0) begin
+    if (acc_clear_q) begin
       acc_q <= '0;
     end else if (acc_valid_s2) begin
       for (int row = 0; row < Rows; row++) begin
@@ -375,70 +523,49 @@ module tk_rrec
     end
   end
 
-  // Fetch gather window
-  logic gather_valid_c1;
-  logic gather_last_c1;
-  logic [RowW-1:0] gather_row_c1;
-  logic [LANES-1:0][WindowW-1:0] gather_pick_c1;
-  logic [LANES-1:0] gather_force_c1;
+  // Carry codes to the pick
   logic gather_valid_c2;
   logic gather_last_c2;
   logic [RowW-1:0] gather_row_c2;
-  logic [LANES-1:0][WindowW-1:0] gather_pick_c2;
-  logic [LANES-1:0] gather_force_c2;
-  logic [Window-1:0][LLR_W-1:0] gather_window_c2;
+  logic [LANES-1:0][PickCodeW-1:0] gather_code_c2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gather_valid_c1 <= 1'b0;
-      gather_last_c1  <= 1'b0;
-      gather_row_c1   <= '0;
-      gather_pick_c1  <= '0;
-      gather_force_c1 <= '0;
       gather_valid_c2 <= 1'b0;
       gather_last_c2  <= 1'b0;
-      gather_row_c2   <= '0;
-      gather_pick_c2  <= '0;
-      gather_force_c2 <= '0;
     end else if (flush) begin
-      gather_valid_c1 <= 1'b0;
-      gather_last_c1  <= 1'b0;
       gather_valid_c2 <= 1'b0;
       gather_last_c2  <= 1'b0;
     end else begin
-      gather_valid_c1 <= gather_valid_c0;
-      gather_last_c1  <= gather_valid_c0 & gather_last_c0;
-      if (gather_valid_c0) begin
-        gather_row_c1   <= gather_row_c0;
-        gather_pick_c1  <= gather_pick_c0;
-        gather_force_c1 <= gather_force_c0;
-      end
       gather_valid_c2 <= gather_valid_c1;
       gather_last_c2  <= gather_last_c1;
-      if (gather_valid_c1) begin
-        gather_row_c2   <= gather_row_c1;
-        gather_pick_c2  <= gather_pick_c1;
-        gather_force_c2 <= gather_force_c1;
-      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (gather_valid_c1) begin
-      gather_window_c2 <= {acc_row_b, acc_row_a};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_row_c2  <= '0;
+      gather_code_c2 <= '0;
+    end else if (gather_valid_c1) begin
+      gather_row_c2  <= gather_row_c1;
+      gather_code_c2 <= gather_code_c1;
     end
   end
 
   // Pick channel LLRs
-  logic [LANES-1:0][LLR_W-1:0] gather_data_c2;
+  logic [Window-1:0][LLR_W-1:0] gather_window_c2;
+  logic [ LANES-1:0][LLR_W-1:0] gather_data_c2;
+
+  assign gather_window_c2 = {window_b_q, window_a_q};
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (gather_force_c2[lane]) begin
-        gather_data_c2[lane] = AccMax;
-      end else begin
-        gather_data_c2[lane] = gather_window_c2[gather_pick_c2[lane]];
+      logic [PickCodes-1:0][LLR_W-1:0] choices;
+      for (int code = 0; code < PickCodes - 1; code++) begin
+        choices[code] = gather_window_c2[PickSource[lane][code]];
       end
+      choices[PickForce]   = AccMax;
+      gather_data_c2[lane] = choices[gather_code_c2[lane]];
     end
   end
 
