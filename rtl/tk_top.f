@@ -22,8 +22,11 @@ rtl/units/tk_fset_marks.sv
 rtl/units/tk_fset_walk.sv
 rtl/units/tk_fset.sv
 rtl/units/tk_out_dup.sv
+rtl/units/tk_out_stream.sv
 rtl/units/tk_out.sv
+rtl/units/tk_regs_settings.sv
 rtl/units/tk_regs.sv
+rtl/units/tk_sched_list.sv
 rtl/units/tk_sched_expand.sv
 rtl/units/tk_sched_plan.sv
 rtl/units/tk_sched_dispatch.sv

@@ -25,7 +25,7 @@ module tk_sched_check
   input tk_rrec_job_t                           sched_rrec_job,
   input logic [1:0]                             sched_core_start_valid,
   input logic [1:0]                             core_sched_start_ready,
-  input tk_core_job_t                           sched_core_job,
+  input tk_core_job_t [1:0]                     sched_core_job,
   input logic [1:0]                             core_sched_busy,
   input logic                                   sched_out_release_valid,
   input logic                                   out_sched_release_ready,
@@ -39,12 +39,18 @@ module tk_sched_check
   input logic [ATTEMPT_W-1:0]                   plan_check_attempt,
   input logic [CYCLE_W-1:0]                     plan_check_start,
   input logic                                   plan_check_core,
-  input logic                                   expand_plan_commit,
-  input logic [CARRIER_W-1:0]                   expand_plan_carrier,
-  input logic [ATTEMPT_MAX-1:0]                 expand_plan_valid_map,
-  input logic                                   expand_release_insert_list,
-  input logic [CARRIER_W-1:0]                   expand_release_carrier,
-  input logic [ATTEMPT_W:0]                     expand_release_query_count,
+  input logic                                   list_plan_commit,
+  input logic [CARRIER_W-1:0]                   list_plan_carrier,
+  input logic [ATTEMPT_MAX-1:0]                 list_plan_valid_map,
+  input logic                                   list_release_insert_list,
+  input logic [CARRIER_W-1:0]                   list_release_carrier,
+  input logic [ATTEMPT_W:0]                     list_release_query_count,
+  input logic                                   sched_out_ctx_valid,
+  input logic [CYCLE_W-1:0]                     plan_now,
+  input logic                                   sched_out_reject_valid,
+  input logic [CARRIER_W-1:0]                   sched_out_reject_carrier,
+  input logic                                   reject_window_new,
+  input logic [2:0]                             release_queue_count,
   input logic [2*CARRIERS-1:0]                  window_valid,
   input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_start,
   input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_end,
@@ -54,6 +60,7 @@ module tk_sched_check
 
   localparam int unsigned Slots = 2 * CARRIERS;
   localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
+  localparam logic [CYCLE_W-1:0] DispatchLead = DISPATCH_LEAD;
 
   logic reset_active;
 
@@ -82,18 +89,20 @@ module tk_sched_check
   assert property (@(posedge clk) disable iff (reset_active)
     sched_out_release_valid && !out_sched_release_ready
     |=> sched_out_release_valid && $stable(sched_out_release_cycle)
-        && $stable(sched_out_release_carrier) && $stable(sched_out_release_attempt));
+        && $stable(sched_out_release_carrier) && $stable(sched_out_release_attempt)
+        && $stable(sched_out_release_last) && $stable(sched_out_release_reject));
 
   for (genvar k = 0; k < 2; k++) begin : g_core_hold
     a_start_hold :
     assert property (@(posedge clk) disable iff (reset_active)
       sched_core_start_valid[k] && !core_sched_start_ready[k]
-      |=> sched_core_start_valid[k] && $stable(sched_core_job));
+      |=> sched_core_start_valid[k] && $stable(sched_core_job[k]));
   end
 
-  a_one_start :
+  // Plans count from the commit cycle plus the dispatch lead
+  a_plan_now :
   assert property (@(posedge clk) disable iff (reset_active)
-    !(sched_core_start_valid[0] && sched_core_start_valid[1]));
+    sched_out_ctx_valid |-> plan_now == now + DispatchLead);
 
   a_trigger_queue_bound :
   assert property (@(posedge clk) disable iff (reset_active)
@@ -137,6 +146,16 @@ module tk_sched_check
   assert property (@(posedge clk) disable iff (reset_active)
     release_fire |-> !is_before(now, sched_out_release_cycle - OutPrep));
 
+  a_release_queue_bound :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_queue_count <= 3'd4);
+
+  // A rejection counted into a waiting record reaches tk_out before that record's command
+  a_reject_counted_waiting :
+  assert property (@(posedge clk) disable iff (reset_active)
+    sched_out_reject_valid && !reject_window_new
+    |-> window_valid[CARRIERS + int'(sched_out_reject_carrier)]);
+
   a_reject_last :
   assert property (@(posedge clk) disable iff (reset_active)
     release_fire && sched_out_release_reject |-> sched_out_release_last
@@ -166,17 +185,17 @@ module tk_sched_check
           list_open_q[sched_out_release_carrier] <= 1'b0;
         end
       end
-      if (expand_release_insert_list) begin
-        list_open_q[expand_release_carrier] <= 1'b1;
-        list_next_q[expand_release_carrier] <= '0;
-        list_count_q[expand_release_carrier] <= expand_release_query_count;
+      if (list_release_insert_list) begin
+        list_open_q[list_release_carrier] <= 1'b1;
+        list_next_q[list_release_carrier] <= '0;
+        list_count_q[list_release_carrier] <= list_release_query_count;
       end
     end
   end
 
   a_list_admit_closed :
   assert property (@(posedge clk) disable iff (reset_active)
-    expand_release_insert_list |-> !list_open_q[expand_release_carrier]);
+    list_release_insert_list |-> !list_open_q[list_release_carrier]);
 
   a_release_of_open_list :
   assert property (@(posedge clk) disable iff (reset_active)
@@ -220,17 +239,19 @@ module tk_sched_check
   logic [CYCLE_W-1:0] planned_start_q[Entries];
   logic planned_core_q[Entries];
   logic [Entries-1:0] admitted_q;
-  logic start_fire;
-  logic start_core;
-  logic [STORE_ADDR_W-1:0] start_slot;
+  logic [1:0] start_fire;
+  logic [1:0][STORE_ADDR_W-1:0] start_slot;
   logic [STORE_ADDR_W-1:0] plan_slot;
 
-  assign start_fire = (sched_core_start_valid & core_sched_start_ready) != '0;
-  assign start_core = sched_core_start_valid[1];
-  assign start_slot = {sched_core_job.carrier, 5'd0} + {1'b0, sched_core_job.carrier, 4'd0}
-                      + {2'b0, sched_core_job.attempt};
   assign plan_slot = {plan_check_carrier, 5'd0} + {1'b0, plan_check_carrier, 4'd0}
                      + {2'b0, plan_check_attempt};
+
+  for (genvar k = 0; k < 2; k++) begin : g_start_slot
+    assign start_fire[k] = sched_core_start_valid[k] && core_sched_start_ready[k];
+    assign start_slot[k] = {sched_core_job[k].carrier, 5'd0}
+                           + {1'b0, sched_core_job[k].carrier, 4'd0}
+                           + {2'b0, sched_core_job[k].attempt};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,26 +263,30 @@ module tk_sched_check
         planned_start_q[plan_slot] <= plan_check_start;
         planned_core_q[plan_slot] <= plan_check_core;
       end
-      if (expand_plan_commit) begin
+      if (list_plan_commit) begin
         for (int a = 0; a < ATTEMPT_MAX; a++) begin
-          if (expand_plan_valid_map[a]) begin
-            admitted_q[int'(expand_plan_carrier) * ATTEMPT_MAX + a] <= 1'b1;
+          if (list_plan_valid_map[a]) begin
+            admitted_q[int'(list_plan_carrier) * ATTEMPT_MAX + a] <= 1'b1;
           end
         end
       end
-      if (start_fire) begin
-        admitted_q[start_slot] <= 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (start_fire[k]) begin
+          admitted_q[start_slot[k]] <= 1'b0;
+        end
       end
     end
   end
 
-  a_start_admitted :
-  assert property (@(posedge clk) disable iff (reset_active)
-    start_fire |-> admitted_q[start_slot] && planned_core_q[start_slot] == start_core);
+  for (genvar k = 0; k < 2; k++) begin : g_start_check
+    a_start_admitted :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k] |-> admitted_q[start_slot[k]] && planned_core_q[start_slot[k]] == 1'(k));
 
-  a_start_in_time :
-  assert property (@(posedge clk) disable iff (reset_active)
-    start_fire |-> !is_before(planned_start_q[start_slot], now));
+    a_start_in_time :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k] |-> !is_before(planned_start_q[start_slot[k]], now));
+  end
 
   // Each core is busy for exactly the predicted length
   for (genvar k = 0; k < 2; k++) begin : g_core_length
@@ -276,7 +301,7 @@ module tk_sched_check
         armed_q <= 1'b0;
       end else if (sched_core_start_valid[k] && core_sched_start_ready[k]) begin
         armed_q <= 1'b1;
-        left_q <= {1'b0, sched_core_job.predicted};
+        left_q <= {1'b0, sched_core_job[k].predicted};
       end else if (armed_q) begin
         if (left_q == '0) begin
           armed_q <= 1'b0;
@@ -335,15 +360,21 @@ bind tk_sched tk_sched_check u_sched_check (
   .plan_check_attempt          (plan_check_attempt),
   .plan_check_start            (plan_check_start),
   .plan_check_core             (plan_check_core),
-  .expand_plan_commit          (expand_plan_commit),
-  .expand_plan_carrier         (expand_plan_carrier),
-  .expand_plan_valid_map       (expand_plan_valid_map),
-  .expand_release_insert_list  (expand_release_insert_list),
-  .expand_release_carrier      (expand_release_carrier),
-  .expand_release_query_count  (expand_release_query_count),
+  .list_plan_commit            (list_plan_commit),
+  .list_plan_carrier           (list_plan_carrier),
+  .list_plan_valid_map         (list_plan_valid_map),
+  .list_release_insert_list    (list_release_insert_list),
+  .list_release_carrier        (list_release_carrier),
+  .list_release_query_count    (list_release_query_count),
+  .sched_out_ctx_valid         (sched_out_ctx_valid),
+  .plan_now                    (u_plan.plan_now_q),
+  .sched_out_reject_valid      (sched_out_reject_valid),
+  .sched_out_reject_carrier    (sched_out_reject_carrier),
+  .reject_window_new           (u_list.gap_used_q),
+  .release_queue_count         (u_release.fifo_count_q),
   .window_valid                (u_release.valid_q),
   .window_start                (u_release.start_q),
   .window_end                  (u_release.end_q),
-  .trigger_write               (u_expand.trig_wr_q),
-  .trigger_read                (u_expand.trig_rd_q)
+  .trigger_write               (u_list.trig_wr_q),
+  .trigger_read                (u_list.trig_rd_q)
 );

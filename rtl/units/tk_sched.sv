@@ -51,7 +51,7 @@ module tk_sched
   input  logic                                      rrec_sched_done,
   output logic [1:0]                                sched_core_start_valid,
   input  logic [1:0]                                core_sched_start_ready,
-  output tk_core_job_t                              sched_core_job,
+  output tk_core_job_t [1:0]                        sched_core_job,
   input  logic [1:0]                                core_sched_busy,
   output logic                                      sched_out_ctx_valid,
   output logic [CARRIER_W-1:0]                      sched_out_ctx_carrier,
@@ -119,7 +119,7 @@ module tk_sched
     end
   end
 
-  // Attempt memory requesters, planner first
+  // Attempt memory requesters, planner first and dispatch second
   logic plan_mem_req;
   logic [STORE_ADDR_W-1:0] plan_mem_addr;
   logic release_mem_req;
@@ -145,10 +145,10 @@ module tk_sched
   logic [WordW-1:0] mem_rdata_raw;
 
   assign mem_plan_grant = plan_mem_req;
-  assign mem_release_grant = release_mem_req && !plan_mem_req;
-  assign mem_dispatch_grant = dispatch_mem_req && !plan_mem_req && !release_mem_req;
-  assign mem_expand_grant = expand_mem_req && !plan_mem_req && !release_mem_req
-                            && !dispatch_mem_req;
+  assign mem_dispatch_grant = dispatch_mem_req && !plan_mem_req;
+  assign mem_release_grant = release_mem_req && !plan_mem_req && !dispatch_mem_req;
+  assign mem_expand_grant = expand_mem_req && !plan_mem_req && !dispatch_mem_req
+                            && !release_mem_req;
 
   always_comb begin
     mem_en = plan_mem_req || release_mem_req || dispatch_mem_req || expand_mem_req;
@@ -156,10 +156,10 @@ module tk_sched
     mem_addr = expand_mem_addr;
     if (mem_plan_grant) begin
       mem_addr = plan_mem_addr;
-    end else if (mem_release_grant) begin
-      mem_addr = release_mem_addr;
     end else if (mem_dispatch_grant) begin
       mem_addr = dispatch_mem_addr;
+    end else if (mem_release_grant) begin
+      mem_addr = release_mem_addr;
     end
     mem_wdata = '{
       spare: '0,
@@ -186,39 +186,55 @@ module tk_sched
   assign mem_rdata = word_t'(mem_rdata_raw);
 
   // Unit links
-  logic [CARRIERS-1:0] release_expand_busy;
-  logic [CARRIERS-1:0] release_expand_reject_waiting;
-  logic release_expand_overlap;
-  logic release_expand_gap_done;
-  logic expand_release_query_valid;
-  logic [CYCLE_W-1:0] expand_release_query_deadline;
-  logic [ATTEMPT_W:0] expand_release_query_count;
-  logic expand_release_gap_valid;
-  logic [CYCLE_W-1:0] expand_release_gap_deadline;
-  logic expand_release_gap_seen;
-  logic expand_release_insert_list;
-  logic expand_release_insert_reject;
-  logic [CARRIER_W-1:0] expand_release_carrier;
-  logic expand_plan_start;
-  logic [ATTEMPT_W:0] expand_plan_count;
-  logic [ATTEMPT_MAX-1:0] expand_plan_valid_map;
-  logic [CYCLE_W-1:0] expand_plan_deadline;
-  logic [CARRIER_W-1:0] expand_plan_carrier;
-  logic expand_plan_commit;
-  logic plan_expand_done;
-  logic plan_expand_miss;
-  logic [ATTEMPT_MAX-1:0] plan_expand_core_map;
-  logic expand_dispatch_admit;
-  logic [CARRIER_W-1:0] expand_dispatch_carrier;
-  logic [ATTEMPT_MAX-1:0] expand_dispatch_valid_map;
-  logic [ATTEMPT_MAX-1:0] expand_dispatch_core_map;
-  tk_list_ctx_t expand_dispatch_ctx;
-  logic expand_dispatch_bank;
-  logic [1:0] expand_dispatch_window_base;
-  logic expand_top_done_req;
-  logic [CARRIER_W-1:0] expand_top_done_carrier;
-  logic expand_top_done_bank;
-  logic top_expand_done_ack;
+  logic [CARRIERS-1:0] release_list_busy;
+  logic [CARRIERS-1:0] release_list_reject_waiting;
+  logic release_list_overlap;
+  logic release_list_gap_done;
+  logic list_release_query_valid;
+  logic [CYCLE_W-1:0] list_release_query_deadline;
+  logic [ATTEMPT_W:0] list_release_query_count;
+  logic list_release_gap_valid;
+  logic [CYCLE_W-1:0] list_release_gap_deadline;
+  logic list_release_gap_seen;
+  logic list_release_insert_list;
+  logic list_release_insert_reject;
+  logic [CARRIER_W-1:0] list_release_carrier;
+  logic list_expand_idle;
+  logic list_expand_load;
+  logic list_expand_walk;
+  logic list_expand_unpin;
+  logic [CARRIER_W-1:0] list_expand_carrier;
+  logic [2:0] list_expand_window_count;
+  logic expand_list_walk_done;
+  logic expand_list_drained;
+  logic expand_list_too_many;
+  logic [ATTEMPT_W:0] expand_list_attempt_count;
+  logic [ATTEMPT_W:0] expand_list_valid_count;
+  logic [ATTEMPT_MAX-1:0] expand_list_valid_map;
+  logic expand_list_pinned;
+  tk_mode_e expand_list_mode;
+  tk_carrier_cfg_t expand_list_cfg;
+  logic list_plan_start;
+  logic [ATTEMPT_W:0] list_plan_count;
+  logic [ATTEMPT_MAX-1:0] list_plan_valid_map;
+  logic [CYCLE_W-1:0] list_plan_deadline;
+  logic [CARRIER_W-1:0] list_plan_carrier;
+  logic list_plan_commit;
+  logic plan_list_done;
+  logic plan_list_miss;
+  logic [ATTEMPT_MAX-1:0] plan_list_core_map;
+  logic list_dispatch_admit;
+  logic [CARRIER_W-1:0] list_dispatch_carrier;
+  logic [ATTEMPT_MAX-1:0] list_dispatch_valid_map;
+  logic [ATTEMPT_W:0] list_dispatch_count;
+  logic [ATTEMPT_MAX-1:0] list_dispatch_core_map;
+  tk_list_ctx_t list_dispatch_ctx;
+  logic list_dispatch_bank;
+  logic [1:0] list_dispatch_window_base;
+  logic list_top_done_req;
+  logic [CARRIER_W-1:0] list_top_done_carrier;
+  logic list_top_done_bank;
+  logic top_list_done_ack;
   logic dispatch_top_done_valid;
   logic [CARRIER_W-1:0] dispatch_top_done_carrier;
   logic dispatch_top_done_bank;
@@ -228,7 +244,7 @@ module tk_sched
   logic [CYCLE_W-1:0] plan_check_start;
   logic plan_check_core;
 
-  tk_sched_expand u_expand (
+  tk_sched_list u_list (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
@@ -237,15 +253,79 @@ module tk_sched
     .slot_count(sched_regs_slot_count),
     .slot_cycle(sched_regs_slot_cycle),
     .regs_all_cfg(regs_all_cfg),
-    .sched_regs_cand_carrier(sched_regs_cand_carrier),
-    .sched_regs_cand_index(sched_regs_cand_index),
-    .regs_sched_cand(regs_sched_cand),
     .sched_regs_expanding(sched_regs_expanding),
     .sched_regs_in_flight(sched_regs_in_flight),
     .sched_regs_reject(sched_regs_reject),
     .llrbuf_sched_trigger_valid(llrbuf_sched_trigger_valid),
     .llrbuf_sched_trigger_carrier(llrbuf_sched_trigger_carrier),
     .llrbuf_sched_trigger_bank(llrbuf_sched_trigger_bank),
+    .sched_out_ctx_valid(sched_out_ctx_valid),
+    .sched_out_ctx_carrier(sched_out_ctx_carrier),
+    .sched_out_ctx(sched_out_ctx),
+    .sched_out_reject_valid(sched_out_reject_valid),
+    .sched_out_reject_carrier(sched_out_reject_carrier),
+    .sched_out_reject_reason(sched_out_reject_reason),
+    .sched_out_reject_timestamp(sched_out_reject_timestamp),
+    .sched_out_reject_list_log(sched_out_reject_list_log),
+    .list_expand_idle(list_expand_idle),
+    .list_expand_load(list_expand_load),
+    .list_expand_walk(list_expand_walk),
+    .list_expand_unpin(list_expand_unpin),
+    .list_expand_carrier(list_expand_carrier),
+    .list_expand_window_count(list_expand_window_count),
+    .expand_list_walk_done(expand_list_walk_done),
+    .expand_list_drained(expand_list_drained),
+    .expand_list_too_many(expand_list_too_many),
+    .expand_list_attempt_count(expand_list_attempt_count),
+    .expand_list_valid_count(expand_list_valid_count),
+    .expand_list_valid_map(expand_list_valid_map),
+    .expand_list_pinned(expand_list_pinned),
+    .expand_list_mode(expand_list_mode),
+    .expand_list_cfg(expand_list_cfg),
+    .release_list_busy(release_list_busy),
+    .release_list_reject_waiting(release_list_reject_waiting),
+    .release_list_overlap(release_list_overlap),
+    .release_list_gap_done(release_list_gap_done),
+    .list_release_query_valid(list_release_query_valid),
+    .list_release_query_deadline(list_release_query_deadline),
+    .list_release_query_count(list_release_query_count),
+    .list_release_gap_valid(list_release_gap_valid),
+    .list_release_gap_deadline(list_release_gap_deadline),
+    .list_release_gap_seen(list_release_gap_seen),
+    .list_release_insert_list(list_release_insert_list),
+    .list_release_insert_reject(list_release_insert_reject),
+    .list_release_carrier(list_release_carrier),
+    .list_plan_start(list_plan_start),
+    .list_plan_count(list_plan_count),
+    .list_plan_valid_map(list_plan_valid_map),
+    .list_plan_deadline(list_plan_deadline),
+    .list_plan_carrier(list_plan_carrier),
+    .list_plan_commit(list_plan_commit),
+    .plan_list_done(plan_list_done),
+    .plan_list_miss(plan_list_miss),
+    .plan_list_core_map(plan_list_core_map),
+    .list_dispatch_admit(list_dispatch_admit),
+    .list_dispatch_carrier(list_dispatch_carrier),
+    .list_dispatch_valid_map(list_dispatch_valid_map),
+    .list_dispatch_count(list_dispatch_count),
+    .list_dispatch_core_map(list_dispatch_core_map),
+    .list_dispatch_ctx(list_dispatch_ctx),
+    .list_dispatch_bank(list_dispatch_bank),
+    .list_dispatch_window_base(list_dispatch_window_base),
+    .list_top_done_req(list_top_done_req),
+    .list_top_done_carrier(list_top_done_carrier),
+    .list_top_done_bank(list_top_done_bank),
+    .top_list_done_ack(top_list_done_ack)
+  );
+
+  tk_sched_expand u_expand (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .regs_all_cfg(regs_all_cfg),
+    .sched_regs_cand_carrier(sched_regs_cand_carrier),
+    .sched_regs_cand_index(sched_regs_cand_index),
+    .regs_sched_cand(regs_sched_cand),
     .sched_fset_pred_valid(sched_fset_pred_valid),
     .fset_sched_pred_ready(fset_sched_pred_ready),
     .sched_fset_pred_key(sched_fset_pred_key),
@@ -257,14 +337,21 @@ module tk_sched
     .fset_sched_pred_pinned(fset_sched_pred_pinned),
     .sched_fset_unpin_valid(sched_fset_unpin_valid),
     .sched_fset_unpin_entry(sched_fset_unpin_entry),
-    .sched_out_ctx_valid(sched_out_ctx_valid),
-    .sched_out_ctx_carrier(sched_out_ctx_carrier),
-    .sched_out_ctx(sched_out_ctx),
-    .sched_out_reject_valid(sched_out_reject_valid),
-    .sched_out_reject_carrier(sched_out_reject_carrier),
-    .sched_out_reject_reason(sched_out_reject_reason),
-    .sched_out_reject_timestamp(sched_out_reject_timestamp),
-    .sched_out_reject_list_log(sched_out_reject_list_log),
+    .list_expand_idle(list_expand_idle),
+    .list_expand_load(list_expand_load),
+    .list_expand_walk(list_expand_walk),
+    .list_expand_unpin(list_expand_unpin),
+    .list_expand_carrier(list_expand_carrier),
+    .list_expand_window_count(list_expand_window_count),
+    .expand_list_walk_done(expand_list_walk_done),
+    .expand_list_drained(expand_list_drained),
+    .expand_list_too_many(expand_list_too_many),
+    .expand_list_attempt_count(expand_list_attempt_count),
+    .expand_list_valid_count(expand_list_valid_count),
+    .expand_list_valid_map(expand_list_valid_map),
+    .expand_list_pinned(expand_list_pinned),
+    .expand_list_mode(expand_list_mode),
+    .expand_list_cfg(expand_list_cfg),
     .expand_mem_req(expand_mem_req),
     .expand_mem_addr(expand_mem_addr),
     .expand_mem_attempt(expand_mem_attempt),
@@ -272,40 +359,7 @@ module tk_sched
     .expand_mem_entry(expand_mem_entry),
     .expand_mem_code_log(expand_mem_code_log),
     .expand_mem_rm(expand_mem_rm),
-    .mem_expand_grant(mem_expand_grant),
-    .release_expand_busy(release_expand_busy),
-    .release_expand_reject_waiting(release_expand_reject_waiting),
-    .release_expand_overlap(release_expand_overlap),
-    .release_expand_gap_done(release_expand_gap_done),
-    .expand_release_query_valid(expand_release_query_valid),
-    .expand_release_query_deadline(expand_release_query_deadline),
-    .expand_release_query_count(expand_release_query_count),
-    .expand_release_gap_valid(expand_release_gap_valid),
-    .expand_release_gap_deadline(expand_release_gap_deadline),
-    .expand_release_gap_seen(expand_release_gap_seen),
-    .expand_release_insert_list(expand_release_insert_list),
-    .expand_release_insert_reject(expand_release_insert_reject),
-    .expand_release_carrier(expand_release_carrier),
-    .expand_plan_start(expand_plan_start),
-    .expand_plan_count(expand_plan_count),
-    .expand_plan_valid_map(expand_plan_valid_map),
-    .expand_plan_deadline(expand_plan_deadline),
-    .expand_plan_carrier(expand_plan_carrier),
-    .expand_plan_commit(expand_plan_commit),
-    .plan_expand_done(plan_expand_done),
-    .plan_expand_miss(plan_expand_miss),
-    .plan_expand_core_map(plan_expand_core_map),
-    .expand_dispatch_admit(expand_dispatch_admit),
-    .expand_dispatch_carrier(expand_dispatch_carrier),
-    .expand_dispatch_valid_map(expand_dispatch_valid_map),
-    .expand_dispatch_core_map(expand_dispatch_core_map),
-    .expand_dispatch_ctx(expand_dispatch_ctx),
-    .expand_dispatch_bank(expand_dispatch_bank),
-    .expand_dispatch_window_base(expand_dispatch_window_base),
-    .expand_top_done_req(expand_top_done_req),
-    .expand_top_done_carrier(expand_top_done_carrier),
-    .expand_top_done_bank(expand_top_done_bank),
-    .top_expand_done_ack(top_expand_done_ack)
+    .mem_expand_grant(mem_expand_grant)
   );
 
   tk_sched_plan u_plan (
@@ -313,15 +367,15 @@ module tk_sched
     .rst_n(rst_n),
     .flush(flush),
     .now(now_q),
-    .expand_plan_start(expand_plan_start),
-    .expand_plan_count(expand_plan_count),
-    .expand_plan_valid_map(expand_plan_valid_map),
-    .expand_plan_deadline(expand_plan_deadline),
-    .expand_plan_carrier(expand_plan_carrier),
-    .expand_plan_commit(expand_plan_commit),
-    .plan_expand_done(plan_expand_done),
-    .plan_expand_miss(plan_expand_miss),
-    .plan_expand_core_map(plan_expand_core_map),
+    .list_plan_start(list_plan_start),
+    .list_plan_count(list_plan_count),
+    .list_plan_valid_map(list_plan_valid_map),
+    .list_plan_deadline(list_plan_deadline),
+    .list_plan_carrier(list_plan_carrier),
+    .list_plan_commit(list_plan_commit),
+    .plan_list_done(plan_list_done),
+    .plan_list_miss(plan_list_miss),
+    .plan_list_core_map(plan_list_core_map),
     .plan_mem_req(plan_mem_req),
     .plan_mem_addr(plan_mem_addr),
     .mem_plan_attempt(mem_rdata.attempt),
@@ -339,13 +393,14 @@ module tk_sched
     .rst_n(rst_n),
     .flush(flush),
     .now(now_q),
-    .expand_dispatch_admit(expand_dispatch_admit),
-    .expand_dispatch_carrier(expand_dispatch_carrier),
-    .expand_dispatch_valid_map(expand_dispatch_valid_map),
-    .expand_dispatch_core_map(expand_dispatch_core_map),
-    .expand_dispatch_ctx(expand_dispatch_ctx),
-    .expand_dispatch_bank(expand_dispatch_bank),
-    .expand_dispatch_window_base(expand_dispatch_window_base),
+    .list_dispatch_admit(list_dispatch_admit),
+    .list_dispatch_carrier(list_dispatch_carrier),
+    .list_dispatch_valid_map(list_dispatch_valid_map),
+    .list_dispatch_count(list_dispatch_count),
+    .list_dispatch_core_map(list_dispatch_core_map),
+    .list_dispatch_ctx(list_dispatch_ctx),
+    .list_dispatch_bank(list_dispatch_bank),
+    .list_dispatch_window_base(list_dispatch_window_base),
     .dispatch_mem_req(dispatch_mem_req),
     .dispatch_mem_addr(dispatch_mem_addr),
     .mem_dispatch_grant(mem_dispatch_grant),
@@ -379,19 +434,19 @@ module tk_sched
     .rst_n(rst_n),
     .flush(flush),
     .now(now_q),
-    .expand_release_query_valid(expand_release_query_valid),
-    .expand_release_query_deadline(expand_release_query_deadline),
-    .expand_release_query_count(expand_release_query_count),
-    .expand_release_gap_valid(expand_release_gap_valid),
-    .expand_release_gap_deadline(expand_release_gap_deadline),
-    .expand_release_gap_seen(expand_release_gap_seen),
-    .expand_release_insert_list(expand_release_insert_list),
-    .expand_release_insert_reject(expand_release_insert_reject),
-    .expand_release_carrier(expand_release_carrier),
-    .release_expand_overlap(release_expand_overlap),
-    .release_expand_gap_done(release_expand_gap_done),
-    .release_expand_busy(release_expand_busy),
-    .release_expand_reject_waiting(release_expand_reject_waiting),
+    .list_release_query_valid(list_release_query_valid),
+    .list_release_query_deadline(list_release_query_deadline),
+    .list_release_query_count(list_release_query_count),
+    .list_release_gap_valid(list_release_gap_valid),
+    .list_release_gap_deadline(list_release_gap_deadline),
+    .list_release_gap_seen(list_release_gap_seen),
+    .list_release_insert_list(list_release_insert_list),
+    .list_release_insert_reject(list_release_insert_reject),
+    .list_release_carrier(list_release_carrier),
+    .release_list_overlap(release_list_overlap),
+    .release_list_gap_done(release_list_gap_done),
+    .release_list_busy(release_list_busy),
+    .release_list_reject_waiting(release_list_reject_waiting),
     .release_mem_req(release_mem_req),
     .release_mem_addr(release_mem_addr),
     .mem_release_grant(mem_release_grant),
@@ -409,7 +464,7 @@ module tk_sched
   );
 
   // List-done merge, dispatch first because it cannot wait
-  assign top_expand_done_ack = expand_top_done_req && !dispatch_top_done_valid;
+  assign top_list_done_ack = list_top_done_req && !dispatch_top_done_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,13 +476,13 @@ module tk_sched
       sched_llrbuf_done_carrier <= '0;
       sched_llrbuf_done_bank <= 1'b0;
     end else begin
-      sched_llrbuf_done_valid <= dispatch_top_done_valid || expand_top_done_req;
+      sched_llrbuf_done_valid <= dispatch_top_done_valid || list_top_done_req;
       if (dispatch_top_done_valid) begin
         sched_llrbuf_done_carrier <= dispatch_top_done_carrier;
         sched_llrbuf_done_bank <= dispatch_top_done_bank;
-      end else if (expand_top_done_req) begin
-        sched_llrbuf_done_carrier <= expand_top_done_carrier;
-        sched_llrbuf_done_bank <= expand_top_done_bank;
+      end else if (list_top_done_req) begin
+        sched_llrbuf_done_carrier <= list_top_done_carrier;
+        sched_llrbuf_done_bank <= list_top_done_bank;
       end
     end
   end

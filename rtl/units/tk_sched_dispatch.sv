@@ -7,13 +7,14 @@ module tk_sched_dispatch
   input  logic                             rst_n,
   input  logic                             flush,
   input  logic [CYCLE_W-1:0]               now,
-  input  logic                             expand_dispatch_admit,
-  input  logic [CARRIER_W-1:0]             expand_dispatch_carrier,
-  input  logic [ATTEMPT_MAX-1:0]           expand_dispatch_valid_map,
-  input  logic [ATTEMPT_MAX-1:0]           expand_dispatch_core_map,
-  input  tk_list_ctx_t                     expand_dispatch_ctx,
-  input  logic                             expand_dispatch_bank,
-  input  logic [1:0]                       expand_dispatch_window_base,
+  input  logic                             list_dispatch_admit,
+  input  logic [CARRIER_W-1:0]             list_dispatch_carrier,
+  input  logic [ATTEMPT_MAX-1:0]           list_dispatch_valid_map,
+  input  logic [ATTEMPT_W:0]               list_dispatch_count,
+  input  logic [ATTEMPT_MAX-1:0]           list_dispatch_core_map,
+  input  tk_list_ctx_t                     list_dispatch_ctx,
+  input  logic                             list_dispatch_bank,
+  input  logic [1:0]                       list_dispatch_window_base,
   output logic                             dispatch_mem_req,
   output logic [STORE_ADDR_W-1:0]          dispatch_mem_addr,
   input  logic                             mem_dispatch_grant,
@@ -35,7 +36,7 @@ module tk_sched_dispatch
   input  logic                             fset_sched_load_done,
   output logic [1:0]                       sched_core_start_valid,
   input  logic [1:0]                       core_sched_start_ready,
-  output tk_core_job_t                     sched_core_job,
+  output tk_core_job_t [1:0]               sched_core_job,
   output logic [1:0]                       sched_regs_decode,
   output logic                             dispatch_top_done_valid,
   output logic [CARRIER_W-1:0]             dispatch_top_done_carrier,
@@ -51,7 +52,7 @@ module tk_sched_dispatch
   localparam logic [7:0] SizeMinDci = 8'(A_MIN_DCI);
   localparam logic [K_W-1:0] CrcLength = K_W'(CRC_W);
   localparam logic [E_W-1:0] CceLlrs = E_W'(CCE_LLRS);
-  localparam logic [CYCLE_W-1:0] Turnaround = CORE_TURNAROUND;
+  localparam logic [CYCLE_W-1:0] TurnAhead = CORE_TURNAROUND + 1;
 
   // Carrier settings that dispatch needs
   typedef struct packed {
@@ -68,6 +69,7 @@ module tk_sched_dispatch
     logic [CARRIER_W-1:0] carrier;
     logic [ATTEMPT_MAX-1:0] valid_map;
     logic [ATTEMPT_MAX-1:0] core_map;
+    logic [ATTEMPT_W:0] count;
   } list_t;
 
   // Fetched attempt
@@ -105,16 +107,14 @@ module tk_sched_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_q <= '0;
-    end else if (flush) begin
-      ctx_q <= '0;
-    end else if (expand_dispatch_admit) begin
-      ctx_q[expand_dispatch_carrier] <= '{
-        mode: expand_dispatch_ctx.mode,
-        list_log: expand_dispatch_ctx.list_log,
-        early_term: expand_dispatch_ctx.early_term,
-        rnti: expand_dispatch_ctx.rnti,
-        bank: expand_dispatch_bank,
-        window_base: expand_dispatch_window_base
+    end else if (list_dispatch_admit) begin
+      ctx_q[list_dispatch_carrier] <= '{
+        mode: list_dispatch_ctx.mode,
+        list_log: list_dispatch_ctx.list_log,
+        early_term: list_dispatch_ctx.early_term,
+        rnti: list_dispatch_ctx.rnti,
+        bank: list_dispatch_bank,
+        window_base: list_dispatch_window_base
       };
     end
   end
@@ -126,16 +126,13 @@ module tk_sched_dispatch
   logic list_open;
   list_t list_head;
   logic [ATTEMPT_W-1:0] fetch_index;
-  logic [ATTEMPT_MAX-1:0] fetch_pick;
+  logic [ATTEMPT_W:0] fetched_q;
   logic fetch_last;
-  logic fetch_core;
 
   assign list_open = list_wr_q != list_rd_q;
   assign list_head = list_mem_q[list_rd_q[ListPtrW-1:0]];
   assign fetch_index = first_index(list_head.valid_map);
-  assign fetch_pick = list_head.valid_map & (~list_head.valid_map + 1'b1);
-  assign fetch_last = list_head.valid_map == fetch_pick;
-  assign fetch_core = (list_head.core_map & fetch_pick) != '0;
+  assign fetch_last = fetched_q + 1'b1 == list_head.count;
 
   // Fetch into the staging queue
   stage_t stage_mem_q[StageDepth];
@@ -148,7 +145,7 @@ module tk_sched_dispatch
   logic fetch_busy_q;
   logic [CARRIER_W-1:0] fetch_carrier_q;
   logic [ATTEMPT_W-1:0] fetch_attempt_q;
-  logic fetch_core_q;
+  logic [ATTEMPT_MAX-1:0] fetch_core_map_q;
   logic fetch_last_q;
   logic fetch_grant;
   logic stage_retire;
@@ -163,11 +160,12 @@ module tk_sched_dispatch
   assign fetch_grant = dispatch_mem_req && mem_dispatch_grant;
 
   always_ff @(posedge clk) begin
-    if (expand_dispatch_admit) begin
+    if (list_dispatch_admit) begin
       list_mem_q[list_wr_q[ListPtrW-1:0]] <= '{
-        carrier: expand_dispatch_carrier,
-        valid_map: expand_dispatch_valid_map,
-        core_map: expand_dispatch_core_map
+        carrier: list_dispatch_carrier,
+        valid_map: list_dispatch_valid_map,
+        core_map: list_dispatch_core_map,
+        count: list_dispatch_count
       };
     end
     if (fetch_grant) begin
@@ -179,7 +177,7 @@ module tk_sched_dispatch
     fetch_entry.seq = seq_q;
     fetch_entry.carrier = fetch_carrier_q;
     fetch_entry.attempt = fetch_attempt_q;
-    fetch_entry.core = fetch_core_q;
+    fetch_entry.core = fetch_core_map_q[fetch_attempt_q];
     fetch_entry.last = fetch_last_q;
     fetch_entry.first_cce = mem_dispatch_attempt.first_cce;
     fetch_entry.al_code = mem_dispatch_attempt.al_code;
@@ -261,10 +259,7 @@ module tk_sched_dispatch
       stage_set_q <= '0;
       seq_q <= '0;
       fetch_busy_q <= 1'b0;
-      fetch_carrier_q <= '0;
-      fetch_attempt_q <= '0;
-      fetch_core_q <= 1'b0;
-      fetch_last_q <= 1'b0;
+      fetched_q <= '0;
     end else if (flush) begin
       list_wr_q <= '0;
       list_rd_q <= '0;
@@ -274,19 +269,17 @@ module tk_sched_dispatch
       stage_set_q <= '0;
       seq_q <= '0;
       fetch_busy_q <= 1'b0;
+      fetched_q <= '0;
     end else begin
-      if (expand_dispatch_admit) begin
+      if (list_dispatch_admit) begin
         list_wr_q <= list_wr_q + 1'b1;
       end
       fetch_busy_q <= fetch_grant;
-      if (fetch_grant) begin
-        fetch_carrier_q <= list_head.carrier;
-        fetch_attempt_q <= fetch_index;
-        fetch_core_q <= fetch_core;
-        fetch_last_q <= fetch_last;
-        if (fetch_last) begin
-          list_rd_q <= list_rd_q + 1'b1;
-        end
+      if (fetch_grant && fetch_last) begin
+        list_rd_q <= list_rd_q + 1'b1;
+        fetched_q <= '0;
+      end else if (fetch_grant) begin
+        fetched_q <= fetched_q + 1'b1;
       end
       if (fetch_busy_q) begin
         stage_wr_q <= stage_wr_q + 1'b1;
@@ -301,6 +294,20 @@ module tk_sched_dispatch
       if (stage_retire) begin
         stage_rd_q <= stage_rd_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_carrier_q <= '0;
+      fetch_attempt_q <= '0;
+      fetch_core_map_q <= '0;
+      fetch_last_q <= 1'b0;
+    end else if (fetch_grant) begin
+      fetch_carrier_q <= list_head.carrier;
+      fetch_attempt_q <= fetch_index;
+      fetch_core_map_q <= list_head.core_map;
+      fetch_last_q <= fetch_last;
     end
   end
 
@@ -375,75 +382,63 @@ module tk_sched_dispatch
     end
   end
 
-  // Start choice, one job bus for both cores
-  logic [Cores-1:0] start_ok;
+  // Start each core on its own job bus
   logic [Cores-1:0] turn_busy_q;
   logic [Cores-1:0][CYCLE_W-1:0] turn_time_q;
-  logic hold_q;
-  logic hold_core_q;
-  logic pick_valid;
-  logic pick_core;
-  logic older_zero;
-
-  for (genvar k = 0; k < Cores; k++) begin : g_start_ok
-    assign start_ok[k] = fill_valid_q[k]
-                         && (fill_rrec_done_q[k] || rrec_done_now[k])
-                         && (fill_set_done_q[k] || set_done_now[k])
-                         && (!turn_busy_q[k] || turn_time_q[k] == now);
-  end
-
-  assign older_zero = $signed(fill_q[0].seq - fill_q[1].seq) < 0;
-
-  always_comb begin
-    pick_valid = start_ok != '0;
-    pick_core = start_ok[1] && !(start_ok[0] && older_zero);
-    if (hold_q) begin
-      pick_valid = 1'b1;
-      pick_core = hold_core_q;
-    end
-  end
+  logic [Cores-1:0][CYCLE_W-1:0] turn_next_q;
 
   for (genvar k = 0; k < Cores; k++) begin : g_start
-    assign sched_core_start_valid[k] = pick_valid && pick_core == 1'(k);
+    logic [CARRIER_W-1:0] job_carrier;
+
+    assign sched_core_start_valid[k] = fill_valid_q[k]
+                                       && (fill_rrec_done_q[k] || rrec_done_now[k])
+                                       && (fill_set_done_q[k] || set_done_now[k])
+                                       && (!turn_busy_q[k] || turn_time_q[k] == now);
     assign start_now[k] = sched_core_start_valid[k] && core_sched_start_ready[k];
+
+    assign job_carrier = fill_q[k].carrier;
+    assign sched_core_job[k] = '{
+      carrier: job_carrier,
+      attempt: fill_q[k].attempt,
+      mode: ctx_q[job_carrier].mode,
+      list_log: ctx_q[job_carrier].list_log,
+      early_term: ctx_q[job_carrier].early_term,
+      rnti_mask: fill_q[k].rnti_mask,
+      rnti: ctx_q[job_carrier].rnti,
+      predicted: fill_q[k].predicted
+    };
   end
 
-  logic [CARRIER_W-1:0] job_carrier;
-
-  assign job_carrier = fill_q[pick_core].carrier;
-  assign sched_core_job = '{
-    carrier: job_carrier,
-    attempt: fill_q[pick_core].attempt,
-    mode: ctx_q[job_carrier].mode,
-    list_log: ctx_q[job_carrier].list_log,
-    early_term: ctx_q[job_carrier].early_term,
-    rnti_mask: fill_q[pick_core].rnti_mask,
-    rnti: ctx_q[job_carrier].rnti,
-    predicted: fill_q[pick_core].predicted
-  };
-
+  // Precompute the turnaround end for a start in the next cycle, because the start decision
+  // arrives late. The fill slot is written many cycles before its start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b0;
-      hold_core_q <= 1'b0;
       turn_busy_q <= '0;
-      turn_time_q <= '0;
       sched_regs_decode <= '0;
     end else if (flush) begin
-      hold_q <= 1'b0;
-      hold_core_q <= 1'b0;
       turn_busy_q <= '0;
       sched_regs_decode <= '0;
     end else begin
-      hold_q <= pick_valid && start_now == '0;
-      hold_core_q <= pick_core;
       sched_regs_decode <= start_now;
       for (int k = 0; k < Cores; k++) begin
         if (start_now[k]) begin
           turn_busy_q[k] <= 1'b1;
-          turn_time_q[k] <= now + CYCLE_W'(fill_q[k].predicted) + Turnaround;
         end else if (turn_busy_q[k] && turn_time_q[k] == now) begin
           turn_busy_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_time_q <= '0;
+      turn_next_q <= '0;
+    end else begin
+      for (int k = 0; k < Cores; k++) begin
+        turn_next_q[k] <= now + CYCLE_W'(fill_q[k].predicted) + TurnAhead;
+        if (start_now[k]) begin
+          turn_time_q[k] <= turn_next_q[k];
         end
       end
     end
@@ -466,6 +461,13 @@ module tk_sched_dispatch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fill_q[k] <= '0;
+      end else if (rrec_new || set_new) begin
+        fill_q[k] <= rrec_new ? rrec_entry : set_entry;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         fill_valid_q[k] <= 1'b0;
         fill_rrec_done_q[k] <= 1'b0;
         fill_set_done_q[k] <= 1'b0;
@@ -474,7 +476,6 @@ module tk_sched_dispatch
         fill_rrec_done_q[k] <= 1'b0;
         fill_set_done_q[k] <= 1'b0;
       end else if (rrec_new || set_new) begin
-        fill_q[k] <= rrec_new ? rrec_entry : set_entry;
         fill_valid_q[k] <= 1'b1;
         fill_rrec_done_q[k] <= 1'b0;
         fill_set_done_q[k] <= 1'b0;
@@ -501,9 +502,9 @@ module tk_sched_dispatch
   // Fields used only elsewhere
   logic unused_fields;
 
-  assign unused_fields = ^{expand_dispatch_ctx.deadline, expand_dispatch_ctx.threshold,
-                           expand_dispatch_ctx.rnti_enable, expand_dispatch_ctx.timestamp,
-                           expand_dispatch_ctx.attempt_count, mem_dispatch_attempt.cand_index,
+  assign unused_fields = ^{list_dispatch_ctx.deadline, list_dispatch_ctx.threshold,
+                           list_dispatch_ctx.rnti_enable, list_dispatch_ctx.timestamp,
+                           list_dispatch_ctx.attempt_count, mem_dispatch_attempt.cand_index,
                            mem_dispatch_attempt.size_index, mem_dispatch_attempt.invalid_reason};
 
 endmodule : tk_sched_dispatch

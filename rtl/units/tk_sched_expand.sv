@@ -1,4 +1,4 @@
-// Scheduler trigger checks and list expansion
+// Scheduler list expansion and attempt memory writes
 
 module tk_sched_expand
   import tk_pkg::*;
@@ -6,20 +6,10 @@ module tk_sched_expand
   input  logic                             clk,
   input  logic                             rst_n,
   input  logic                             flush,
-  input  logic [CYCLE_W-1:0]               now,
-  input  logic                             slot_seen,
-  input  logic [31:0]                      slot_count,
-  input  logic [CYCLE_W-1:0]               slot_cycle,
   input  tk_carrier_cfg_t [CARRIERS-1:0]   regs_all_cfg,
   output logic [CARRIER_W-1:0]             sched_regs_cand_carrier,
   output logic [CAND_W-1:0]                sched_regs_cand_index,
   input  tk_cand_t                         regs_sched_cand,
-  output logic [CARRIERS-1:0]              sched_regs_expanding,
-  output logic [CARRIERS-1:0]              sched_regs_in_flight,
-  output logic [CARRIERS-1:0]              sched_regs_reject,
-  input  logic                             llrbuf_sched_trigger_valid,
-  input  logic [CARRIER_W-1:0]             llrbuf_sched_trigger_carrier,
-  input  logic                             llrbuf_sched_trigger_bank,
   output logic                             sched_fset_pred_valid,
   input  logic                             fset_sched_pred_ready,
   output tk_set_key_t                      sched_fset_pred_key,
@@ -31,14 +21,21 @@ module tk_sched_expand
   input  logic                             fset_sched_pred_pinned,
   output logic                             sched_fset_unpin_valid,
   output logic [1:0]                       sched_fset_unpin_entry,
-  output logic                             sched_out_ctx_valid,
-  output logic [CARRIER_W-1:0]             sched_out_ctx_carrier,
-  output tk_list_ctx_t                     sched_out_ctx,
-  output logic                             sched_out_reject_valid,
-  output logic [CARRIER_W-1:0]             sched_out_reject_carrier,
-  output tk_reason_e                       sched_out_reject_reason,
-  output logic [31:0]                      sched_out_reject_timestamp,
-  output logic [1:0]                       sched_out_reject_list_log,
+  input  logic                             list_expand_idle,
+  input  logic                             list_expand_load,
+  input  logic                             list_expand_walk,
+  input  logic                             list_expand_unpin,
+  input  logic [CARRIER_W-1:0]             list_expand_carrier,
+  input  logic [2:0]                       list_expand_window_count,
+  output logic                             expand_list_walk_done,
+  output logic                             expand_list_drained,
+  output logic                             expand_list_too_many,
+  output logic [ATTEMPT_W:0]               expand_list_attempt_count,
+  output logic [ATTEMPT_W:0]               expand_list_valid_count,
+  output logic [ATTEMPT_MAX-1:0]           expand_list_valid_map,
+  output logic                             expand_list_pinned,
+  output tk_mode_e                         expand_list_mode,
+  output tk_carrier_cfg_t                  expand_list_cfg,
   output logic                             expand_mem_req,
   output logic [STORE_ADDR_W-1:0]          expand_mem_addr,
   output tk_attempt_t                      expand_mem_attempt,
@@ -46,64 +43,15 @@ module tk_sched_expand
   output logic [1:0]                       expand_mem_entry,
   output logic [3:0]                       expand_mem_code_log,
   output tk_rm_e                           expand_mem_rm,
-  input  logic                             mem_expand_grant,
-  input  logic [CARRIERS-1:0]              release_expand_busy,
-  input  logic [CARRIERS-1:0]              release_expand_reject_waiting,
-  input  logic                             release_expand_overlap,
-  input  logic                             release_expand_gap_done,
-  output logic                             expand_release_query_valid,
-  output logic [CYCLE_W-1:0]               expand_release_query_deadline,
-  output logic [ATTEMPT_W:0]               expand_release_query_count,
-  output logic                             expand_release_gap_valid,
-  output logic [CYCLE_W-1:0]               expand_release_gap_deadline,
-  output logic                             expand_release_gap_seen,
-  output logic                             expand_release_insert_list,
-  output logic                             expand_release_insert_reject,
-  output logic [CARRIER_W-1:0]             expand_release_carrier,
-  output logic                             expand_plan_start,
-  output logic [ATTEMPT_W:0]               expand_plan_count,
-  output logic [ATTEMPT_MAX-1:0]           expand_plan_valid_map,
-  output logic [CYCLE_W-1:0]               expand_plan_deadline,
-  output logic [CARRIER_W-1:0]             expand_plan_carrier,
-  output logic                             expand_plan_commit,
-  input  logic                             plan_expand_done,
-  input  logic                             plan_expand_miss,
-  input  logic [ATTEMPT_MAX-1:0]           plan_expand_core_map,
-  output logic                             expand_dispatch_admit,
-  output logic [CARRIER_W-1:0]             expand_dispatch_carrier,
-  output logic [ATTEMPT_MAX-1:0]           expand_dispatch_valid_map,
-  output logic [ATTEMPT_MAX-1:0]           expand_dispatch_core_map,
-  output tk_list_ctx_t                     expand_dispatch_ctx,
-  output logic                             expand_dispatch_bank,
-  output logic [1:0]                       expand_dispatch_window_base,
-  output logic                             expand_top_done_req,
-  output logic [CARRIER_W-1:0]             expand_top_done_carrier,
-  output logic                             expand_top_done_bank,
-  input  logic                             top_expand_done_ack
+  input  logic                             mem_expand_grant
 );
 
-  localparam int unsigned TrigDepth = 2 * CARRIERS;
-  localparam int unsigned TrigPtrW = $clog2(TrigDepth);
   localparam int unsigned PendDepth = 8;
   localparam int unsigned PendPtrW = $clog2(PendDepth);
   localparam logic [7:0] SizeMax = 8'(A_MAX);
   localparam logic [7:0] SizeMinDci = 8'(A_MIN_DCI);
   localparam logic [8:0] CrcLength = 9'(CRC_W);
   localparam logic [E_W-1:0] CceLlrs = E_W'(CCE_LLRS);
-  localparam logic [CYCLE_W-1:0] ReleaseLead = RELEASE_LEAD;
-
-  // Queued trigger, checked on arrival
-  typedef struct packed {
-    logic [CARRIER_W-1:0] carrier;
-    logic bank;
-    logic [CYCLE_W-1:0] deadline;
-    logic [31:0] timestamp;
-    logic [1:0] list_log;
-    logic [1:0] window_base;
-    logic [2:0] window_count;
-    logic seen;
-    tk_reason_e reason;
-  } trigger_t;
 
   // Expanded attempt waiting for its prediction
   typedef struct packed {
@@ -121,156 +69,15 @@ module tk_sched_expand
     logic pinned;
   } prediction_t;
 
-  typedef enum logic [3:0] {
-    LIST_IDLE,
-    LIST_LOAD,
-    LIST_EXPAND,
-    LIST_DRAIN,
-    LIST_PLAN,
-    LIST_REJECT,
-    LIST_GAP,
-    LIST_NOTIFY,
-    LIST_UNPIN
-  } list_state_e;
-
-  list_state_e state_q;
-  trigger_t cur_q;
+  // Settings of the list, copied at the load
   tk_carrier_cfg_t cfg_q;
-  tk_reason_e reason_q;
-  logic gap_used_q;
-
-  // Arrival stage
-  logic arrive_valid_q;
-  logic [CARRIER_W-1:0] arrive_carrier_q;
-  logic arrive_bank_q;
-  logic [CYCLE_W-1:0] arrive_lead_q;
-  logic [CYCLE_W-1:0] arrive_deadline_q;
-  logic [31:0] arrive_timestamp_q;
-  logic [1:0] arrive_list_log_q;
-  logic [1:0] arrive_window_base_q;
-  logic [2:0] arrive_window_count_q;
-  logic arrive_seen_q;
-  tk_carrier_cfg_t arrive_cfg;
-
-  assign arrive_cfg = regs_all_cfg[llrbuf_sched_trigger_carrier];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrive_valid_q <= 1'b0;
-      arrive_carrier_q <= '0;
-      arrive_bank_q <= 1'b0;
-      arrive_lead_q <= '0;
-      arrive_deadline_q <= '0;
-      arrive_timestamp_q <= '0;
-      arrive_list_log_q <= '0;
-      arrive_window_base_q <= '0;
-      arrive_window_count_q <= '0;
-      arrive_seen_q <= 1'b0;
-    end else if (flush) begin
-      arrive_valid_q <= 1'b0;
-    end else begin
-      arrive_valid_q <= llrbuf_sched_trigger_valid;
-      if (llrbuf_sched_trigger_valid) begin
-        arrive_carrier_q <= llrbuf_sched_trigger_carrier;
-        arrive_bank_q <= llrbuf_sched_trigger_bank;
-        arrive_lead_q <= now + ReleaseLead;
-        arrive_deadline_q <= slot_cycle + arrive_cfg.deadline_offset;
-        arrive_timestamp_q <= slot_seen ? slot_count : 32'd0;
-        arrive_list_log_q <= arrive_cfg.list_log;
-        arrive_window_base_q <= arrive_cfg.window_base;
-        arrive_window_count_q <= arrive_cfg.window_count;
-        arrive_seen_q <= slot_seen;
-      end
+      cfg_q <= '0;
+    end else if (list_expand_load) begin
+      cfg_q <= regs_all_cfg[list_expand_carrier];
     end
-  end
-
-  // Trigger checks in the order of the specification
-  logic [CARRIERS-1:0][1:0] queued_q;
-  logic arrive_late;
-  logic arrive_in_flight;
-  trigger_t arrive_entry;
-
-  assign arrive_late = $signed(arrive_lead_q - arrive_deadline_q) > 0;
-  assign arrive_in_flight = release_expand_busy[arrive_carrier_q]
-                            || queued_q[arrive_carrier_q] != 2'd0;
-
-  always_comb begin
-    arrive_entry = '{
-      carrier: arrive_carrier_q,
-      bank: arrive_bank_q,
-      deadline: arrive_deadline_q,
-      timestamp: arrive_timestamp_q,
-      list_log: arrive_list_log_q,
-      window_base: arrive_window_base_q,
-      window_count: arrive_window_count_q,
-      seen: arrive_seen_q,
-      reason: REASON_NONE
-    };
-    if (!arrive_seen_q) begin
-      arrive_entry.reason = REJECT_NO_SLOT;
-    end else if (arrive_in_flight) begin
-      arrive_entry.reason = REJECT_IN_FLIGHT;
-    end else if (arrive_late) begin
-      arrive_entry.reason = REJECT_LATE_TRIGGER;
-    end
-  end
-
-  // Trigger queue, deep enough for both banks of every carrier
-  trigger_t trig_mem_q[TrigDepth];
-  logic [TrigPtrW:0] trig_wr_q;
-  logic [TrigPtrW:0] trig_rd_q;
-  logic trig_empty;
-  logic trig_pop;
-  trigger_t trig_head;
-  logic list_end;
-
-  assign trig_empty = trig_wr_q == trig_rd_q;
-  assign trig_head = trig_mem_q[trig_rd_q[TrigPtrW-1:0]];
-  assign trig_pop = state_q == LIST_IDLE && !trig_empty;
-
-  always_ff @(posedge clk) begin
-    if (arrive_valid_q) begin
-      trig_mem_q[trig_wr_q[TrigPtrW-1:0]] <= arrive_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trig_wr_q <= '0;
-      trig_rd_q <= '0;
-    end else if (flush) begin
-      trig_wr_q <= '0;
-      trig_rd_q <= '0;
-    end else begin
-      if (arrive_valid_q) begin
-        trig_wr_q <= trig_wr_q + 1'b1;
-      end
-      if (trig_pop) begin
-        trig_rd_q <= trig_rd_q + 1'b1;
-      end
-    end
-  end
-
-  // Lists of each carrier between trigger and decision
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queued_q <= '0;
-    end else if (flush) begin
-      queued_q <= '0;
-    end else begin
-      for (int c = 0; c < CARRIERS; c++) begin
-        case ({arrive_valid_q && arrive_carrier_q == CARRIER_W'(c),
-               list_end && cur_q.carrier == CARRIER_W'(c)})
-          2'b10: queued_q[c] <= queued_q[c] + 2'd1;
-          2'b01: queued_q[c] <= queued_q[c] - 2'd1;
-          default: queued_q[c] <= queued_q[c];
-        endcase
-      end
-    end
-  end
-
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_in_flight
-    assign sched_regs_in_flight[c] = release_expand_busy[c] || queued_q[c] != 2'd0;
   end
 
   // Candidate walk
@@ -286,16 +93,11 @@ module tk_sched_expand
   tk_mode_e load_mode;
   tk_mode_e mode_q;
 
-  assign load_cfg = regs_all_cfg[cur_q.carrier];
+  assign load_cfg = regs_all_cfg[list_expand_carrier];
   assign load_mode = load_cfg.mode == MODE_BCAST ? MODE_BCAST
                      : load_cfg.mode == MODE_KNOWN ? MODE_KNOWN : MODE_BLIND;
-  assign sched_regs_cand_carrier = cur_q.carrier;
+  assign sched_regs_cand_carrier = list_expand_carrier;
   assign sched_regs_cand_index = fetch_index_q;
-
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_expanding
-    assign sched_regs_expanding[c] = (state_q == LIST_LOAD || state_q == LIST_EXPAND)
-                                     && cur_q.carrier == CARRIER_W'(c);
-  end
 
   function automatic logic [SIZES-1:0] lowest_size(input logic [SIZES-1:0] mask);
     return mask & (~mask + 1'b1);
@@ -332,41 +134,26 @@ module tk_sched_expand
   assign cand_has = cand_q.valid && size_left_q != '0;
   assign size_pick = lowest_size(size_left_q);
   assign size_rest = size_left_q & ~size_pick;
-  assign walk_step = state_q == LIST_EXPAND && !walk_done_q && walk_room;
+  assign walk_step = list_expand_walk && !walk_done_q && walk_room;
   assign walk_emit = walk_step && cand_has && attempt_count_q != (ATTEMPT_W + 1)'(ATTEMPT_MAX);
   assign walk_advance = walk_step && (!cand_has || size_rest == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_q <= '0;
-      cand_index_q <= '0;
-      size_left_q <= '0;
-      cand_last_q <= 1'b0;
       fetch_index_q <= '0;
       attempt_count_q <= '0;
       too_many_q <= 1'b0;
       walk_done_q <= 1'b0;
-      mode_q <= MODE_BLIND;
     end else if (flush) begin
-      cand_q <= '0;
-      size_left_q <= '0;
-      cand_last_q <= 1'b0;
       fetch_index_q <= '0;
       attempt_count_q <= '0;
       too_many_q <= 1'b0;
       walk_done_q <= 1'b0;
-      mode_q <= MODE_BLIND;
-    end else if (state_q == LIST_LOAD) begin
-      cand_q <= regs_sched_cand;
-      cand_index_q <= '0;
-      size_left_q <= load_mode == MODE_BLIND ? regs_sched_cand.size_mask
-                     : lowest_size(regs_sched_cand.size_mask);
-      cand_last_q <= load_mode != MODE_BLIND;
+    end else if (list_expand_load) begin
       fetch_index_q <= CAND_W'(1);
       attempt_count_q <= '0;
       too_many_q <= 1'b0;
       walk_done_q <= 1'b0;
-      mode_q <= load_mode;
     end else if (walk_step) begin
       if (cand_has && !walk_emit) begin
         too_many_q <= 1'b1;
@@ -374,22 +161,44 @@ module tk_sched_expand
       end else begin
         if (walk_emit) begin
           attempt_count_q <= attempt_count_q + 1'b1;
-          size_left_q <= size_rest;
         end
         if (walk_advance) begin
           if (cand_last_q) begin
             walk_done_q <= 1'b1;
           end else begin
-            cand_q <= regs_sched_cand;
-            cand_index_q <= fetch_index_q;
-            size_left_q <= regs_sched_cand.size_mask;
-            cand_last_q <= fetch_index_q == CAND_W'(CAND_MAX - 1);
             fetch_index_q <= fetch_index_q + 1'b1;
           end
         end
       end
-    end else if (state_q == LIST_IDLE) begin
+    end else if (list_expand_idle) begin
       fetch_index_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q <= '0;
+      cand_index_q <= '0;
+      size_left_q <= '0;
+      cand_last_q <= 1'b0;
+      mode_q <= MODE_BLIND;
+    end else if (list_expand_load) begin
+      cand_q <= regs_sched_cand;
+      cand_index_q <= '0;
+      size_left_q <= load_mode == MODE_BLIND ? regs_sched_cand.size_mask
+                     : lowest_size(regs_sched_cand.size_mask);
+      cand_last_q <= load_mode != MODE_BLIND;
+      mode_q <= load_mode;
+    end else if (walk_step && !(cand_has && !walk_emit)) begin
+      if (walk_emit) begin
+        size_left_q <= size_rest;
+      end
+      if (walk_advance && !cand_last_q) begin
+        cand_q <= regs_sched_cand;
+        cand_index_q <= fetch_index_q;
+        size_left_q <= regs_sched_cand.size_mask;
+        cand_last_q <= fetch_index_q == CAND_W'(CAND_MAX - 1);
+      end
     end
   end
 
@@ -409,17 +218,22 @@ module tk_sched_expand
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       x1_valid_q <= 1'b0;
+    end else if (flush) begin
+      x1_valid_q <= 1'b0;
+    end else begin
+      x1_valid_q <= walk_emit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       x1_cand_q <= '0;
       x1_size_index_q <= '0;
       x1_first_cce_q <= '0;
       x1_al_code_q <= '0;
       x1_size_q <= '0;
       x1_rnti_mask_q <= '0;
-    end else if (flush) begin
-      x1_valid_q <= 1'b0;
-    end else begin
-      x1_valid_q <= walk_emit;
-      if (walk_emit) begin
+    end else if (walk_emit) begin
         x1_cand_q <= cand_index_q;
         x1_size_index_q <= emit_size_index;
         x1_first_cce_q <= cand_q.first_cce;
@@ -427,7 +241,6 @@ module tk_sched_expand
         x1_size_q <= cfg_q.sizes[emit_size_index];
         x1_rnti_mask_q <= mode_q == MODE_BCAST ? '0
                           : mode_q == MODE_KNOWN ? lowest_rnti(emit_rnti) : emit_rnti;
-      end
     end
   end
 
@@ -440,7 +253,7 @@ module tk_sched_expand
   pending_t x1_pending;
 
   assign x1_range_end = {1'b0, x1_first_cce_q} + 8'(al_cces(x1_al_code_q));
-  assign x1_range_limit = {cur_q.window_count, 5'd0};
+  assign x1_range_limit = {list_expand_window_count, 5'd0};
   assign x1_k = (mode_q != MODE_BCAST && x1_size_q < SizeMinDci ? {1'b0, SizeMinDci}
                  : {1'b0, x1_size_q}) + CrcLength;
   assign x1_e = CceLlrs << x1_al_code_q;
@@ -532,7 +345,7 @@ module tk_sched_expand
   assign pend_write_ready = pend_rd_q != pend_req_q && (!pend_head_valid || pred_ready);
   assign expand_mem_req = pend_write_ready;
   assign pend_pop = pend_write_ready && mem_expand_grant;
-  assign expand_mem_addr = {cur_q.carrier, 5'd0} + {1'b0, cur_q.carrier, 4'd0}
+  assign expand_mem_addr = {list_expand_carrier, 5'd0} + {1'b0, list_expand_carrier, 4'd0}
                            + {2'b0, write_index_q};
 
   always_comb begin
@@ -596,248 +409,92 @@ module tk_sched_expand
     end
   end
 
-  assign sched_fset_unpin_valid = state_q == LIST_UNPIN && pinned_map_q != '0;
+  assign sched_fset_unpin_valid = list_expand_unpin && pinned_map_q != '0;
+
+  // Note each written attempt a cycle later, off the path of the memory grant
+  logic written_q;
+  logic written_valid_q;
+  logic written_pinned_q;
+  logic [1:0] written_entry_q;
+  logic [ATTEMPT_W-1:0] written_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_index_q <= '0;
+      written_q <= 1'b0;
+      written_valid_q <= 1'b0;
+    end else if (flush) begin
+      write_index_q <= '0;
+      written_q <= 1'b0;
+      written_valid_q <= 1'b0;
+    end else begin
+      written_q <= pend_pop;
+      written_valid_q <= pend_pop && pend_head_valid;
+      if (list_expand_load) begin
+        write_index_q <= '0;
+      end else if (pend_pop) begin
+        write_index_q <= write_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_pinned_q <= 1'b0;
+      written_entry_q <= '0;
+      written_index_q <= '0;
+    end else if (pend_pop) begin
+      written_pinned_q <= pred_head.pinned;
+      written_entry_q <= pred_head.entry;
+      written_index_q <= write_index_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       valid_count_q <= '0;
       valid_map_q <= '0;
       pinned_map_q <= '0;
       entry_map_q <= '0;
     end else if (flush) begin
-      write_index_q <= '0;
       valid_count_q <= '0;
       valid_map_q <= '0;
       pinned_map_q <= '0;
       entry_map_q <= '0;
-    end else if (state_q == LIST_LOAD) begin
-      write_index_q <= '0;
+    end else if (list_expand_load) begin
       valid_count_q <= '0;
       valid_map_q <= '0;
       pinned_map_q <= '0;
-    end else if (pend_pop) begin
-      write_index_q <= write_index_q + 1'b1;
-      if (pend_head_valid) begin
-        valid_count_q <= valid_count_q + 1'b1;
-        valid_map_q[write_index_q] <= 1'b1;
-        pinned_map_q[write_index_q] <= pred_head.pinned;
-        entry_map_q[write_index_q] <= pred_head.entry;
-      end
+    end else if (written_valid_q) begin
+      valid_count_q <= valid_count_q + 1'b1;
+      valid_map_q[written_index_q] <= 1'b1;
+      pinned_map_q[written_index_q] <= written_pinned_q;
+      entry_map_q[written_index_q] <= written_entry_q;
     end else if (sched_fset_unpin_valid) begin
       pinned_map_q <= pinned_map_q & ~unpin_pick;
-    end else if (state_q == LIST_IDLE) begin
+    end else if (list_expand_idle) begin
       pinned_map_q <= '0;
     end
   end
 
-  // List sequence
-  logic drained;
-  logic plan_admit;
-  logic plan_reject;
-  tk_reason_e plan_reason;
-  logic notify_unpin;
-
-  assign drained = walk_done_q && !x1_valid_q && pend_count == '0;
-  assign plan_admit = state_q == LIST_PLAN && plan_expand_done && !plan_expand_miss
-                      && !release_expand_overlap;
-  assign plan_reject = state_q == LIST_PLAN && plan_expand_done && !plan_admit;
-  assign plan_reason = plan_expand_miss ? REJECT_DEADLINE : REJECT_WINDOW;
-  assign notify_unpin = pinned_map_q != '0;
-  assign list_end = plan_admit || state_q == LIST_NOTIFY;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= LIST_IDLE;
-      cur_q <= '0;
-      cfg_q <= '0;
-      reason_q <= REASON_NONE;
-      gap_used_q <= 1'b0;
-    end else if (flush) begin
-      state_q <= LIST_IDLE;
-      cur_q <= '0;
-      reason_q <= REASON_NONE;
-      gap_used_q <= 1'b0;
-    end else begin
-      case (state_q)
-        LIST_IDLE: begin
-          if (trig_pop) begin
-            cur_q <= trig_head;
-            reason_q <= trig_head.reason;
-            gap_used_q <= 1'b0;
-            state_q <= trig_head.reason == REASON_NONE ? LIST_LOAD : LIST_REJECT;
-          end
-        end
-        LIST_LOAD: begin
-          cfg_q <= load_cfg;
-          state_q <= LIST_EXPAND;
-        end
-        LIST_EXPAND: begin
-          if (walk_done_q) begin
-            state_q <= LIST_DRAIN;
-          end
-        end
-        LIST_DRAIN: begin
-          if (drained) begin
-            if (too_many_q) begin
-              reason_q <= REJECT_TOO_MANY;
-              state_q <= LIST_REJECT;
-            end else if (attempt_count_q == '0) begin
-              reason_q <= REJECT_EMPTY;
-              state_q <= LIST_REJECT;
-            end else begin
-              state_q <= LIST_PLAN;
-            end
-          end
-        end
-        LIST_PLAN: begin
-          if (plan_admit) begin
-            state_q <= LIST_IDLE;
-          end else if (plan_reject) begin
-            reason_q <= plan_reason;
-            state_q <= LIST_REJECT;
-          end
-        end
-        LIST_REJECT: begin
-          if (release_expand_reject_waiting[cur_q.carrier]) begin
-            state_q <= LIST_NOTIFY;
-          end else begin
-            state_q <= LIST_GAP;
-          end
-        end
-        LIST_GAP: begin
-          if (release_expand_gap_done) begin
-            gap_used_q <= 1'b1;
-            state_q <= LIST_NOTIFY;
-          end
-        end
-        LIST_NOTIFY: begin
-          state_q <= notify_unpin ? LIST_UNPIN : LIST_IDLE;
-        end
-        LIST_UNPIN: begin
-          if (pinned_map_q == '0) begin
-            state_q <= LIST_IDLE;
-          end
-        end
-        default: begin
-          state_q <= LIST_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Planner and window checks
-  logic drain_to_plan;
-
-  assign drain_to_plan = state_q == LIST_DRAIN && drained && !too_many_q
-                         && attempt_count_q != '0;
-  assign expand_plan_start = drain_to_plan;
-  assign expand_plan_count = valid_count_q;
-  assign expand_plan_valid_map = valid_map_q;
-  assign expand_plan_deadline = cur_q.deadline;
-  assign expand_plan_carrier = cur_q.carrier;
-  assign expand_plan_commit = plan_admit;
-  assign expand_release_query_valid = drain_to_plan;
-  assign expand_release_query_deadline = cur_q.deadline;
-  assign expand_release_query_count = attempt_count_q;
-  assign expand_release_gap_valid = state_q == LIST_REJECT
-                                    && !release_expand_reject_waiting[cur_q.carrier];
-  assign expand_release_gap_deadline = cur_q.deadline;
-  assign expand_release_gap_seen = cur_q.seen;
-  assign expand_release_insert_list = plan_admit;
-  assign expand_release_insert_reject = state_q == LIST_NOTIFY && gap_used_q;
-  assign expand_release_carrier = cur_q.carrier;
-
-  // List context
-  tk_list_ctx_t ctx;
-
-  assign ctx = '{
-    mode: mode_q,
-    list_log: cfg_q.list_log,
-    early_term: cfg_q.early_term,
-    deadline: cur_q.deadline,
-    threshold: cfg_q.threshold,
-    rnti_enable: cfg_q.rnti_enable,
-    rnti: cfg_q.rnti,
-    timestamp: cur_q.timestamp,
-    attempt_count: attempt_count_q
-  };
-
-  assign expand_dispatch_admit = plan_admit && valid_count_q != '0;
-  assign expand_dispatch_carrier = cur_q.carrier;
-  assign expand_dispatch_valid_map = valid_map_q;
-  assign expand_dispatch_core_map = plan_expand_core_map;
-  assign expand_dispatch_ctx = ctx;
-  assign expand_dispatch_bank = cur_q.bank;
-  assign expand_dispatch_window_base = cur_q.window_base;
-
-  // Events to tk_out and the registers
-  logic notify;
-
-  assign notify = state_q == LIST_NOTIFY;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_out_ctx_valid <= 1'b0;
-      sched_out_ctx_carrier <= '0;
-      sched_out_ctx <= '0;
-      sched_out_reject_valid <= 1'b0;
-      sched_out_reject_carrier <= '0;
-      sched_out_reject_reason <= REASON_NONE;
-      sched_out_reject_timestamp <= '0;
-      sched_out_reject_list_log <= '0;
-      sched_regs_reject <= '0;
-    end else if (flush) begin
-      sched_out_ctx_valid <= 1'b0;
-      sched_out_reject_valid <= 1'b0;
-      sched_regs_reject <= '0;
-    end else begin
-      sched_out_ctx_valid <= plan_admit;
-      if (plan_admit) begin
-        sched_out_ctx_carrier <= cur_q.carrier;
-        sched_out_ctx <= ctx;
-      end
-      sched_out_reject_valid <= notify;
-      sched_regs_reject <= '0;
-      if (notify) begin
-        sched_out_reject_carrier <= cur_q.carrier;
-        sched_out_reject_reason <= reason_q;
-        sched_out_reject_timestamp <= cur_q.timestamp;
-        sched_out_reject_list_log <= cur_q.list_log;
-        sched_regs_reject[cur_q.carrier] <= 1'b1;
-      end
-    end
-  end
-
-  // List-done requests, held until the merge takes them
-  logic done_now;
-
-  assign done_now = notify || (plan_admit && valid_count_q == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expand_top_done_req <= 1'b0;
-      expand_top_done_carrier <= '0;
-      expand_top_done_bank <= 1'b0;
-    end else if (flush) begin
-      expand_top_done_req <= 1'b0;
-    end else if (done_now) begin
-      expand_top_done_req <= 1'b1;
-      expand_top_done_carrier <= cur_q.carrier;
-      expand_top_done_bank <= cur_q.bank;
-    end else if (top_expand_done_ack) begin
-      expand_top_done_req <= 1'b0;
-    end
-  end
+  // Results for the list sequence
+  assign expand_list_walk_done = walk_done_q;
+  assign expand_list_drained = walk_done_q && !x1_valid_q && pend_count == '0 && !written_q;
+  assign expand_list_too_many = too_many_q;
+  assign expand_list_attempt_count = attempt_count_q;
+  assign expand_list_valid_count = valid_count_q;
+  assign expand_list_valid_map = valid_map_q;
+  assign expand_list_pinned = pinned_map_q != '0;
+  assign expand_list_mode = mode_q;
+  assign expand_list_cfg = cfg_q;
 
   // Fields read elsewhere or not at all
   logic unused_fields;
 
-  assign unused_fields = ^{cfg_q.enable, cfg_q.mode, cfg_q.window_base, cfg_q.window_count,
-                           cfg_q.deadline_offset, cfg_q.sizes, cand_q.reserved,
-                           cand_q.reserved_al, cand_q.size_mask, arrive_cfg.enable,
-                           arrive_cfg.mode, arrive_cfg.early_term, arrive_cfg.threshold,
-                           arrive_cfg.sizes, arrive_cfg.rnti_enable, arrive_cfg.rnti,
-                           load_cfg.enable, cur_q.reason};
+  assign unused_fields = ^{cand_q.reserved, cand_q.reserved_al, cand_q.size_mask,
+                           load_cfg.enable, load_cfg.list_log, load_cfg.early_term,
+                           load_cfg.window_base, load_cfg.window_count,
+                           load_cfg.deadline_offset, load_cfg.threshold, load_cfg.sizes,
+                           load_cfg.rnti_enable, load_cfg.rnti};
 
 endmodule : tk_sched_expand

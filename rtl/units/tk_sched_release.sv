@@ -7,19 +7,19 @@ module tk_sched_release
   input  logic                             rst_n,
   input  logic                             flush,
   input  logic [CYCLE_W-1:0]               now,
-  input  logic                             expand_release_query_valid,
-  input  logic [CYCLE_W-1:0]               expand_release_query_deadline,
-  input  logic [ATTEMPT_W:0]               expand_release_query_count,
-  input  logic                             expand_release_gap_valid,
-  input  logic [CYCLE_W-1:0]               expand_release_gap_deadline,
-  input  logic                             expand_release_gap_seen,
-  input  logic                             expand_release_insert_list,
-  input  logic                             expand_release_insert_reject,
-  input  logic [CARRIER_W-1:0]             expand_release_carrier,
-  output logic                             release_expand_overlap,
-  output logic                             release_expand_gap_done,
-  output logic [CARRIERS-1:0]              release_expand_busy,
-  output logic [CARRIERS-1:0]              release_expand_reject_waiting,
+  input  logic                             list_release_query_valid,
+  input  logic [CYCLE_W-1:0]               list_release_query_deadline,
+  input  logic [ATTEMPT_W:0]               list_release_query_count,
+  input  logic                             list_release_gap_valid,
+  input  logic [CYCLE_W-1:0]               list_release_gap_deadline,
+  input  logic                             list_release_gap_seen,
+  input  logic                             list_release_insert_list,
+  input  logic                             list_release_insert_reject,
+  input  logic [CARRIER_W-1:0]             list_release_carrier,
+  output logic                             release_list_overlap,
+  output logic                             release_list_gap_done,
+  output logic [CARRIERS-1:0]              release_list_busy,
+  output logic [CARRIERS-1:0]              release_list_reject_waiting,
   output logic                             release_mem_req,
   output logic [STORE_ADDR_W-1:0]          release_mem_addr,
   input  logic                             mem_release_grant,
@@ -40,6 +40,8 @@ module tk_sched_release
   localparam int unsigned Slots = 2 * CARRIERS;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned LenW = ATTEMPT_W + 4;
+  localparam int unsigned Depth = 4;
+  localparam int unsigned CountW = $clog2(Depth + 1);
   localparam logic [CYCLE_W-1:0] RecordCycles = RECORD_BEATS;
   localparam logic [CYCLE_W-1:0] ReleaseLead = RELEASE_LEAD;
   localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
@@ -52,16 +54,24 @@ module tk_sched_release
     GAP_SELECT
   } gap_state_e;
 
+  // Prepared release command
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [ATTEMPT_W-1:0] attempt;
+    logic last;
+    logic [CYCLE_W-1:0] cycle;
+    tk_attempt_t fields;
+  } command_t;
+
   function automatic logic is_before(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
     return $signed(a - b) < 0;
   endfunction
 
-  // Window table
+  // Window table, each window held until its end and valid until its last command
+  logic [Slots-1:0] held_q;
   logic [Slots-1:0] valid_q;
   logic [Slots-1:0][CYCLE_W-1:0] start_q;
   logic [Slots-1:0][CYCLE_W-1:0] end_q;
-  logic [Slots-1:0][CYCLE_W-1:0] time_q;
-  logic [Slots-1:0][ATTEMPT_W-1:0] attempt_q;
   logic [Slots-1:0][ATTEMPT_W:0] count_q;
 
   // Admission query
@@ -77,21 +87,21 @@ module tk_sched_release
       query_length_q <= '0;
       query_end_q <= '0;
       query_count_q <= '0;
-      release_expand_overlap <= 1'b0;
+      release_list_overlap <= 1'b0;
     end else begin
-      if (expand_release_query_valid) begin
-        query_start_q <= expand_release_query_deadline;
-        query_length_q <= LenW'({expand_release_query_count, 2'b00})
-                          + LenW'(expand_release_query_count);
-        query_count_q <= expand_release_query_count;
+      if (list_release_query_valid) begin
+        query_start_q <= list_release_query_deadline;
+        query_length_q <= LenW'({list_release_query_count, 2'b00})
+                          + LenW'(list_release_query_count);
+        query_count_q <= list_release_query_count;
       end
       query_end_q <= query_start_q + CYCLE_W'(query_length_q);
-      release_expand_overlap <= query_hit != '0;
+      release_list_overlap <= query_hit != '0;
     end
   end
 
   for (genvar i = 0; i < Slots; i++) begin : g_query
-    assign query_hit[i] = valid_q[i] && is_before(query_start_q, end_q[i])
+    assign query_hit[i] = held_q[i] && is_before(query_start_q, end_q[i])
                           && is_before(start_q[i], query_end_q);
   end
 
@@ -115,55 +125,31 @@ module tk_sched_release
     end
   end
 
-  assign release_expand_gap_done = gap_state_q == GAP_SELECT && gap_hit_q == '0;
+  assign release_list_gap_done = gap_state_q == GAP_SELECT && gap_hit_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_state_q <= GAP_IDLE;
-      gap_lead_q <= '0;
-      gap_deadline_q <= '0;
-      gap_seen_q <= 1'b0;
-      gap_start_q <= '0;
-      gap_end_q <= '0;
-      gap_below_end_q <= '0;
-      gap_hit_q <= '0;
     end else if (flush) begin
       gap_state_q <= GAP_IDLE;
     end else begin
       case (gap_state_q)
         GAP_IDLE: begin
-          if (expand_release_gap_valid) begin
-            gap_lead_q <= now + ReleaseLead;
-            gap_deadline_q <= expand_release_gap_deadline;
-            gap_seen_q <= expand_release_gap_seen;
+          if (list_release_gap_valid) begin
             gap_state_q <= GAP_BASE;
           end
         end
         GAP_BASE: begin
-          gap_start_q <= gap_seen_q && is_before(gap_lead_q, gap_deadline_q) ? gap_deadline_q
-                         : gap_lead_q;
           gap_state_q <= GAP_ADD;
         end
         GAP_ADD: begin
-          gap_end_q <= gap_start_q + RecordCycles;
-          for (int i = 0; i < Slots; i++) begin
-            gap_below_end_q[i] <= is_before(gap_start_q, end_q[i]);
-          end
           gap_state_q <= GAP_COMPARE;
         end
         GAP_COMPARE: begin
-          for (int i = 0; i < Slots; i++) begin
-            gap_hit_q[i] <= valid_q[i] && gap_below_end_q[i] && is_before(start_q[i], gap_end_q);
-          end
           gap_state_q <= GAP_SELECT;
         end
         GAP_SELECT: begin
-          if (gap_hit_q == '0) begin
-            gap_state_q <= GAP_IDLE;
-          end else begin
-            gap_start_q <= gap_jump;
-            gap_state_q <= GAP_ADD;
-          end
+          gap_state_q <= gap_hit_q == '0 ? GAP_IDLE : GAP_ADD;
         end
         default: begin
           gap_state_q <= GAP_IDLE;
@@ -172,208 +158,385 @@ module tk_sched_release
     end
   end
 
-  // Window order by start, registered pairwise
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_lead_q <= '0;
+      gap_deadline_q <= '0;
+      gap_seen_q <= 1'b0;
+      gap_start_q <= '0;
+      gap_end_q <= '0;
+      gap_below_end_q <= '0;
+      gap_hit_q <= '0;
+    end else begin
+      case (gap_state_q)
+        GAP_IDLE: begin
+          if (list_release_gap_valid) begin
+            gap_lead_q <= now + ReleaseLead;
+            gap_deadline_q <= list_release_gap_deadline;
+            gap_seen_q <= list_release_gap_seen;
+          end
+        end
+        GAP_BASE: begin
+          gap_start_q <= gap_seen_q && is_before(gap_lead_q, gap_deadline_q) ? gap_deadline_q
+                         : gap_lead_q;
+        end
+        GAP_ADD: begin
+          gap_end_q <= gap_start_q + RecordCycles;
+          for (int i = 0; i < Slots; i++) begin
+            gap_below_end_q[i] <= is_before(gap_start_q, end_q[i]);
+          end
+        end
+        GAP_COMPARE: begin
+          for (int i = 0; i < Slots; i++) begin
+            gap_hit_q[i] <= held_q[i] && gap_below_end_q[i] && is_before(start_q[i], gap_end_q);
+          end
+        end
+        GAP_SELECT: begin
+          if (gap_hit_q != '0) begin
+            gap_start_q <= gap_jump;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Compare the next window to insert with the table a cycle ahead of its insertion. Its start
+  // is settled by then and the table only changes at insertions.
+  logic reject_next_q;
+  logic [CYCLE_W-1:0] insert_start;
+  logic [Slots-1:0] before_q;
+
+  assign insert_start = reject_next_q ? gap_start_q : query_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_next_q <= 1'b0;
+      before_q <= '0;
+    end else begin
+      if (list_release_query_valid) begin
+        reject_next_q <= 1'b0;
+      end else if (list_release_gap_valid) begin
+        reject_next_q <= 1'b1;
+      end
+      for (int i = 0; i < Slots; i++) begin
+        before_q[i] <= is_before(insert_start, start_q[i]);
+      end
+    end
+  end
+
+  // Insertion
+  logic insert;
+  logic [SlotW-1:0] insert_slot;
+  logic [CYCLE_W-1:0] insert_end;
+  logic [ATTEMPT_W:0] insert_count;
+  logic [Slots-1:0] later_slots;
+
+  assign insert = list_release_insert_list || list_release_insert_reject;
+  assign insert_slot = {list_release_insert_reject, list_release_carrier};
+  assign insert_end = list_release_insert_reject ? gap_end_q : query_end_q;
+  assign insert_count = list_release_insert_reject ? (ATTEMPT_W + 1)'(1) : query_count_q;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_later
+    assign later_slots[i] = insert && before_q[i] && valid_q[i] && insert_slot != SlotW'(i);
+  end
+
+  // Window order, written pairwise at each insertion
   logic [Slots-1:0][Slots-1:0] earlier_q;
-  logic [Slots-1:0] first;
-  logic [SlotW-1:0] pick;
-  logic pick_valid;
-  logic stale_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       earlier_q <= '0;
-    end else begin
+    end else if (insert) begin
       for (int i = 0; i < Slots; i++) begin
-        for (int j = 0; j < Slots; j++) begin
-          earlier_q[i][j] <= i < j ? is_before(start_q[i], start_q[j])
-                             : i > j ? !is_before(start_q[j], start_q[i]) : 1'b1;
+        if (insert_slot != SlotW'(i)) begin
+          earlier_q[insert_slot][i] <= before_q[i];
+          earlier_q[i][insert_slot] <= !before_q[i];
         end
       end
     end
   end
 
+  // Prepared commands, head first
+  command_t fifo_q[Depth];
+  logic [CountW-1:0] fifo_count_q;
+  command_t head;
+  logic head_valid;
+  logic [CYCLE_W-1:0] now_prep_q;
+  logic present;
+  logic fire;
+  logic remove;
+
+  assign head = fifo_q[0];
+  assign head_valid = fifo_count_q != '0;
+  assign present = head_valid && !is_before(now_prep_q, head.cycle);
+  assign fire = present && out_sched_release_ready;
+  assign remove = fire && head.last;
+
+  assign sched_out_release_valid = present;
+  assign sched_out_release_carrier = head.slot[CARRIER_W-1:0];
+  assign sched_out_release_attempt = head.attempt;
+  assign sched_out_release_fields = head.fields;
+  assign sched_out_release_last = head.last;
+  assign sched_out_release_reject = head.slot[SlotW-1];
+  assign sched_out_release_cycle = head.cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_prep_q <= OutPrep;
+    end else begin
+      now_prep_q <= now + OutPrep + 1'b1;
+    end
+  end
+
+  // Pick the earliest window with a command left to prepare
+  logic [Slots-1:0] prep_open_q;
+  logic [Slots-1:0][ATTEMPT_W-1:0] prep_attempt_q;
+  logic [Slots-1:0] first;
+  logic [CARRIERS-1:0][STORE_ADDR_W-1:0] prep_addr;
+  logic pick_any;
+  logic pick_reject;
+  logic [SlotW-1:0] pick_slot;
+  logic [ATTEMPT_W-1:0] pick_attempt;
+  logic pick_last;
+  logic room;
+  logic prepare;
+  logic p1_valid_q;
+  command_t p1_q;
+  logic [CYCLE_W-1:0] pick_start;
+  logic [CYCLE_W-1:0] p1_start_q;
+  logic [LenW-1:0] p1_offset_q;
+
   always_comb begin
-    pick = '0;
     for (int i = 0; i < Slots; i++) begin
-      first[i] = valid_q[i];
+      first[i] = prep_open_q[i];
       for (int j = 0; j < Slots; j++) begin
-        if (j != i && valid_q[j] && !earlier_q[i][j]) begin
+        if (j != i && prep_open_q[j] && !earlier_q[i][j]) begin
           first[i] = 1'b0;
         end
       end
     end
-    for (int i = Slots - 1; i >= 0; i--) begin
+  end
+
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_addr
+    assign prep_addr[c] = STORE_ADDR_W'(c * ATTEMPT_MAX) + STORE_ADDR_W'(prep_attempt_q[c]);
+  end
+
+  always_comb begin
+    pick_slot = '0;
+    pick_attempt = '0;
+    pick_start = '0;
+    pick_last = 1'b0;
+    release_mem_addr = '0;
+    for (int i = 0; i < Slots; i++) begin
       if (first[i]) begin
-        pick = SlotW'(i);
+        pick_slot |= SlotW'(i);
+        pick_attempt |= prep_attempt_q[i];
+        pick_start |= start_q[i];
+        pick_last |= {1'b0, prep_attempt_q[i]} + 1'b1 == count_q[i];
+      end
+    end
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (first[c]) begin
+        release_mem_addr |= prep_addr[c];
       end
     end
   end
 
-  assign pick_valid = first != '0 && !stale_q;
-
-  // Command preparation
-  logic cmd_valid_q;
-  logic read_wait_q;
-  logic [SlotW-1:0] cmd_slot_q;
-  logic [CYCLE_W-1:0] cmd_due_q;
-  logic present;
-  logic fire;
-  logic remove;
-  logic insert;
-  logic prepare;
-  logic pick_reject;
-  logic [CARRIER_W-1:0] pick_carrier;
-
-  assign insert = expand_release_insert_list || expand_release_insert_reject;
-  assign present = cmd_valid_q && !is_before(now, cmd_due_q);
-  assign fire = present && out_sched_release_ready;
-  assign remove = fire && sched_out_release_last;
-  assign pick_reject = pick[SlotW-1];
-  assign pick_carrier = pick[CARRIER_W-1:0];
-  assign prepare = !cmd_valid_q && !read_wait_q && pick_valid && !insert;
-  assign release_mem_req = prepare && !pick_reject;
-  assign release_mem_addr = {pick_carrier, 5'd0} + {1'b0, pick_carrier, 4'd0}
-                            + {2'b0, attempt_q[pick]};
-  assign sched_out_release_valid = present;
+  // Skip the cycle of an insertion, whose order is not yet in the table
+  assign pick_any = first != '0;
+  assign pick_reject = first[Slots-1:CARRIERS] != '0;
+  assign room = {1'b0, fifo_count_q} + (CountW + 1)'(p1_valid_q) < (CountW + 1)'(Depth);
+  assign release_mem_req = pick_any && !pick_reject && room && !insert;
+  assign prepare = pick_any && room && !insert && (pick_reject || mem_release_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_valid_q <= 1'b0;
-      read_wait_q <= 1'b0;
-      cmd_slot_q <= '0;
-      cmd_due_q <= '0;
-      stale_q <= 1'b0;
-      sched_out_release_carrier <= '0;
-      sched_out_release_attempt <= '0;
-      sched_out_release_fields <= '0;
-      sched_out_release_last <= 1'b0;
-      sched_out_release_reject <= 1'b0;
-      sched_out_release_cycle <= '0;
+      p1_valid_q <= 1'b0;
     end else if (flush) begin
-      cmd_valid_q <= 1'b0;
-      read_wait_q <= 1'b0;
-      stale_q <= 1'b0;
+      p1_valid_q <= 1'b0;
     end else begin
-      stale_q <= insert || remove;
-      if (fire) begin
-        cmd_valid_q <= 1'b0;
-      end else if (insert && !present) begin
-        cmd_valid_q <= 1'b0;
-        read_wait_q <= 1'b0;
-      end else if (read_wait_q) begin
-        read_wait_q <= 1'b0;
-        cmd_valid_q <= 1'b1;
-        sched_out_release_fields <= mem_release_attempt;
-      end else if (prepare && (pick_reject || mem_release_grant)) begin
-        read_wait_q <= !pick_reject;
-        cmd_valid_q <= pick_reject;
-        cmd_slot_q <= pick;
-        cmd_due_q <= time_q[pick] - OutPrep;
-        sched_out_release_carrier <= pick_carrier;
-        sched_out_release_attempt <= attempt_q[pick];
-        sched_out_release_fields <= '0;
-        sched_out_release_last <= pick_reject
-                                  || {1'b0, attempt_q[pick]} + 1'b1 == count_q[pick];
-        sched_out_release_reject <= pick_reject;
-        sched_out_release_cycle <= time_q[pick];
+      p1_valid_q <= prepare;
+    end
+  end
+
+  // Place record j of a window at its start plus 5 j
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_q <= '0;
+      p1_start_q <= '0;
+      p1_offset_q <= '0;
+    end else if (prepare) begin
+      p1_start_q <= pick_start;
+      p1_offset_q <= LenW'({pick_attempt, 2'b00}) + LenW'(pick_attempt);
+      p1_q.slot <= pick_slot;
+      p1_q.attempt <= pick_attempt;
+      p1_q.last <= pick_last;
+    end
+  end
+
+  // Drop the prepared commands of windows that come after an inserted one. They form the tail
+  // of the queue, and a command already presented stays so that the handshake holds.
+  logic [Depth-1:0] keep;
+  logic [CountW-1:0] kept;
+  logic [CountW-1:0] base_count;
+  logic [CountW-1:0] pop_count;
+  logic push;
+  command_t push_entry;
+
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    kept = '0;
+    for (int i = 0; i < Depth; i++) begin
+      keep[i] = !later_slots[fifo_q[i].slot] || (i == 0 && present);
+      run = run && keep[i] && CountW'(i) < fifo_count_q;
+      if (run) begin
+        kept = CountW'(i + 1);
       end
     end
   end
 
-  // Table updates
-  logic [SlotW-1:0] insert_slot;
+  assign base_count = insert ? kept : fifo_count_q;
+  assign pop_count = base_count - CountW'(fire);
+  assign push = p1_valid_q && !later_slots[p1_q.slot];
 
-  assign insert_slot = {expand_release_insert_reject, expand_release_carrier};
+  always_comb begin
+    push_entry = p1_q;
+    push_entry.cycle = p1_start_q + CYCLE_W'(p1_offset_q);
+    push_entry.fields = p1_q.slot[SlotW-1] ? '0 : mem_release_attempt;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
-      start_q <= '0;
-      end_q <= '0;
-      time_q <= '0;
-      attempt_q <= '0;
-      count_q <= '0;
+      fifo_count_q <= '0;
     end else if (flush) begin
-      valid_q <= '0;
+      fifo_count_q <= '0;
     end else begin
-      if (fire) begin
-        if (sched_out_release_last) begin
-          valid_q[cmd_slot_q] <= 1'b0;
+      fifo_count_q <= pop_count + CountW'(push);
+    end
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : g_fifo
+    command_t behind;
+
+    if (i < Depth - 1) begin : g_shift
+      assign behind = fifo_q[i+1];
+    end else begin : g_end
+      assign behind = fifo_q[i];
+    end
+
+    always_ff @(posedge clk) begin
+      if (push && pop_count == CountW'(i)) begin
+        fifo_q[i] <= push_entry;
+      end else if (fire) begin
+        fifo_q[i] <= behind;
+      end
+    end
+  end
+
+  // Table updates, with the window flags apart from the data they qualify
+  logic [Slots-1:0][ATTEMPT_W-1:0] issue_attempt_q;
+  logic [Slots-1:0] head_here;
+  logic [Slots-1:0] fire_here;
+  logic [Slots-1:0] insert_here;
+  logic [Slots-1:0] prepare_here;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    assign head_here[i] = present && head.slot == SlotW'(i);
+    assign fire_here[i] = fire && head.slot == SlotW'(i);
+    assign insert_here[i] = insert && insert_slot == SlotW'(i);
+    assign prepare_here[i] = prepare && first[i];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      valid_q <= '0;
+      prep_open_q <= '0;
+    end else if (flush) begin
+      held_q <= '0;
+      valid_q <= '0;
+      prep_open_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (insert_here[i]) begin
+          held_q[i] <= 1'b1;
+          valid_q[i] <= 1'b1;
+          prep_open_q[i] <= 1'b1;
         end else begin
-          time_q[cmd_slot_q] <= time_q[cmd_slot_q] + RecordCycles;
-          attempt_q[cmd_slot_q] <= attempt_q[cmd_slot_q] + 1'b1;
+          if (end_q[i] == now) begin
+            held_q[i] <= 1'b0;
+          end
+          if (fire_here[i] && head.last) begin
+            valid_q[i] <= 1'b0;
+          end
+          if (later_slots[i]) begin
+            prep_open_q[i] <= !(head_here[i] && head.last);
+          end else if (prepare_here[i]) begin
+            prep_open_q[i] <= !pick_last;
+          end
         end
       end
-      if (expand_release_insert_list) begin
-        valid_q[insert_slot] <= 1'b1;
-        start_q[insert_slot] <= query_start_q;
-        end_q[insert_slot] <= query_end_q;
-        time_q[insert_slot] <= query_start_q;
-        attempt_q[insert_slot] <= '0;
-        count_q[insert_slot] <= query_count_q;
-      end else if (expand_release_insert_reject) begin
-        valid_q[insert_slot] <= 1'b1;
-        start_q[insert_slot] <= gap_start_q;
-        end_q[insert_slot] <= gap_end_q;
-        time_q[insert_slot] <= gap_start_q;
-        attempt_q[insert_slot] <= '0;
-        count_q[insert_slot] <= (ATTEMPT_W + 1)'(1);
+    end
+  end
+
+  // Step the issue cursor, and the preparation cursor or return it to the first command not
+  // presented
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+      end_q <= '0;
+      count_q <= '0;
+      issue_attempt_q <= '0;
+      prep_attempt_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (insert_here[i]) begin
+          start_q[i] <= insert_start;
+          end_q[i] <= insert_end;
+          count_q[i] <= insert_count;
+          issue_attempt_q[i] <= '0;
+          prep_attempt_q[i] <= '0;
+        end else begin
+          if (fire_here[i]) begin
+            issue_attempt_q[i] <= issue_attempt_q[i] + 1'b1;
+          end
+          if (later_slots[i]) begin
+            prep_attempt_q[i] <= issue_attempt_q[i] + ATTEMPT_W'(head_here[i]);
+          end else if (prepare_here[i]) begin
+            prep_attempt_q[i] <= prep_attempt_q[i] + 1'b1;
+          end
+        end
       end
     end
   end
 
-  // Issued lists and rejections until tk_out reports their last beat
-  logic [CARRIERS-1:0][1:0] issued_count_q;
-  logic [CARRIERS-1:0][1:0] issued_reject_q;
+  // Admitted lists until tk_out reports their last beat
+  logic [CARRIERS-1:0] list_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_count_q <= '0;
-      issued_reject_q <= '0;
+      list_open_q <= '0;
     end else if (flush) begin
-      issued_count_q <= '0;
-      issued_reject_q <= '0;
+      list_open_q <= '0;
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
-        logic push;
-        logic pop;
-        push = remove && sched_out_release_carrier == CARRIER_W'(c);
-        pop = out_sched_list_done_valid && out_sched_list_done_carrier == CARRIER_W'(c);
-        case ({push, pop})
-          2'b10: begin
-            issued_reject_q[c][issued_count_q[c][0]] <= sched_out_release_reject;
-            issued_count_q[c] <= issued_count_q[c] + 2'd1;
-          end
-          2'b01: begin
-            issued_reject_q[c] <= {1'b0, issued_reject_q[c][1]};
-            issued_count_q[c] <= issued_count_q[c] - 2'd1;
-          end
-          2'b11: begin
-            if (issued_count_q[c] == 2'd1) begin
-              issued_reject_q[c][0] <= sched_out_release_reject;
-            end else begin
-              issued_reject_q[c] <= {sched_out_release_reject, issued_reject_q[c][1]};
-            end
-          end
-          default: begin
-          end
-        endcase
+        if (list_release_insert_list && list_release_carrier == CARRIER_W'(c)) begin
+          list_open_q[c] <= 1'b1;
+        end else if (out_sched_list_done_valid && out_sched_list_done_carrier == CARRIER_W'(c)) begin
+          list_open_q[c] <= 1'b0;
+        end
       end
     end
   end
 
+  // A rejection record waits until its command is taken
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
-    logic pop_now;
-    logic reject_issued;
-
-    assign pop_now = out_sched_list_done_valid && out_sched_list_done_carrier == CARRIER_W'(c);
-    assign reject_issued = pop_now
-                           ? issued_count_q[c] == 2'd2 && issued_reject_q[c][1]
-                           : (issued_count_q[c] != 2'd0 && issued_reject_q[c][0])
-                             || (issued_count_q[c] == 2'd2 && issued_reject_q[c][1]);
-    assign release_expand_busy[c] = valid_q[c] || valid_q[CARRIERS+c]
-                                    || issued_count_q[c] != 2'd0;
-    assign release_expand_reject_waiting[c] = valid_q[CARRIERS+c] || reject_issued;
+    assign release_list_busy[c] = list_open_q[c];
+    assign release_list_reject_waiting[c] = valid_q[CARRIERS+c]
+                                            && !(remove && head.slot == SlotW'(CARRIERS + c));
   end
 
 endmodule : tk_sched_release

@@ -76,7 +76,7 @@ module tk_top
   logic [CARRIER_W-1:0]               sched_llrbuf_done_carrier;
   logic                               sched_llrbuf_done_bank;
   logic [CARRIERS-1:0]                llrbuf_regs_overrun;
-  logic [CARRIERS-1:0]                llrbuf_regs_input_error;
+  logic [CARRIERS-1:0][1:0]           llrbuf_regs_input_error;
   logic [CARRIERS-1:0]                llrbuf_regs_write_bank;
   logic                               rrec_llrbuf_rd_valid;
   logic                               rrec_llrbuf_rd_bank;
@@ -119,7 +119,7 @@ module tk_top
   // Cores
   logic [CORES-1:0]                   sched_core_start_valid;
   logic [CORES-1:0]                   core_sched_start_ready;
-  tk_core_job_t                       sched_core_job;
+  tk_core_job_t [CORES-1:0]           sched_core_job;
   logic [CORES-1:0]                   core_sched_busy;
   logic [CORES-1:0]                   core_out_done_valid;
   tk_core_result_t [CORES-1:0]        core_out_result;
@@ -359,7 +359,7 @@ module tk_top
       .flush                  (regs_all_flush),
       .sched_core_start_valid (sched_core_start_valid[core]),
       .core_sched_start_ready (core_sched_start_ready[core]),
-      .sched_core_job         (sched_core_job),
+      .sched_core_job         (sched_core_job[core]),
       .rrec_core_wr_valid     (rrec_core_wr_valid[core]),
       .rrec_core_wr_row       (rrec_core_wr_row),
       .rrec_core_wr_data      (rrec_core_wr_data),
