@@ -19,10 +19,14 @@ CARRIERS = 4
 CANDIDATES = 48
 ATTEMPT_MAX = 48
 OUT_PREP = 8
+DISPATCH_LEAD = 4
 ENTRIES = 4
 
 # List-done of a list that needs no read, and after the last read otherwise
 DONE_PROMPT = 4
+
+# Cycles for the in-flight flag to follow a rejection or the output unit's list-done
+FLAG_LAG = 2
 
 # Only for diagnosis: lets later checks run past a start that is late by a few cycles
 START_SLACK = int(os.environ.get("TK_START_SLACK", 0))
@@ -47,6 +51,7 @@ RREC_FIELDS = [("core", 1), ("bank", 1), ("window_base", 2), ("first_cce", 7), (
                ("code_log", 4), ("rm_mode", 2), ("e", 11)]
 JOB_FIELDS = [("carrier", 2), ("attempt", 6), ("mode", 2), ("list_log", 2), ("early_term", 1),
               ("rnti_mask", 8), ("rnti", 128), ("predicted", 14)]
+JOB_W = sum(w for _, w in JOB_FIELDS)
 
 
 def width(fields):
@@ -261,7 +266,7 @@ class Bench:
     # -- state
 
     def reset_state(self):
-        self.plan = Plan()
+        self.plan = Plan(keep_core_started=True)
         self.lists = []
         self.slot_seen = False
         self.slot_cycle = 0
@@ -275,6 +280,10 @@ class Bench:
         self.core_last = [None, None]
         self.releases = []
         self.release_last_handshake = None
+        self.release_log = []
+        self.started_plans = 0
+        self.pending_core_plans = 0
+        self.flag_wrong = [None] * CARRIERS
         self.ready_history = {}
         self.reject_pulses = [0] * CARRIERS
         self.reject_events = [0] * CARRIERS
@@ -429,8 +438,10 @@ class Bench:
     def quiet(self):
         return (not self.pending_work() and self.pred_pending is None
                 and self.load_pending is None and self.rrec_pending is None
-                and not self.out_queue and all(c is None or not before(self.now, c)
-                                               for c in self.core_done))
+                and not self.out_queue and self.quiet_cores())
+
+    def quiet_cores(self):
+        return all(c is None or not before(self.now, c) for c in self.core_done)
 
     def pending_work(self):
         for lst in self.lists:
@@ -445,10 +456,12 @@ class Bench:
         return any(self.open_list(c) is not None for c in range(CARRIERS))
 
     def open_list(self, carrier):
-        # A list is in flight from its trigger until its last record has left
+        # An admitted list is in flight until its last record has left, a rejected one
+        # only until its rejection
         for lst in self.lists:
-            if lst.carrier == carrier and not lst.flushed and lst.left is None \
-                    and lst.outcome != "IN_FLIGHT":
+            if lst.carrier != carrier or lst.flushed or lst.left is not None:
+                continue
+            if lst.resolved in (None, "admitted"):
                 return lst
         return None
 
@@ -620,6 +633,10 @@ class Bench:
     def on_trigger(self, now, carrier, bank):
         lst = List(len(self.lists), carrier, bank, now)
         running = self.open_list(carrier)
+        closed = self.closed_at[carrier]
+        if running is None and closed is not None and (now - closed) & MASK32 <= FLAG_LAG:
+            self.error(f"trigger of carrier {carrier} at {now}: test too close to the end of "
+                       f"the carrier's previous list at {closed}")
         self.lists.append(lst)
         lst.cfg = copy.deepcopy(self.cfg[carrier])
         lst.table = list(self.table[carrier])
@@ -786,12 +803,17 @@ class Bench:
     def watch_cores(self, now):
         valid = self.get("sched_core_start_valid")
         taken = valid & self.core_ready
-        if taken == 3:
+        if not taken:
+            return
+        per_core = self.get("tb_job_per_core")
+        if taken == 3 and not per_core:
             self.error("both cores started in one cycle with one job bus")
+        jobs = self.get("sched_core_job")
         for core in range(2):
             if not taken >> core & 1:
                 continue
-            job = unpack(JOB_FIELDS, self.get("sched_core_job"))
+            shift = JOB_W * core if per_core else 0
+            job = unpack(JOB_FIELDS, (jobs >> shift) & ((1 << JOB_W) - 1))
             self.starts[core] += 1
             queue = self.core_queue[core]
             if not queue:
@@ -880,17 +902,28 @@ class Bench:
             if before(now, p["answer"]):
                 self.error(f"{lst.name()} planned at {now} before the prediction answer "
                            f"at {p['answer']}")
+        # Plan from the commit cycle plus the dispatch lead
         verdicts = []
         for when in (lst.cycle, now):
+            plan_at = (when + DISPATCH_LEAD) & MASK32
             plan = copy.deepcopy(self.plan)
-            plan.retire(when)
-            verdicts.append((plan, plan.admit(when, lst.deadline, self.plan_inputs(lst),
+            plan.retire(plan_at)
+            verdicts.append((plan, plan.admit(plan_at, lst.deadline, self.plan_inputs(lst),
                                               len(lst.attempts))))
         early, late = verdicts[0][1], verdicts[1][1]
         if (early.admitted, early.reason) != (late.admitted, late.reason):
             self.error(f"{lst.name()}: test too close to a boundary, the model admits "
                        f"{early.admitted}/{early.reason} at the trigger and "
                        f"{late.admitted}/{late.reason} at {now}")
+
+        # Count the plans that the previous start on a core delays
+        plain = copy.deepcopy(self.plan)
+        plain.keep_core_started = False
+        plan_at = (now + DISPATCH_LEAD) & MASK32
+        plain.retire(plan_at)
+        other = plain.admit(plan_at, lst.deadline, self.plan_inputs(lst), len(lst.attempts))
+        if [p.start for p in other.attempts] != [p.start for p in late.attempts]:
+            self.started_plans += 1
         return verdicts[1]
 
     def on_ctx(self, now, carrier, ctx):
@@ -911,6 +944,11 @@ class Bench:
         if not result.admitted:
             self.error(f"{lst.name()} admitted at {now}, model rejects it with {result.reason}")
             return
+        plan_at = (now + DISPATCH_LEAD) & MASK32
+        pending = [k for k, timer in enumerate(self.plan.core_started)
+                   if timer.busy and before(plan_at, timer.time)]
+        if any(p.core in pending for p in result.attempts):
+            self.pending_core_plans += 1
         self.plan = plan
         cfg = lst.cfg
         want = dict(mode=cfg["mode"] if cfg["mode"] != 3 else ctx["mode"],
@@ -962,14 +1000,22 @@ class Bench:
             self.error(f"rejection of {lst.name()}: list size code {list_log}, "
                        f"expected {lst.cfg['list_log']}")
         self.log(f"{lst.name()} rejected at {now} with {name}")
+        self.closed_at[carrier] = now
 
         # Window of the rejection record, or only a count when one waits
-        if self.waiting_reject[carrier] is not None:
+        waiting = self.waiting_reject[carrier]
+        if waiting is not None and self.handing_over(carrier):
+            self.error(f"{lst.name()} rejected in the cycle in which the waiting rejection "
+                       f"record is handed over: test too close to the boundary")
+        if waiting is not None:
+            if self.verbose:
+                self.log(f"rejection of carrier {carrier} counted on the waiting record")
+            waiting["count"] += 1
             return
         choices = set()
         first = lst.cycle
         deadline = None if lst.outcome == "NO_SLOT" else lst.deadline
-        for offset in range(((now - first) & MASK32) + 1):
+        for offset in range(((now - first) & MASK32) + DISPATCH_LEAD + 1):
             when = (first + offset) & MASK32
             plan = Plan(windows=[w for w in self.plan.windows if before(when, w[1])])
             choices.add(plan.reject_window(when, deadline)[0])
@@ -978,9 +1024,14 @@ class Bench:
         window = (latest, (latest + RECORD_BEATS) & MASK32)
         self.plan.windows.append(window)
         release = dict(list=lst, carrier=carrier, attempt=0, reject=1, last=1,
-                       cycles=choices, fields=None, window=window)
+                       cycles=choices, fields=None, window=window, count=0)
         self.releases.append(release)
         self.waiting_reject[carrier] = release
+
+    def handing_over(self, carrier):
+        return bool(self.get("sched_out_release_valid") and self.release_ready
+                    and self.get("sched_out_release_reject")
+                    and self.get("sched_out_release_carrier") == carrier)
 
     def on_done(self, now, carrier, bank):
         for lst in self.lists:
@@ -1077,6 +1128,9 @@ class Bench:
                 self.error(f"{label} for cycle {cycle} taken at {now}, although the output unit "
                            f"was ready at {(lower + waited[0]) & MASK32}")
         self.release_last_handshake = now
+        self.release_log.append(dict(at=now, carrier=carrier, attempt=attempt, reject=reject,
+                                     cycle=cycle, list=match["list"],
+                                     count=match.get("count", 0)))
         if self.verbose:
             self.log(f"{label} for cycle {cycle} taken")
         self.out_accept(now, cycle, carrier, last, reject, match["list"])
@@ -1096,13 +1150,14 @@ class Bench:
             if start is not None and ((now - start) & MASK32) == RECORD_BEATS - 1:
                 self.out_queue.pop(0)
                 self.out_free = (now + 1) & MASK32
-                if head["last"]:
+                # Only an admitted list's last record ends the list
+                if head["last"] and not head["reject"]:
                     self.out_done_at[(now + 1) & MASK32] = (head["carrier"], head["list"])
         if self.out_done_now is not None:
             carrier, lst = self.out_done_now
             if self.verbose:
                 self.log(f"output list-done carrier {carrier}")
-            if lst is not None and lst.outcome != "IN_FLIGHT":
+            if lst is not None:
                 lst.left = now
             self.closed_at[carrier] = now
 
@@ -1111,19 +1166,30 @@ class Bench:
         for c in range(CARRIERS):
             lst = self.open_list(c)
             flag = flags >> c & 1
-            if lst is not None and (now - lst.cycle) & MASK32 > 2 and not flag:
-                self.error(f"sched_regs_in_flight[{c}] low while {lst.name()} is in flight")
             closed = self.closed_at[c]
-            settled = closed is None or (now - closed) & MASK32 > 2
-            # A rejection record of the carrier may keep the flag until it has left
-            records = any(r["carrier"] == c for r in self.releases + self.out_queue) \
-                or any(d[0] == c for d in self.out_done_at.values())
-            if lst is None and settled and not records and flag:
-                self.error(f"sched_regs_in_flight[{c}] high with no list in flight")
+            settled = closed is None or (now - closed) & MASK32 > FLAG_LAG
+            if lst is not None and (now - lst.cycle) & MASK32 > FLAG_LAG and not flag:
+                wrong = f"low while {lst.name()} is in flight"
+            elif lst is None and settled and flag:
+                wrong = f"high with no list in flight since {closed}"
+            else:
+                wrong = None
+
+            # Report each stretch of a wrong flag once, with its length
+            stretch = self.flag_wrong[c]
+            if wrong is not None and stretch is None:
+                self.flag_wrong[c] = (now, wrong)
+            elif wrong is None and stretch is not None:
+                self.flag_wrong[c] = None
+                self.error(f"sched_regs_in_flight[{c}] {stretch[1]}, from {stretch[0]} for "
+                           f"{(now - stretch[0]) & MASK32} cycles")
 
     # -- end of test
 
     def final_checks(self):
+        for c, stretch in enumerate(self.flag_wrong):
+            if stretch is not None:
+                self.error(f"sched_regs_in_flight[{c}] {stretch[1]}, from {stretch[0]} to the end")
         for lst in getattr(self, "pending_prompt", []):
             if lst.event is None or lst.flushed:
                 continue
@@ -1163,6 +1229,8 @@ class Bench:
     def finish(self):
         self.final_checks()
         self.log(f"{len(self.lists)} lists, {len(self.items)} dispatched attempts, "
+                 f"{self.pending_core_plans} lists planned behind an earlier list's "
+                 f"pending start, {self.started_plans} of them delayed by it, "
                  f"{len(self.errors)} errors")
         if self.errors:
             raise AssertionError(f"{len(self.errors)} errors, first: " + " | ".join(self.errors[:5]))
@@ -1173,7 +1241,8 @@ async def start(dut, name, seed, limit):
     bench.put("rst_n", 0)
     await bench.reset()
     bench.limit = (bench.now + limit) & MASK32
-    bench.log(f"start, seed {seed}, watchdog at {limit} cycles")
+    layout = "one per core" if bench.get("tb_job_per_core") else "one shared bus"
+    bench.log(f"start, seed {seed}, watchdog at {limit} cycles, core jobs on {layout}")
     return bench
 
 
@@ -1465,8 +1534,9 @@ async def test_flush_mid_list(dut):
 @cocotb.test()
 async def test_random_lists(dut):
     """Random tables on four carriers with random neighbour latencies and output readiness"""
-    bench = await start(dut, "random", 109, 400000)
-    rng = random.Random(1109)
+    seed = int(os.environ.get("TK_RANDOM_SEED", 1109))
+    bench = await start(dut, "random", seed - 1000, 400000)
+    rng = random.Random(seed)
     bench.pred_latency = lambda hit: rng.randint(1, 30 if hit else 120)
     bench.load_latency = lambda pinned: rng.randint(1, SET_LOAD if pinned else SET_GEN + SET_LOAD)
     bench.release_ready_p = 0.6
@@ -1489,4 +1559,152 @@ async def test_random_lists(dut):
             await bench.run(rng.randrange(0, 400))
         await bench.drain(80000)
         bench.log(f"round {round_index} done")
+    bench.finish()
+
+
+def release_commands(bench, lst):
+    return [r for r in bench.release_log if r["list"] is lst]
+
+
+def check_backlog(bench, resumed, count):
+    # Held-back commands go out on consecutive cycles once the output unit is ready
+    taken = [r["at"] for r in bench.release_log if not before(r["at"], resumed)][:count]
+    want = [(resumed + i) & MASK32 for i in range(count)]
+    bench.log(f"backlog of {count} release commands taken at {taken}")
+    if taken != want:
+        bench.error(f"backlog of {count} release commands after {resumed} taken at {taken}, "
+                    f"expected {want}")
+
+
+@cocotb.test()
+async def test_in_flight_records_waiting(dut):
+    """Triggers while the admitted list's records wait for release are rejected IN_FLIGHT"""
+    bench = await start(dut, "recwait", 110, 60000)
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
+                         cand(first_cce=8, al_code=1, size_mask=0b0010),
+                         cand(first_cce=0, al_code=5, size_mask=0b0001)])
+    bench.set_cfg(0, deadline_offset=9000)
+    await bench.settle_tables()
+    await slot(bench, 0x900)
+    first = await bench.trigger(0)
+    await bench.run_until(lambda: first.resolved, 2000, "admission of the first list")
+    if first.resolved != "admitted":
+        bench.error(f"{first.name()} resolved {first.resolved}, expected admission")
+        bench.finish()
+    deadline = first.deadline
+    expected = [((deadline + RECORD_BEATS * j) & MASK32) for j in range(len(first.attempts))]
+
+    # Trigger after every decode, while the records wait in the result store
+    await bench.run_until(lambda: all(i.start is not None for i in first.items)
+                          and bench.quiet_cores(), 20000, "the end of every decode")
+    bench.log("trigger while every record of the first list waits for its release cycle")
+    waiting = await bench.trigger(0, bank=1, at=(deadline - 40) & MASK32)
+    await bench.run_until(lambda: waiting.done, 400, "list-done of the rejected trigger")
+
+    # Trigger between two release commands of the running list
+    await bench.run_until(lambda: release_commands(bench, first), 400,
+                          "the first release command")
+    bench.log("trigger while the first list is being released")
+    during = await bench.trigger(0, bank=1, at=(deadline + 2) & MASK32)
+    await bench.run_until(lambda: during.done, 400, "list-done of the rejected trigger")
+    await bench.run_until(lambda: first.left is not None, 400, "the first list to leave")
+
+    # Running list's commands keep their cycles and order
+    commands = release_commands(bench, first)
+    cycles = [r["cycle"] for r in commands]
+    attempts = [r["attempt"] for r in commands]
+    if cycles != expected or attempts != list(range(len(expected))):
+        bench.error(f"release commands of {first.name()}: attempts {attempts} cycles {cycles}, "
+                    f"expected cycles {expected}")
+    for r in commands:
+        if r["at"] != (r["cycle"] - OUT_PREP) & MASK32:
+            bench.error(f"release command for cycle {r['cycle']} taken at {r['at']} with the "
+                        f"output unit always ready")
+    for lst in (waiting, during):
+        if lst.resolved != "IN_FLIGHT":
+            bench.error(f"{lst.name()} resolved {lst.resolved}, expected IN_FLIGHT")
+
+    bench.log("normal slot after the running list left")
+    await bench.run(20)
+    await slot(bench, 0x901)
+    again = await bench.trigger(0, bank=1)
+    await bench.drain(40000)
+    if again.resolved != "admitted":
+        bench.error(f"{again.name()} resolved {again.resolved}, expected admission")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reject_waiting(dut):
+    """A waiting rejection record counts later rejections until its command leaves"""
+    bench = await start(dut, "rejwait", 111, 80000)
+    bench.load_table(1, [])
+    bench.set_cfg(1, deadline_offset=3000)
+    bench.load_table(2, [cand(first_cce=0, al_code=2, size_mask=0b0001)]
+                     + [cand(first_cce=0, al_code=5, size_mask=0b0001)] * 3)
+    bench.set_cfg(2, deadline_offset=3030)
+    bench.load_table(3, [cand(first_cce=0, al_code=3, size_mask=0b0111),
+                         cand(first_cce=8, al_code=3, size_mask=0b0111)])
+    bench.set_cfg(3, deadline_offset=1500)
+    await bench.settle_tables()
+    await slot(bench, 0xA00)
+    deadline = (bench.slot_cycle + 3000) & MASK32
+
+    # Plan the short list of carrier 2 first, so that it meets its deadline
+    await bench.trigger(2)
+    bench.log("deadline rejection, then a trigger of the same carrier that fits")
+    missed = await bench.trigger(3)
+    await bench.run_until(lambda: missed.resolved, 2000, "the deadline rejection")
+    await bench.run(2 * FLAG_LAG)
+    bench.set_cfg(3, deadline_offset=30000)
+    await bench.run(2)
+    fits = await bench.trigger(3)
+
+    bench.log("two rejections before the record's command share one record")
+    first = await bench.trigger(1)
+    await bench.run_until(lambda: first.resolved, 400, "the first rejection")
+    await bench.run(20)
+    second = await bench.trigger(1)
+    await bench.run_until(lambda: second.resolved, 400, "the second rejection")
+    handed = lambda: [r for r in bench.release_log if r["carrier"] == 1 and r["reject"]]
+    await bench.run_until(lambda: handed(), 4000, "the rejection record's command")
+    if handed()[0]["at"] != (deadline - OUT_PREP) & MASK32:
+        bench.error(f"rejection command taken at {handed()[0]['at']}, expected "
+                    f"{(deadline - OUT_PREP) & MASK32}")
+
+    # Hold the output unit from here, so that the new record's command is late
+    bench.log("a rejection after the command opens a new entry")
+    await bench.run(10)
+    bench.release_ready_p = 0.0
+    third = await bench.trigger(1)
+    await bench.run_until(lambda: third.resolved, 400, "the third rejection")
+
+    bench.log("output unit not ready past the new record's command cycle")
+    await bench.run(60)
+    fourth = await bench.trigger(1)
+    await bench.run_until(lambda: fourth.resolved, 400, "the fourth rejection")
+    await bench.run(10)
+    backlog = sum(1 for r in bench.releases
+                  if not before(bench.now, (min(r["cycles"]) - OUT_PREP) & MASK32))
+    bench.release_ready_p = 1.0
+    resumed = (bench.now + 1) & MASK32
+    await bench.run(backlog + 4)
+    check_backlog(bench, resumed, backlog)
+    if len(handed()) != 2:
+        bench.error(f"{len(handed())} rejection commands of carrier 1 so far, expected 2")
+    fifth = await bench.trigger(1)
+    await bench.run_until(lambda: fifth.resolved, 400, "the fifth rejection")
+    await bench.drain(40000)
+
+    if len(handed()) != 3:
+        bench.error(f"{len(handed())} rejection commands of carrier 1, expected 3")
+    counts = [r["count"] for r in handed()]
+    bench.log(f"rejections counted on each record: {counts}")
+    for lst in (first, second, third, fourth, fifth):
+        if lst.resolved in (None, "admitted", "IN_FLIGHT"):
+            bench.error(f"{lst.name()} resolved {lst.resolved}, expected a rejection other "
+                        f"than IN_FLIGHT")
+    if missed.resolved != "DEADLINE" or fits.resolved != "admitted":
+        bench.error(f"{missed.name()} resolved {missed.resolved} and {fits.name()} "
+                    f"{fits.resolved}, expected DEADLINE then admission")
     bench.finish()

@@ -61,8 +61,9 @@ module tk_sched_tb
 
   output logic [1:0] sched_core_start_valid,
   input  logic [1:0] core_sched_start_ready,
-  output logic [$bits(tk_core_job_t)-1:0] sched_core_job,
+  output logic [2*$bits(tk_core_job_t)-1:0] sched_core_job,
   input  logic [1:0] core_sched_busy,
+  output logic tb_job_per_core,
 
   output logic sched_out_ctx_valid,
   output logic [CARRIER_W-1:0] sched_out_ctx_carrier,
@@ -90,7 +91,7 @@ module tk_sched_tb
   tk_cand_t cand_table [CARRIERS][CAND_MAX];
   tk_set_key_t pred_key, load_key;
   tk_rrec_job_t rrec_job;
-  tk_core_job_t core_job;
+  logic [2*$bits(tk_core_job_t)-1:0] core_jobs;
   tk_list_ctx_t out_ctx;
   tk_attempt_t release_fields;
   tk_reason_e reject_reason;
@@ -118,10 +119,14 @@ module tk_sched_tb
   assign sched_fset_pred_key = pred_key;
   assign sched_fset_load_key = load_key;
   assign sched_rrec_job = rrec_job;
-  assign sched_core_job = core_job;
+  assign sched_core_job = core_jobs;
   assign sched_out_ctx = out_ctx;
   assign sched_out_release_fields = release_fields;
   assign sched_out_reject_reason = reject_reason;
+
+  // Report the core job layout to the test
+  // A scheduler with one shared job bus drives only the lower half of core_jobs.
+  initial tb_job_per_core = ($bits(dut.sched_core_job) == 2 * $bits(tk_core_job_t));
 
   tk_sched dut (
     .clk, .rst_n, .flush, .tb_strobe, .tb_count, .regs_all_cfg,
@@ -139,7 +144,7 @@ module tk_sched_tb
     .sched_fset_load_key(load_key), .sched_fset_load_entry, .sched_fset_load_pinned,
     .fset_sched_load_done,
     .sched_rrec_valid, .rrec_sched_ready, .sched_rrec_job(rrec_job), .rrec_sched_done,
-    .sched_core_start_valid, .core_sched_start_ready, .sched_core_job(core_job),
+    .sched_core_start_valid, .core_sched_start_ready, .sched_core_job(core_jobs),
     .core_sched_busy,
     .sched_out_ctx_valid, .sched_out_ctx_carrier, .sched_out_ctx(out_ctx),
     .sched_out_reject_valid, .sched_out_reject_carrier,
