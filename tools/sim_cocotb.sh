@@ -2,7 +2,11 @@
 # Compile a file list with Poppy and run one cocotb test module on one toplevel.
 #
 #   tools/sim_cocotb.sh -b BUILD_DIR -t TOPLEVEL -m TEST_MODULE -f FILELIST [-f ...]
-#                       [-D NAME[=VALUE]]... [-G NAME=VALUE]... [-s SEED] [-- SIM_ARGS...]
+#                       [-D NAME[=VALUE]]... [-G NAME=VALUE]... [-s SEED] [-r SEED]
+#                       [-- SIM_ARGS...]
+#
+# -r SEED starts every flop and memory of the toplevel from a random value
+# drawn with SEED instead of X.
 #
 # Run from the repository root (file lists name paths from there). Leaves
 # BUILD_DIR/results.xml (cocotb's JUnit report) and BUILD_DIR/sim.log. Poppy
@@ -15,7 +19,7 @@
 # the caller pass through.
 set -euo pipefail
 
-build= top= module= seed=
+build= top= module= seed= random_state=
 srcs=() defs=() params=() extra=()
 while (($#)); do
   case "$1" in
@@ -26,6 +30,7 @@ while (($#)); do
     -D) defs+=("-D" "$2"); shift 2 ;;
     -G) params+=("-G" "$2"); shift 2 ;;
     -s) seed=$2; shift 2 ;;
+    -r) random_state=$2; shift 2 ;;
     --) shift; extra=("$@"); break ;;
     *) echo "sim_cocotb.sh: unknown argument '$1'" >&2; exit 2 ;;
   esac
@@ -56,6 +61,7 @@ export PYTHONDONTWRITEBYTECODE=1
 
 seed_args=()
 [[ -n $seed ]] && seed_args=(--seed "$seed")
+[[ -n $random_state ]] && seed_args+=(--two-state="random:$random_state" --two-state-module "$top")
 cmd=($SIM_CMD "${srcs[@]}" "${defs[@]}" "${params[@]}" --top "$top" --timescale 1ns/1ps
      -vpi "$vpi_lib" "${seed_args[@]}" "${extra[@]}")
 echo "+ ${cmd[*]}" > "$build/sim.log"
