@@ -40,7 +40,7 @@ KNOWN = ROOT / "dv" / "known_issues.txt"
 BUILD = ROOT / "build" / "tests"
 PYTEST_TIMEOUT = 900
 ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
-              "timeout", "seed", "sim_args"}
+              "timeout", "seed", "random_state", "sim_args"}
 REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
 
 
@@ -135,6 +135,8 @@ def cocotb_jobs(entries, python):
             cmd += ["-G", f"{k}={v}"]
         if e.get("seed") is not None:
             cmd += ["-s", str(e["seed"])]
+        if e.get("random_state") is not None:
+            cmd += ["-r", str(e["random_state"])]
         if e.get("sim_args"):
             cmd += ["--", *e["sim_args"]]
         env = dict(os.environ, PYTHON=python)

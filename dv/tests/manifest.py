@@ -42,6 +42,22 @@ COCOTB_TESTS = [
          timeout=600),
     dict(name="top_reset", toplevel="tk_top", filelist=SIM, module="test_top_reset", seed=33,
          timeout=600),
+    # Design review cases at the top level, one module per entry.
+    dict(name="top_review", toplevel="tk_top", filelist=SIM, module="test_top_review", seed=41,
+         timeout=600),
+    dict(name="top_review_swap", toplevel="tk_top", filelist=SIM, module="test_top_review_swap",
+         seed=42, timeout=600),
+    dict(name="top_review_reject", toplevel="tk_top", filelist=SIM,
+         module="test_top_review_reject", seed=51, timeout=600),
+    dict(name="top_review_dup", toplevel="tk_top", filelist=SIM, module="test_top_review_dup",
+         seed=61, timeout=600),
+    dict(name="top_review_carriers", toplevel="tk_top", filelist=SIM,
+         module="test_top_review_carriers", seed=63, timeout=600),
+    dict(name="top_idle", toplevel="tk_top", filelist=SIM, module="test_top_idle", seed=71,
+         timeout=600),
+    # Blind search with every flop and memory of tk_top drawn at random before reset.
+    dict(name="top_random_state", toplevel="tk_top", filelist=SIM, module="test_top_random",
+         seed=72, random_state=72, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),

@@ -104,9 +104,9 @@ async def late_trigger(dut):
     assert trigger > deadline - LEAD and env.timebase.latched_at(trigger) is slot
     want = rejection(carrier, "LATE_TRIGGER", slot.count, settings.list_log)
     await env.wait_records(start + 1, 400, "LATE_TRIGGER rejection")
-    # The trigger's own cycle inside the block is not fixed to the beat; allow four cycles.
+    # A trigger is checked up to eight cycles after its last beat
     env.compare(env.records[start:], [Expected(want, trigger + LEAD, "LATE_TRIGGER rejection",
-                                               release_max=trigger + LEAD + 4)])
+                                               release_max=trigger + LEAD + 8)])
     env.assert_clean()
 
     await normal_slot(env, carrier, rng, noise, "slot after the late trigger", keep=settings)
@@ -124,21 +124,25 @@ async def trigger_before_slot(dut):
     env.start_watchdog(20000, "trigger before the first slot start")
     carrier = 0
 
-    # Settings reach the active copy only at a slot start, so the carrier is still
-    # disabled here and the region counts input errors instead of a NO_SLOT rejection.
+    # Before the first slot start a commit takes effect at once, so the region
+    # triggers a list that is rejected NO_SLOT with a record at now + 16 or later.
     settings, region, sent = small_slot(rng, noise)
     settings.deadline = env.deadline_for(settings)
     await env.program(carrier, settings)
     await env.write_ok(0x0004, 1 << (4 + carrier))
+    await ClockCycles(dut.clk, 4)
     start = len(env.records)
-    await env.write_region(carrier, {0: region[0]})
-    await ClockCycles(dut.clk, 200)
-    env.check(len(env.records) == start, "a record left for a region before any slot start")
-    value = await env.read_ok(input_error_count(carrier))
-    env.check(value == 7, f"INPUT_ERROR_COUNT[{carrier}] {value}, want 7")
+    trigger = await env.write_region(carrier, {0: region[0]})
+    want = rejection(carrier, "NO_SLOT", 0, settings.list_log)
+    await env.wait_records(start + 1, 400, "NO_SLOT rejection")
+    env.compare(env.records[start:], [Expected(want, trigger + LEAD, "NO_SLOT rejection",
+                                               release_max=trigger + LEAD + 8)])
+    await counters_clean(env, carrier)
+    value = await env.read_ok(reject_count(carrier))
+    env.check(value == 1, f"REJECT_COUNT[{carrier}] {value}, want 1")
     value = await env.read_ok(IRQ_STATUS)
-    env.check(value & IRQ_INPUT_ERROR and not value & IRQ_REJECT,
-              f"IRQ_STATUS {value:#x}, want INPUT_ERROR without REJECT")
+    env.check(value & IRQ_REJECT and not value & IRQ_INPUT_ERROR,
+              f"IRQ_STATUS {value:#x}, want REJECT without INPUT_ERROR")
     value = await env.read_ok(STATUS_REG)
     env.check(not value & 4, f"STATUS {value:#x} shows a slot start")
     env.assert_clean()

@@ -2,6 +2,7 @@
 
 import logging
 import random
+import time
 import warnings
 from dataclasses import dataclass
 
@@ -9,7 +10,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge, Timer
 from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSink, AxiStreamSource)
@@ -17,7 +18,7 @@ from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, Axi
 from tkmodel import timing
 from tkmodel.construction import construct
 from tkmodel.encoder import bpsk_llrs, build_dci
-from tkmodel.records import REASON, STATUS, Record, apply_duplicates
+from tkmodel.records import REASON, STATUS, STATUS_NAME, Record, apply_duplicates
 from tkmodel.rrec import rate_recover
 from tkmodel.scl import scl_decode
 
@@ -29,6 +30,7 @@ QUARTER_CCES = 32
 LLR_SAT = 31
 SYMBOLS = 14
 RECORD_BEATS = 5
+PLAN_LEAD = 300
 MASK32 = (1 << 32) - 1
 MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
 
@@ -205,6 +207,63 @@ def plan_span(settings, lead):
         return lead
     planned, *_ = plan.plan(lead, None, work)
     return max(p.end for p in planned) + timing.RESULT_LATENCY
+
+
+def list_work(settings):
+    """(C, AL, N) of each valid attempt, in attempt order."""
+    bcast = settings.mode == MODE_BCAST
+    work = []
+    for att in expand(settings):
+        if att.reason:
+            continue
+        al = 1 << att.al_code
+        code = construct(message_length(att.size, bcast), CCE_LLRS * al, bcast)
+        work.append((int(code.predicted), al, code.N))
+    return work
+
+
+class Planner:
+    """Deadlines for lists admitted one after another on the shared cores.
+
+    Every set is charged a full generation, so the block's own plan ends no later
+    than this one as long as its planning starts by the given cycle.
+    """
+
+    def __init__(self):
+        self.plan = timing.Plan()
+
+    def end(self, now, settings, cached=False):
+        work = [(c, al, n, cached) for c, al, n in list_work(settings)]
+        if not work:
+            return None
+        planned, *_ = self.plan.plan(now, None, work)
+        return max(p.end for p in planned)
+
+    def place(self, start, count):
+        """The first window start at or after start that overlaps no window."""
+        moved = True
+        while moved:
+            moved = False
+            for low, high in self.plan.windows:
+                if start < high and low < start + RECORD_BEATS * count:
+                    start, moved = high, True
+        return start
+
+    def admit(self, now, settings, slack, earliest=None):
+        """Admit a list planned at now; return its deadline cycle."""
+        count = len(expand(settings))
+        end = self.end(now, settings)
+        deadline = (now if end is None else end) + timing.RESULT_LATENCY + slack
+        if earliest is not None:
+            deadline = max(deadline, earliest)
+        deadline = self.place(deadline, count)
+        work = [(c, al, n, False) for c, al, n in list_work(settings)]
+        result = self.plan.admit(now, deadline, work, count)
+        assert result.admitted, f"planner refused its own list: {result.reason}"
+        return deadline
+
+    def block(self, start, count=1):
+        self.plan.windows.append((start, start + RECORD_BEATS * count))
 
 
 def expect_list(settings, region, carrier, timestamp, label):
@@ -685,6 +744,124 @@ class TopEnv:
                     ok = False
         return ok
 
+
+    async def commit_many(self, carriers):
+        """Commit several carriers' settings at one slot start."""
+        bits = 0
+        for carrier, settings in carriers.items():
+            await self.program(carrier, settings)
+            bits |= 1 << (4 + carrier)
+        await self.write_ok(CTRL, bits)
+        slot = await self.timebase.next_slot()
+        ctrl = await self.read_ok(CTRL)
+        self.check(not ctrl & bits, f"CTRL {ctrl:#x}: commit bits {bits:#x} still set")
+        for carrier, settings in carriers.items():
+            active = await self.read_ok(carrier_base(carrier) + ACTIVE + MODE_OFF)
+            self.check(active == settings.words()[MODE_OFF],
+                       f"active MODE of carrier {carrier} is {active:#x} after commit")
+        await self.note_slot(slot)
+        return slot
+
+    async def commit_stretched(self, carriers, symbol_cycles):
+        """Commit at the next start of a short slot, then stretch that slot's symbols.
+
+        The timebase runs short symbols until the commit so that the wait is short,
+        and the slot that copies the settings then lasts about 14 symbol_cycles.
+        """
+        slot = await self.commit_many(carriers)
+        self.timebase.symbol_cycles = symbol_cycles
+        return slot
+
+    async def wait_until(self, cycle):
+        if cycle > self.cycle:
+            await ClockCycles(self.dut.clk, cycle - self.cycle)
+
+    async def check_stream(self, start, expected, cycles, what, settle=100):
+        """Wait for the expected records after index start, in release order, and compare."""
+        expected = sorted(expected, key=lambda e: e.release)
+        await self.wait_records(start + len(expected), cycles, what)
+        await ClockCycles(self.dut.clk, settle)
+        self.check(len(self.records) == start + len(expected),
+                   f"{what}: {len(self.records) - start} records, expected {len(expected)}")
+        return self.compare(self.records[start:start + len(expected)], expected)
+
+    async def run_lists(self, lists, label):
+        """Commit, send and check lists of (carrier, settings, region, sent, start offset)."""
+        slot = await self.commit_stretched({c: s for c, s, *_ in lists}, 1000)
+        expected = []
+        for carrier, settings, region, sent, _ in lists:
+            records = expect_list(settings, {c: saturate(v) for c, v in region.items()}, carrier,
+                                  slot.count, f"carrier {carrier}")
+            check_sent(settings, records, sent, f"carrier {carrier}")
+            self.log.info("%s carrier %d: %s", label, carrier,
+                          " ".join(STATUS_NAME[r.status] for r in records))
+            expected += [Expected(r, slot.cycle + settings.deadline + 5 * j,
+                                  f"carrier {carrier} record {j}") for j, r in enumerate(records)]
+        start = len(self.records)
+        for carrier, settings, region, _, offset in lists:
+            await self.wait_until(slot.cycle + offset)
+            trigger = await self.write_region(carrier, region)
+            self.log.info("carrier %d trigger on cycle %d, D = %d", carrier, trigger,
+                         slot.cycle + settings.deadline)
+            assert trigger <= slot.cycle + offset + CCE_BEATS * len(region) + 20, \
+                f"carrier {carrier}: region sent late"
+        last = max(e.release for e in expected)
+        await self.check_stream(start, expected, last - self.cycle + 400, label)
+        return expected
+
+    async def idle(self, cycles):
+        """Let the block run for cycles with the per-cycle monitor and timebase stopped.
+
+        The results stream is still watched through its valid, so a record in the
+        gap is reported. Returns the simulator speed in cycles per second.
+        """
+        dut = self.dut
+        self.monitor_task.cancel()
+        if self.timebase.task is not None:
+            self.timebase.task.cancel()
+            self.timebase.task = None
+            self.timebase.slot += 1
+        dut.tb_strobe.value = 0
+        await FallingEdge(dut.clk)
+        began, wall = self.cycle, time.monotonic()
+        gap = Timer(cycles * CLOCK_NS, "ns")
+        fired = await First(gap, RisingEdge(dut.res_tvalid))
+        if fired is not gap:
+            self.error(f"cycle {self.cycle}: res_tvalid rose during the idle gap")
+            await gap
+        speed = (self.cycle - began) / max(time.monotonic() - wall, 1e-6)
+        await FallingEdge(dut.clk)
+        self._beats, self._presented, self._first, self._last_valid = [], None, None, 0
+        self._last_data = None
+        self.monitor_task = cocotb.start_soon(self.monitor())
+        return speed
+
+def blocks_region(rng, noise, settings, blocks, cces, **noisy):
+    """Noise over cces with DCI blocks on top.
+
+    blocks holds (candidate, (first CCE, AL code, size index, RNTI index)); the
+    result's sent list is what decode_slot takes.
+    """
+    region = {c: np.array([rng.randint(-20, 20) for _ in range(CCE_LLRS)]) for c in cces}
+    sent = []
+    for index, (cce, al_code, size_index, rnti) in blocks:
+        payload, llrs = make_block(rng, noise, settings.sizes[size_index],
+                                   settings.rntis[rnti], 1 << al_code, **noisy)
+        place_dci(region, cce, llrs)
+        sent.append((index, size_index, payload, rnti))
+    return region, sent
+
+
+def check_sent(settings, records, sent, label):
+    """Every block placed in the region must be found by the model."""
+    attempts = expand(settings)
+    for cand, size_index, payload, rnti in sent:
+        hits = [r for a, r in zip(attempts, records)
+                if a.candidate == cand and a.size_index == size_index]
+        assert hits, f"{label}: no attempt decodes candidate {cand} size {size_index}"
+        for r in hits:
+            assert r.status != STATUS["NOT_FOUND"] and r.payload[:r.size] == payload \
+                and r.rnti_index == rnti, f"{label}: the model misses candidate {cand}"
 
 def place_dci(region, first_cce, e_llrs):
     """Write a block's LLRs over CCEs first_cce onward."""
