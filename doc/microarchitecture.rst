@@ -125,7 +125,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``sched_llrbuf_done_valid``, ``sched_llrbuf_done_carrier``, ``sched_llrbuf_done_bank``
      - List-done, frees the bank.
    * - ``llrbuf_regs_overrun[c]``, ``llrbuf_regs_input_error[c]``, ``llrbuf_regs_write_bank[c]``
-     - Error events and write bank per carrier.
+     - Error events and write bank per carrier. The input-error count is two bits, because a cut CCE and a bad beat can fall in the same cycle. Counters show an event one cycle after it.
    * - ``rrec_llrbuf_rd_valid``, ``rrec_llrbuf_rd_bank``, ``rrec_llrbuf_rd_quarter[1:0]``, ``rrec_llrbuf_rd_addr[7:0]``, ``llrbuf_rrec_rd_data[15:0][7:0]``
      - Soft-bit read. Data comes one cycle after the request, already saturated to [-31, +31] and with lanes 12 to 15 of a CCE's seventh word as stored.
    * - ``sched_rrec_valid``, ``rrec_sched_ready``, ``sched_rrec_job`` (``tk_rrec_job_t``)
@@ -145,9 +145,9 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``fset_core_wr_valid[k]``, ``fset_core_wr_addr``, ``fset_core_wr_data``
      - Set-image writes into core ``k``.
    * - ``fset_sched_load_done``
-     - Last set-image word written, at most ``SET_LOAD`` (32) cycles after a pinned load's handshake and ``SET_GEN + SET_LOAD`` after any other.
-   * - ``sched_core_start_valid[k]``, ``core_sched_start_ready[k]``, ``sched_core_job``
-     - Core start.
+     - Last set-image word written, at most ``SET_LOAD`` (32) cycles after a pinned load's handshake and ``SET_GEN + SET_LOAD`` after any other. ``fset_sched_load_ready`` is high again in the done cycle.
+   * - ``sched_core_start_valid[k]``, ``core_sched_start_ready[k]``, ``sched_core_job[k]``
+     - Core start, one job bus per core so that both cores can start in the same cycle.
    * - ``core_out_done_valid[k]``, ``core_out_result[k]``
      - Core outcome, captured by ``tk_out`` into the result store at entry ``48 carrier + attempt``. Both cores can finish in the same cycle.
    * - ``sched_out_ctx_valid``, ``sched_out_ctx_carrier``, ``sched_out_ctx`` (``tk_list_ctx_t``)
