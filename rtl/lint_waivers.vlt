@@ -11,3 +11,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 // the rest of the design while it is itself clocked from the stage before
 // it; that double use is the purpose of the cell.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/tk_rst_sync.sv"
+
+// Reason: this simulation-only checker starts one flag from a declared value
+// so that runs from a random initial state skip the first clock edge, before
+// which the reset cannot have reached every register.
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_regs_check.sv"

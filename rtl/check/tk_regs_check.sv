@@ -36,6 +36,15 @@ module tk_regs_check (
     end
   end
 
+  // Skip the first clock edge of the run
+  // A register drawn at random before a reset that was already low sees no
+  // reset edge and only takes its reset value at the first clock edge.
+  bit clock_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    clock_seen <= 1'b1;
+  end
+
   // Count requests and responses
   logic [1:0] aw_owed;
   logic [1:0] w_owed;
@@ -66,7 +75,7 @@ module tk_regs_check (
 
   // Reset state
   reset_quiet_a :
-  assert property (@(posedge clk) !checks_on |->
+  assert property (@(posedge clk) !checks_on && clock_seen |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   // Requests held until accepted
