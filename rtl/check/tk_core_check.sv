@@ -21,9 +21,14 @@ module tk_core_check
     input logic                          op_first,
     input logic                          op_last,
     input logic       [CODE_LOG_MAX-1:0] op_leaf,
+    input logic       [             3:0] op_stage,
+    input logic       [             2:0] op_chunk,
+    input logic                          op_right,
+    input logic       [         K_W-1:0] op_info,
     input logic       [             3:0] walk_core_code_log,
     input logic                          walk_core_end,
     input tk_select_t                    sort_core_select,
+    input logic       [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
     input logic       [    LIST_MAX-1:0] sort_crc_live,
     input logic                          crc_core_halt,
     input logic       [    PSUM_TOP-1:2] psum_bits             [LIST_MAX],
@@ -109,6 +114,13 @@ module tk_core_check
   assert property (@(posedge clk) disable iff (reset_active)
     running_q |-> (sort_crc_live & ~slot_allowed_q) == '0);
 
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_parent
+    a_parent_hot :
+    assert property (@(posedge clk) disable iff (reset_active)
+      sort_core_select.valid |->
+        (sort_core_parent_hot[l] == (LIST_MAX'(1) << sort_core_select.parent[l])));
+  end
+
   a_select_bound :
   assert property (@(posedge clk) disable iff (reset_active)
     sort_core_select.valid |-> (sort_core_select.live & ~slot_allowed_q) == '0);
@@ -120,6 +132,40 @@ module tk_core_check
   // Pruning and normalization land in the cycle after a leaf
   a_leaf_gap :
   assert property (@(posedge clk) disable iff (reset_active) leaf_end |=> !leaf_op);
+
+  // Operation stream
+  a_op_first :
+  assert property (@(posedge clk) disable iff (reset_active)
+    op_valid |-> (op_first == (op_chunk == 3'd0)));
+
+  a_op_chunks :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (op_valid && !op_last && !start) |=>
+      (op_valid && (op_kind == $past(op_kind)) && (op_stage == $past(op_stage))
+       && (op_chunk == $past(op_chunk) + 3'd1)));
+
+  a_op_stage :
+  assert property (@(posedge clk) disable iff (reset_active)
+    op_valid |->
+      ((op_kind inside {OP_F, OP_G}) ? ((op_stage >= 4'd1) && (op_stage <= walk_core_code_log)) :
+       (op_kind == OP_COMBINE) ? ((op_stage >= 4'd1) && (op_stage < walk_core_code_log)) :
+       (op_kind inside {OP_LEAF_FROZEN, OP_LEAF_INFO}) ? (op_stage == 4'd0) : 1'b0));
+
+  a_leaf_fields :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (op_valid && !leaf_op) |-> ((op_leaf == '0) && (op_info == '0)));
+
+  a_leaf_right :
+  assert property (@(posedge clk) disable iff (reset_active)
+    leaf_op |-> (op_right == op_leaf[0]));
+
+  a_code_log :
+  assert property (@(posedge clk) disable iff (reset_active)
+    op_valid |-> ((walk_core_code_log >= 4'(CODE_LOG_MIN))
+                  && (walk_core_code_log <= 4'(CODE_LOG_MAX))));
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (reset_active) start |-> !op_valid);
 
 `ifndef FORMAL
   // Re-encode every live path's decided leaves and compare its partial sums
@@ -199,9 +245,14 @@ bind tk_core tk_core_check u_core_check (
     .op_first              (walk_core_op_s1.first),
     .op_last               (walk_core_op_s1.last),
     .op_leaf               (walk_core_op_s1.leaf),
+    .op_stage              (walk_core_op_s1.stage),
+    .op_chunk              (walk_core_op_s1.chunk),
+    .op_right              (walk_core_op_s1.right),
+    .op_info               (walk_core_op_s1.info),
     .walk_core_code_log    (walk_core_code_log),
     .walk_core_end         (walk_core_end),
     .sort_core_select      (sort_core_select),
+    .sort_core_parent_hot  (sort_core_parent_hot),
     .sort_crc_live         (sort_crc_live),
     .crc_core_halt         (crc_core_halt),
     .psum_bits             (u_psum.psum_q),

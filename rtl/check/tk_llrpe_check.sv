@@ -2,12 +2,14 @@
 
 module tk_llrpe_check
   import tk_pkg::*;
-(
+#(
+  localparam int CHUNKS = (CODE_MAX / 2 > PE_PER_PATH) ? CODE_MAX / 2 / PE_PER_PATH : 1
+) (
   input logic                                 clk,
   input logic                                 rst_n,
   input logic                                 flush,
   input logic                                 core_llrpe_start,
-  input tk_op_t                               walk_llrpe_op_s1,
+  input tk_op_t                               walk_llrpe_op_s0,
   input logic [3:0]                           walk_llrpe_code_log,
   input logic                                 crc_llrpe_halt,
   input logic                                 rrec_core_wr_valid,
@@ -16,7 +18,12 @@ module tk_llrpe_check
   input logic [LIST_MAX-1:0][LLR_W-1:0]       llrpe_sort_alpha,
   input logic [LIST_W-1:0]                    ptr_q [LIST_MAX][CODE_LOG_MAX],
   input logic [LLR_W-1:0]                     pe_out [LIST_MAX][PE_PER_PATH],
-  input logic [CODE_LOG_MAX-1:0]              stage_hot,
+  input logic                                 fg_q,
+  input logic                                 g_q,
+  input logic [1:0][CHUNKS-1:0]               chan_chunk_hot_q,
+  input logic                                 select_q,
+  input logic [CODE_LOG_MAX-1:0]              stage_hot_q,
+  input logic [LIST_MAX-1:0][LIST_MAX-1:0]    path_hot_q,
   input logic                                 wr_en
 );
 
@@ -28,18 +35,63 @@ module tk_llrpe_check
   logic   armed_q;
   logic   fg_write_q;
   logic [CODE_LOG_MAX-1:0] fg_stage_q;
+  logic   op_fg;
   logic   op_leaf;
   logic   op_select;
+  logic [CODE_LOG_MAX-1:0] stage_hot;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot;
 
-  assign op = walk_llrpe_op_s1;
-  assign op_leaf = op.valid && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
-  assign op_select = op.valid && (op.op == OP_LEAF_INFO) && op.last;
+  logic unused_op;
 
   // Arm the checks after reset. The flag keeps rst_n off the synchronous side.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) armed_q <= 1'b0;
     else armed_q <= 1'b1;
   end
+
+  // Follow the operation of the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) op <= '0;
+    else if (flush) op <= '0;
+    else op <= walk_llrpe_op_s0;
+  end
+
+  assign op_fg = op.valid && (op.op inside {OP_F, OP_G});
+  assign unused_op = ^{op.chunk, op.first, op.right, op.leaf, op.info};
+  assign op_leaf = op.valid && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
+  assign op_select = op.valid && (op.op == OP_LEAF_INFO) && op.last;
+
+  // Decode the operation and pointers again from the current state
+  always_comb begin
+    for (int s = 0; s < CODE_LOG_MAX; s++) stage_hot[s] = (op.stage == 4'(s + 1));
+    for (int l = 0; l < LIST_MAX; l++) begin
+      path_hot[l] = LIST_MAX'(1) << l;
+      for (int s = 1; s < CODE_LOG_MAX; s++) begin
+        if (op.stage == 4'(s)) path_hot[l] = LIST_MAX'(1) << ptr_q[l][s];
+      end
+      if (op.stage == walk_llrpe_code_log) path_hot[l] = '0;
+    end
+  end
+
+  // Check the registered decode
+  a_decode_fg: assert property (@(posedge clk) disable iff (!armed_q)
+    fg_q == op_fg);
+
+  a_decode_g: assert property (@(posedge clk) disable iff (!armed_q)
+    op_fg |-> (g_q == (op.op == OP_G)));
+
+  a_decode_stage: assert property (@(posedge clk) disable iff (!armed_q)
+    stage_hot_q == stage_hot);
+
+  a_decode_chan: assert property (@(posedge clk) disable iff (!armed_q)
+    op_fg |-> ($onehot0(chan_chunk_hot_q)
+               && ((|chan_chunk_hot_q) == (op.stage == walk_llrpe_code_log))));
+
+  a_decode_select: assert property (@(posedge clk) disable iff (!armed_q)
+    select_q == op_select);
+
+  a_path_copy: assert property (@(posedge clk) disable iff (!armed_q)
+    path_hot_q == path_hot);
 
   // Remember the stage read by the last F or G write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,7 +100,7 @@ module tk_llrpe_check
       fg_stage_q <= '0;
     end else begin
       fg_write_q <= wr_en && !flush && !core_llrpe_start;
-      if (wr_en) fg_stage_q <= stage_hot;
+      if (wr_en) fg_stage_q <= stage_hot_q;
     end
   end
 
@@ -68,34 +120,6 @@ module tk_llrpe_check
         wr_en |-> (pe_out[l][j] != LLR_MIN_CODE));
     end
   end
-
-  // Check the operation stream
-  a_op_first: assert property (@(posedge clk) disable iff (!armed_q)
-    op.valid |-> (op.first == (op.chunk == 3'd0)));
-
-  a_op_chunks: assert property (@(posedge clk) disable iff (!armed_q)
-    (op.valid && !op.last && !flush && !core_llrpe_start) |=>
-      (walk_llrpe_op_s1.valid && (walk_llrpe_op_s1.op == $past(op.op))
-       && (walk_llrpe_op_s1.stage == $past(op.stage))
-       && (walk_llrpe_op_s1.chunk == $past(op.chunk) + 3'd1)));
-
-  a_op_stage: assert property (@(posedge clk) disable iff (!armed_q)
-    op.valid |->
-      ((op.op inside {OP_F, OP_G}) ? ((op.stage >= 4'd1) && (op.stage <= walk_llrpe_code_log)) :
-       (op.op == OP_COMBINE) ? ((op.stage >= 4'd1) && (op.stage < walk_llrpe_code_log)) :
-       (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO}) ? (op.stage == 4'd0) : 1'b0));
-
-  a_leaf_fields: assert property (@(posedge clk) disable iff (!armed_q)
-    (op.valid && !op_leaf) |-> ((op.leaf == '0) && (op.info == '0)));
-
-  a_leaf_right: assert property (@(posedge clk) disable iff (!armed_q)
-    op_leaf |-> (op.right == op.leaf[0]));
-
-  a_code_log: assert property (@(posedge clk) disable iff (!armed_q)
-    op.valid |-> ((walk_llrpe_code_log >= 4'(CODE_LOG_MIN)) && (walk_llrpe_code_log <= 4'(CODE_LOG_MAX))));
-
-  a_start_idle: assert property (@(posedge clk) disable iff (!armed_q)
-    core_llrpe_start |-> !op.valid);
 
   // Check the selection timing
   a_select_slot: assert property (@(posedge clk) disable iff (!armed_q)
@@ -123,7 +147,7 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .rst_n(rst_n),
   .flush(flush),
   .core_llrpe_start(core_llrpe_start),
-  .walk_llrpe_op_s1(walk_llrpe_op_s1),
+  .walk_llrpe_op_s0(walk_llrpe_op_s0),
   .walk_llrpe_code_log(walk_llrpe_code_log),
   .crc_llrpe_halt(crc_llrpe_halt),
   .rrec_core_wr_valid(rrec_core_wr_valid),
@@ -132,6 +156,11 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .llrpe_sort_alpha(llrpe_sort_alpha),
   .ptr_q(ptr_q),
   .pe_out(pe_out),
-  .stage_hot(stage_hot),
+  .fg_q(fg_q),
+  .g_q(g_q),
+  .chan_chunk_hot_q(chan_chunk_hot_q),
+  .select_q(select_q),
+  .stage_hot_q(stage_hot_q),
+  .path_hot_q(path_hot_q),
   .wr_en(wr_en)
 );

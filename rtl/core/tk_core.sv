@@ -23,6 +23,8 @@ module tk_core
   logic core_start;
   logic busy_q;
 
+  tk_op_t walk_core_op_s0;
+  tk_op_t walk_core_step_s0;
   tk_op_t walk_core_op_s1;
   logic [3:0] walk_core_code_log;
   logic walk_core_end;
@@ -32,6 +34,7 @@ module tk_core
   logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta;
 
   tk_select_t sort_core_select;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot;
   logic [LIST_MAX-1:0] sort_crc_live;
   logic [LIST_MAX-1:0][PM_W-1:0] sort_crc_metric;
   logic [NORM_W-1:0] sort_crc_norm;
@@ -73,6 +76,8 @@ module tk_core
       .fset_core_wr_valid(fset_core_wr_valid),
       .fset_core_wr_addr (fset_core_wr_addr),
       .fset_core_wr_data (fset_core_wr_data),
+      .walk_core_op_s0   (walk_core_op_s0),
+      .walk_core_step_s0 (walk_core_step_s0),
       .walk_core_op_s1   (walk_core_op_s1),
       .walk_core_code_log(walk_core_code_log),
       .walk_core_end     (walk_core_end),
@@ -84,13 +89,15 @@ module tk_core
       .rst_n              (rst_n),
       .flush              (flush),
       .core_llrpe_start   (core_start),
-      .walk_llrpe_op_s1   (walk_core_op_s1),
+      .walk_llrpe_op_s0   (walk_core_op_s0),
+      .walk_llrpe_step_s0 (walk_core_step_s0),
       .walk_llrpe_code_log(walk_core_code_log),
       .crc_llrpe_halt     (crc_core_halt),
       .rrec_core_wr_valid (rrec_core_wr_valid),
       .rrec_core_wr_row   (rrec_core_wr_row),
       .rrec_core_wr_data  (rrec_core_wr_data),
       .sort_core_select   (sort_core_select),
+      .sort_core_parent_hot(sort_core_parent_hot),
       .psum_llrpe_beta    (psum_llrpe_beta),
       .llrpe_sort_alpha   (llrpe_sort_alpha)
   );
@@ -100,9 +107,11 @@ module tk_core
       .rst_n           (rst_n),
       .flush           (flush),
       .core_psum_start (core_start),
-      .walk_psum_op_s1 (walk_core_op_s1),
+      .walk_psum_op_s0  (walk_core_op_s0),
+      .walk_psum_step_s0(walk_core_step_s0),
       .crc_psum_halt   (crc_core_halt),
       .sort_core_select(sort_core_select),
+      .sort_core_parent_hot(sort_core_parent_hot),
       .psum_llrpe_beta (psum_llrpe_beta)
   );
 
@@ -117,6 +126,7 @@ module tk_core
       .llrpe_sort_alpha  (llrpe_sort_alpha),
       .crc_sort_fail     (crc_sort_fail),
       .sort_core_select  (sort_core_select),
+      .sort_core_parent_hot(sort_core_parent_hot),
       .sort_crc_live     (sort_crc_live),
       .sort_crc_metric   (sort_crc_metric),
       .sort_crc_norm     (sort_crc_norm)

@@ -27,7 +27,8 @@ module tk_crc
   localparam int CANDS = 2 * LIST_MAX;
   localparam int MARK_FIRST = 9;
   localparam int MARK_WORDS = 21;
-  localparam int MARK_ADDR_W = $clog2(2 * MARK_WORDS);
+  localparam int MARK_WORD_W = $clog2(MARK_WORDS);
+  localparam int MARK_ADDR_W = MARK_WORD_W + 1;
   localparam int POW_INDEX_W = 9;
   localparam int REL_SUM_W = PM_W + NORM_W;
   localparam int TABLE_ENTRIES = 1 << K_W;
@@ -93,14 +94,18 @@ module tk_crc
   logic payload_q;
   logic parity_q;
   logic [4:0] check_bit_q;
-  logic [CRC_W-1:0] delta_q;
+  logic [POW_INDEX_W-1:0] pow_index_q;
   logic [RNTIS-1:0] rnti_bits_q;
-  logic [K_MAX-1:0] mark_onehot_q;
+  logic [K_W-1:0] mark_q;
 
   logic [LIST_MAX-1:0][CRC_W-1:0] syndrome_q;
   logic [LIST_MAX-1:0][RNTIS-1:0] mask_q;
   logic [LIST_MAX-1:0][K_MAX-1:0] decided_q;
-  logic [LIST_MAX-1:0] fail_q;
+  logic select_q;
+  logic [CANDS-1:0] cand_fail_q;
+  logic [LIST_MAX-1:0] select_live_q;
+  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent_q;
+  logic [LIST_MAX-1:0] select_bit_q;
 
   logic [CANDS-1:0][RNTIS-1:0] cand_mask;
   logic [CANDS-1:0] cand_fail;
@@ -165,14 +170,15 @@ module tk_crc
   // Keep the marks of both slots
   assign mark_wr_enable = fset_core_wr_valid && (fset_core_wr_addr >= 5'(MARK_FIRST)) &&
       (fset_core_wr_addr < 5'(MARK_FIRST + MARK_WORDS));
-  assign mark_wr_addr = MARK_ADDR_W'(fset_core_wr_addr) - MARK_ADDR_W'(MARK_FIRST) +
-      (fill_select_q ? MARK_ADDR_W'(MARK_WORDS) : '0);
-  assign mark_rd_addr = MARK_ADDR_W'(walk_crc_op_s1.info[K_W-1:3]) +
-      (run_select_q ? MARK_ADDR_W'(MARK_WORDS) : '0);
+
+  // Give each slot a power-of-two half of the RAM, so every read address is
+  // in range. Words above the last mark word are never written or read.
+  assign mark_wr_addr = {fill_select_q, fset_core_wr_addr - 5'(MARK_FIRST)};
+  assign mark_rd_addr = {run_select_q, walk_crc_op_s1.info[K_W-1:3]};
 
   tk_ram_1r1w #(
       .WIDTH(64),
-      .DEPTH(2 * MARK_WORDS)
+      .DEPTH(2 ** MARK_ADDR_W)
   ) u_marks (
       .clk  (clk),
       .we   (mark_wr_enable),
@@ -244,14 +250,11 @@ module tk_crc
   // gives q = 23 - j, and x^q for q < 24 is the one-hot mask of bit q.
   assign mark = mark_rd_word[8*walk_crc_op_s1.info[2:0]+:8];
   assign pow_index = POW_INDEX_W'(a_prime_q) + POW_INDEX_W'(CRC_W - 1) - POW_INDEX_W'(mark);
-  assign delta = pow_index[POW_INDEX_W-1] ? '0 : POW_TABLE[pow_index[K_W-1:0]];
 
   always_comb begin
     for (int r = 0; r < RNTIS; r++) begin
       rnti_bits[r] = rnti_q[r][pow_index[3:0]];
     end
-    mark_onehot = '0;
-    mark_onehot[mark] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -259,9 +262,9 @@ module tk_crc
       payload_q <= (mark < a_prime_q);
       parity_q <= bcast_q || (pow_index[4:0] >= 5'(RNTI_W));
       check_bit_q <= pow_index[4:0];
-      delta_q <= delta;
+      pow_index_q <= pow_index;
       rnti_bits_q <= rnti_bits;
-      mark_onehot_q <= mark_onehot;
+      mark_q <= mark;
     end
   end
 
@@ -289,7 +292,38 @@ module tk_crc
     end
   end
 
-  // Copy path state at the select edge
+  // Look up the syndrome contribution and the decided bit in time for the path-state copy
+  assign delta = pow_index_q[POW_INDEX_W-1] ? '0 : POW_TABLE[pow_index_q[K_W-1:0]];
+
+  always_comb begin
+    mark_onehot = '0;
+    mark_onehot[mark_q] = 1'b1;
+  end
+
+  // Hold the selection for one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= 1'b0;
+    end else if (flush) begin
+      select_q <= 1'b0;
+    end else begin
+      select_q <= info_select;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_select) begin
+      cand_fail_q <= cand_fail;
+      select_live_q <= sort_core_select.live;
+      select_parent_q <= sort_core_select.parent;
+      select_bit_q <= sort_core_select.bit_value;
+    end
+  end
+
+  // Copy path state one cycle after the select edge, to keep the selection
+  // off these wide copies. The next leaf reads them in its chunk 2 at the
+  // earliest, and the winner two cycles after the last operation. The masks
+  // of the candidates are still those of the selection at the copy.
   always_ff @(posedge clk) begin
     if (init_q) begin
       for (int l = 0; l < LIST_MAX; l++) begin
@@ -297,33 +331,23 @@ module tk_crc
         mask_q[l] <= rnti_mask_q;
         decided_q[l] <= '0;
       end
-    end else if (info_select) begin
+    end else if (select_q) begin
       for (int l = 0; l < LIST_MAX; l++) begin
-        syndrome_q[l] <= syndrome_q[sort_core_select.parent[l]] ^
-            ({CRC_W{sort_core_select.bit_value[l]}} & delta_q);
-        mask_q[l] <= cand_mask[{sort_core_select.parent[l], sort_core_select.bit_value[l]}];
-        decided_q[l] <= (decided_q[sort_core_select.parent[l]] & ~mark_onehot_q) |
-            ({K_MAX{sort_core_select.bit_value[l]}} & mark_onehot_q);
+        syndrome_q[l] <= syndrome_q[select_parent_q[l]] ^ ({CRC_W{select_bit_q[l]}} & delta);
+        mask_q[l] <= cand_mask[{select_parent_q[l], select_bit_q[l]}];
+        decided_q[l] <= (decided_q[select_parent_q[l]] & ~mark_onehot) |
+            ({K_MAX{select_bit_q[l]}} & mark_onehot);
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_q <= '0;
-    end else if (flush) begin
-      fail_q <= '0;
-    end else if (info_select) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        fail_q[l] <= sort_core_select.live[l] &&
-            cand_fail[{sort_core_select.parent[l], sort_core_select.bit_value[l]}];
-      end
-    end else begin
-      fail_q <= '0;
+  // Fail the selected paths in the cycle after the select edge
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      crc_sort_fail[l] = select_q && select_live_q[l] &&
+          cand_fail_q[{select_parent_q[l], select_bit_q[l]}];
     end
   end
-
-  assign crc_sort_fail = fail_q;
   assign crc_core_halt = running_q && early_term_q && !(|sort_crc_live);
 
   // Pick the winner when the walk ends

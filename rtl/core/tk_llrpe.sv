@@ -7,13 +7,15 @@ module tk_llrpe
   input  logic                                   rst_n,
   input  logic                                   flush,
   input  logic                                   core_llrpe_start,
-  input  tk_op_t                                 walk_llrpe_op_s1,
+  input  tk_op_t                                 walk_llrpe_op_s0,
+  input  tk_op_t                                 walk_llrpe_step_s0,
   input  logic [3:0]                             walk_llrpe_code_log,
   input  logic                                   crc_llrpe_halt,
   input  logic                                   rrec_core_wr_valid,
   input  logic [4:0]                             rrec_core_wr_row,
   input  logic [LANES-1:0][LLR_W-1:0]            rrec_core_wr_data,
   input  tk_select_t                             sort_core_select,
+  input  logic [LIST_MAX-1:0][LIST_MAX-1:0]      sort_core_parent_hot,
   input  logic [LIST_MAX-1:0][PE_PER_PATH-1:0]   psum_llrpe_beta,
   output logic [LIST_MAX-1:0][LLR_W-1:0]         llrpe_sort_alpha
 );
@@ -34,6 +36,18 @@ module tk_llrpe
   function automatic int fg_chunks(input int stage);
     return (stage <= PE_LOG + 1) ? 1 : (1 << (stage - PE_LOG - 1));
   endfunction
+
+  // First of the consecutive part indices of a stage, one part per chunk
+  function automatic int part_base(input int stage);
+    int base;
+    base = 0;
+    for (int t = 1; t < stage; t++) base += fg_chunks(t);
+    return base;
+  endfunction
+
+  localparam int PARTS = part_base(STAGES + 1);
+  localparam int CHAN_BASE = part_base(CODE_LOG_MIN);
+  localparam int CHAN_PARTS = PARTS - CHAN_BASE;
 
   // Min-sum f
   function automatic llr_t pe_f(input llr_t a, input llr_t b);
@@ -64,39 +78,106 @@ module tk_llrpe
   logic [CODE_MAX-1:1][LLR_W-1:0] mem_q [LIST_MAX];
   slot_t ptr_q [LIST_MAX][STAGES];
 
-  // Operation decode
-  logic  op_fg;
-  logic  op_g;
-  logic  op_chan;
-  logic  op_select;
-  logic  wr_en;
-  logic [STAGES-1:0] stage_hot;
-  logic [CHUNKS_MAX-1:0] chunk_hot;
+  // Operation decode of the next cycle
+  logic  fg_d;
+  logic  from_chan_d;
+  logic  step_chan;
+  logic  buf_next;
+  logic  select_d;
+  logic [STAGES-1:0] stage_hot_d;
+  logic [STAGES-2:0] step_hot;
+  logic [CHUNKS_MAX-1:0] chunk_hot_d;
+  logic [PARTS-1:0] part_hot_d;
+  logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_d;
+  logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_d;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_d;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] stage_one_hot;
   logic  unused_inputs;
+
+  // Registered operation decode
+  logic  fg_q;
+  logic  g_q;
+  logic  select_q;
+  logic [STAGES-1:0] stage_hot_q;
+  logic [PARTS-1:0] part_hot_q;
+  logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
+  logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
+  logic  wr_en;
+  logic  ptr_select;
 
   // Operands and results
   llr_t  chan_a [PE];
   llr_t  chan_b [PE];
   llr_t  copy_a [LIST_MAX][PE];
   llr_t  copy_b [LIST_MAX][PE];
-  slot_t path_ptr [LIST_MAX];
   llr_t  pe_out [LIST_MAX][PE];
 
-  // Decode the operation
-  assign op_fg = walk_llrpe_op_s1.valid && (walk_llrpe_op_s1.op inside {OP_F, OP_G});
-  assign op_g = (walk_llrpe_op_s1.op == OP_G);
-  assign op_chan = (walk_llrpe_op_s1.stage == walk_llrpe_code_log);
-  assign op_select = walk_llrpe_op_s1.valid && (walk_llrpe_op_s1.op == OP_LEAF_INFO)
-                     && walk_llrpe_op_s1.last;
-  assign wr_en = op_fg && !crc_llrpe_halt;
-  assign unused_inputs = ^{walk_llrpe_op_s1.first, walk_llrpe_op_s1.right, walk_llrpe_op_s1.leaf,
-                           walk_llrpe_op_s1.info, sort_core_select.valid, sort_core_select.live,
-                           sort_core_select.bit_value};
+  // Decode the next operation
+  assign fg_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op inside {OP_F, OP_G});
+  assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op == OP_LEAF_INFO)
+                    && walk_llrpe_op_s0.last;
+  assign unused_inputs = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
+                           walk_llrpe_op_s0.info, walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
+                           walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.first,
+                           walk_llrpe_step_s0.last, walk_llrpe_step_s0.right,
+                           walk_llrpe_step_s0.leaf, walk_llrpe_step_s0.info,
+                           sort_core_select.valid, sort_core_select.live,
+                           sort_core_select.parent, sort_core_select.bit_value};
+
+  // Read the channel in the first operation and at the code length that the walk loads with it
+  assign step_chan = (walk_llrpe_step_s0.stage == walk_llrpe_code_log);
+  assign from_chan_d = core_llrpe_start || step_chan;
+  assign buf_next = core_llrpe_start ? buf_fill_q : buf_run_q;
 
   always_comb begin
-    for (int s = 0; s < STAGES; s++) stage_hot[s] = (walk_llrpe_op_s1.stage == 4'(s + 1));
-    for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot[c] = (walk_llrpe_op_s1.chunk == 3'(c));
+    for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot_d[c] = (walk_llrpe_op_s0.chunk == 3'(c));
+    for (int s = 1; s <= STAGES; s++) begin
+      stage_hot_d[s-1] = (walk_llrpe_op_s0.stage == 4'(s));
+      for (int c = 0; c < fg_chunks(s); c++) begin
+        part_hot_d[part_base(s) + c] = stage_hot_d[s-1] && chunk_hot_d[c];
+      end
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int c = 0; c < CHUNKS_MAX; c++) begin
+        chan_chunk_hot_d[b][c] = from_chan_d && (buf_next == 1'(b)) && chunk_hot_d[c];
+      end
+      for (int k = 0; k < CHAN_PARTS; k++) begin
+        chan_part_hot_d[b][k] = from_chan_d && (buf_next == 1'(b)) && part_hot_d[CHAN_BASE + k];
+      end
+    end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fg_q <= 1'b0;
+      g_q <= 1'b0;
+      select_q <= 1'b0;
+      stage_hot_q <= '0;
+      part_hot_q <= '0;
+      chan_chunk_hot_q <= '0;
+      chan_part_hot_q <= '0;
+    end else if (flush) begin
+      fg_q <= 1'b0;
+      g_q <= 1'b0;
+      select_q <= 1'b0;
+      stage_hot_q <= '0;
+      part_hot_q <= '0;
+      chan_chunk_hot_q <= '0;
+      chan_part_hot_q <= '0;
+    end else begin
+      fg_q <= fg_d;
+      g_q <= (walk_llrpe_op_s0.op == OP_G);
+      select_q <= select_d;
+      stage_hot_q <= stage_hot_d;
+      part_hot_q <= part_hot_d;
+      chan_chunk_hot_q <= chan_chunk_hot_d;
+      chan_part_hot_q <= chan_part_hot_d;
+    end
+  end
+
+  assign wr_en = fg_q && !crc_llrpe_halt;
+  assign ptr_select = select_q && !crc_llrpe_halt;
 
   // Select buffers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,19 +205,24 @@ module tk_llrpe
   end
 
   // Read channel operands. Stage n is the whole buffer, which puts the second operand at 2^(n-1) + i.
+  // Only an operation at the channel stage enables a buffer, and it reads no copy.
   always_comb begin
     for (int j = 0; j < PE; j++) begin
       chan_a[j] = '0;
       chan_b[j] = '0;
-      for (int c = 0; c < CHUNKS_MAX; c++) begin
-        if (PE * c + j < CODE_MAX / 2) begin
-          if (chunk_hot[c]) chan_a[j] |= chan_q[buf_run_q][PE * c + j];
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int c = 0; c < CHUNKS_MAX; c++) begin
+          if (PE * c + j < CODE_MAX / 2) begin
+            if (chan_chunk_hot_q[b][c]) chan_a[j] |= chan_q[b][PE * c + j];
+          end
         end
-      end
-      for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
-        for (int c = 0; c < fg_chunks(n); c++) begin
-          if (PE * c + j < (1 << (n - 1))) begin
-            if (stage_hot[n-1] && chunk_hot[c]) chan_b[j] |= chan_q[buf_run_q][(1 << (n - 1)) + PE * c + j];
+        for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
+          for (int c = 0; c < fg_chunks(n); c++) begin
+            if (PE * c + j < (1 << (n - 1))) begin
+              if (chan_part_hot_q[b][part_base(n) - CHAN_BASE + c]) begin
+                chan_b[j] |= chan_q[b][(1 << (n - 1)) + PE * c + j];
+              end
+            end
           end
         end
       end
@@ -152,7 +238,7 @@ module tk_llrpe
         for (int s = 1; s < STAGES; s++) begin
           for (int c = 0; c < fg_chunks(s); c++) begin
             if (PE * c + j < (1 << (s - 1))) begin
-              if (stage_hot[s-1] && chunk_hot[c]) begin
+              if (part_hot_q[part_base(s) + c]) begin
                 copy_a[p][j] |= mem_q[p][(1 << s) + PE * c + j];
                 copy_b[p][j] |= mem_q[p][(1 << s) + (1 << (s - 1)) + PE * c + j];
               end
@@ -168,7 +254,7 @@ module tk_llrpe
     for (int l = 0; l < LIST_MAX; l++) begin
       for (int s = 1; s <= STAGES; s++) begin
         for (int i = 0; i < (1 << (s - 1)); i++) begin
-          if (wr_en && stage_hot[s-1] && chunk_hot[i >> PE_LOG]) begin
+          if (wr_en && part_hot_q[part_base(s) + (i >> PE_LOG)]) begin
             mem_q[l][(1 << (s - 1)) + i] <= pe_out[l][i & (PE - 1)];
           end
         end
@@ -176,26 +262,68 @@ module tk_llrpe
     end
   end
 
+  // Decode the next stage of a running walk, and the stage-1 copy of every copy
+  always_comb begin
+    for (int s = 1; s < STAGES; s++) step_hot[s-1] = (walk_llrpe_step_s0.stage == 4'(s));
+    for (int p = 0; p < LIST_MAX; p++) stage_one_hot[p] = LIST_MAX'(1) << ptr_q[p][1];
+  end
+
   // Compute every path
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_path
-    llr_t a [PE];
-    llr_t b [PE];
+    llr_t  a [PE];
+    llr_t  b [PE];
+    llr_t  read_a [PE];
+    llr_t  read_b [PE];
+    slot_t parent_ptr [STAGES];
+    slot_t step_ptr;
+    logic [LIST_MAX-1:0] parent_hot;
 
+    // Pick the copy for the next operation from the pointers after this edge. A stage written
+    // now reads the own copy, and the channel stage reads no copy. The operation after a
+    // selection is at stage 1, so it reads through the parent's stage-1 pointer. The start
+    // handshake and the selection only choose between finished lookups, which keeps them off
+    // the stage decode.
     always_comb begin
-      path_ptr[l] = slot_t'(l);
+      step_ptr = (|step_hot) ? '0 : slot_t'(l);
+      parent_hot = '0;
       for (int s = 1; s < STAGES; s++) begin
-        if (stage_hot[s-1]) path_ptr[l] = ptr_q[l][s];
+        if (step_hot[s-1]) step_ptr |= (wr_en && stage_hot_q[s]) ? slot_t'(l) : ptr_q[l][s];
+      end
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (sort_core_parent_hot[l][p]) parent_hot |= stage_one_hot[p];
+      end
+      if (flush) begin
+        path_hot_d[l] = LIST_MAX'(1) << l;
+      end else if (core_llrpe_start || step_chan) begin
+        path_hot_d[l] = '0;
+      end else if (ptr_select) begin
+        path_hot_d[l] = parent_hot;
+      end else begin
+        path_hot_d[l] = LIST_MAX'(1) << step_ptr;
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        path_hot_q[l] <= LIST_MAX'(1) << l;
+      end else begin
+        path_hot_q[l] <= path_hot_d[l];
+      end
+    end
+
+    // Read the operands from the channel or from a copy
     always_comb begin
       for (int j = 0; j < PE; j++) begin
-        a[j] = chan_a[j];
-        b[j] = chan_b[j];
-        if (!op_chan) begin
-          a[j] = copy_a[path_ptr[l]][j];
-          b[j] = copy_b[path_ptr[l]][j];
+        read_a[j] = '0;
+        read_b[j] = '0;
+        for (int p = 0; p < LIST_MAX; p++) begin
+          if (path_hot_q[l][p]) begin
+            read_a[j] |= copy_a[p][j];
+            read_b[j] |= copy_b[p][j];
+          end
         end
+        a[j] = chan_a[j] | read_a[j];
+        b[j] = chan_b[j] | read_b[j];
       end
     end
 
@@ -207,22 +335,29 @@ module tk_llrpe
       assign f_out = pe_f(a[j], b[j]);
       assign g_add = saturate($signed({b[j][LLR_W-1], b[j]}) + $signed({a[j][LLR_W-1], a[j]}));
       assign g_sub = saturate($signed({b[j][LLR_W-1], b[j]}) - $signed({a[j][LLR_W-1], a[j]}));
-      assign pe_out[l][j] = !op_g ? f_out : (psum_llrpe_beta[l][j] ? g_sub : g_add);
+      assign pe_out[l][j] = !g_q ? f_out : (psum_llrpe_beta[l][j] ? g_sub : g_add);
     end
 
     // Update pointers. A selection copies every pointer of the parent.
+    always_comb begin
+      for (int s = 0; s < STAGES; s++) begin
+        parent_ptr[s] = '0;
+        for (int p = 0; p < LIST_MAX; p++) begin
+          if (sort_core_parent_hot[l][p]) parent_ptr[s] |= ptr_q[p][s];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= slot_t'(l);
       end else if (flush || core_llrpe_start) begin
         for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= slot_t'(l);
-      end else if (!crc_llrpe_halt) begin
-        if (op_select) begin
-          for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= ptr_q[sort_core_select.parent[l]][s];
-        end else if (op_fg) begin
-          for (int s = 0; s < STAGES; s++) begin
-            if (stage_hot[s]) ptr_q[l][s] <= slot_t'(l);
-          end
+      end else if (ptr_select) begin
+        for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= parent_ptr[s];
+      end else if (wr_en) begin
+        for (int s = 0; s < STAGES; s++) begin
+          if (stage_hot_q[s]) ptr_q[l][s] <= slot_t'(l);
         end
       end
     end

@@ -13,6 +13,7 @@ module tk_sort
     input  logic       [LIST_MAX-1:0][LLR_W-1:0] llrpe_sort_alpha,
     input  logic       [LIST_MAX-1:0]            crc_sort_fail,
     output tk_select_t                           sort_core_select,
+    output logic       [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
     output logic       [LIST_MAX-1:0]            sort_crc_live,
     output logic       [LIST_MAX-1:0][ PM_W-1:0] sort_crc_metric,
     output logic       [  NORM_W-1:0]            sort_crc_norm
@@ -50,13 +51,19 @@ module tk_sort
   logic [CANDS-1:0][CANDS-1:0] ahead;
   logic [CANDS-1:0][RANK_W-1:0] rank;
   logic [CANDS-1:0] survive;
-  logic [CANDS-1:0] survive_q;
   logic [LIST_MAX-1:0] keep;
   logic [LIST_MAX-1:0] pair;
   logic [LIST_MAX-1:0] slot_free;
+  logic [LIST_MAX-1:0] first_q;
+  logic [LIST_MAX-1:0] keep_q;
+  logic [LIST_MAX-1:0] pair_q;
+  logic [LIST_MAX-1:0] free_q;
   logic [LIST_MAX-1:0][RANK_W-1:0] free_before;
   logic [LIST_MAX-1:0][RANK_W-1:0] pair_before;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] take;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] select_hot;
+  logic [RANK_W-1:0] pair_total;
+  logic [LIST_MAX-1:0] self_parent;
 
   logic [LIST_MAX-1:0] select_live;
   logic [LIST_MAX-1:0][LIST_W-1:0] select_parent;
@@ -66,6 +73,24 @@ module tk_sort
   logic [LIST_MAX-1:0] pruned_live;
   logic normalize;
   logic unused_op;
+
+  // Count set bits by nibbles, which keeps the sums shallow
+  function automatic logic [RANK_W-1:0] count_ones(input logic [CANDS-1:0] bits);
+    logic [RANK_W-1:0] total;
+    logic [3:0] nibble;
+    total = '0;
+    for (int n = 0; n < CANDS; n += 4) begin
+      nibble = 4'(bits >> n);
+      case (nibble)
+        4'b0000: total = total + RANK_W'(0);
+        4'b0001, 4'b0010, 4'b0100, 4'b1000: total = total + RANK_W'(1);
+        4'b0111, 4'b1011, 4'b1101, 4'b1110: total = total + RANK_W'(3);
+        4'b1111: total = total + RANK_W'(4);
+        default: total = total + RANK_W'(2);
+      endcase
+    end
+    return total;
+  endfunction
 
   // Clamp the list size to the build
   if (LIST_W >= 3) begin : g_list_full
@@ -155,68 +180,74 @@ module tk_sort
       end
       survive[i] = cand_valid_q[i] && (rank[i] < list_size);
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      survive_q <= '0;
-    end else if (flush) begin
-      survive_q <= '0;
-    end else if (info_compare) begin
-      survive_q <= survive;
-    end
-  end
-
-  // Count free slots and double survivors
-  always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
-      keep[l] = survive_q[2*l] || survive_q[2*l+1];
-      pair[l] = survive_q[2*l] && survive_q[2*l+1];
+      keep[l] = survive[2*l] || survive[2*l+1];
+      pair[l] = survive[2*l] && survive[2*l+1];
       slot_free[l] = slot_enable[l] && !keep[l];
     end
   end
 
+  // Register the survivors per parent and the free slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= '0;
+      keep_q <= '0;
+      pair_q <= '0;
+      free_q <= '0;
+    end else if (flush) begin
+      first_q <= '0;
+      keep_q <= '0;
+      pair_q <= '0;
+      free_q <= '0;
+    end else if (info_compare) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        first_q[l] <= survive[2*l];
+      end
+      keep_q <= keep;
+      pair_q <= pair;
+      free_q <= slot_free;
+    end
+  end
+
+  // Count free slots and double survivors below every slot
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_prefix
-    always_comb begin
-      free_before[l] = '0;
-      pair_before[l] = '0;
-      for (int k = 0; k < l; k++) begin
-        free_before[l] = free_before[l] + RANK_W'(slot_free[k]);
-        pair_before[l] = pair_before[l] + RANK_W'(pair[k]);
-      end
-    end
+    localparam logic [CANDS-1:0] BELOW = CANDS'((1 << l) - 1);
+
+    assign free_before[l] = count_ones(CANDS'(free_q) & BELOW);
+    assign pair_before[l] = count_ones(CANDS'(pair_q) & BELOW);
   end
 
-  // Hand free slots to second survivors in order
+  // Hand free slots to second survivors in order. A slot that keeps its own
+  // candidate, or is free beyond the last pair, is its own parent.
+  assign pair_total = count_ones(CANDS'(pair_q));
+
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
+      self_parent[l] = !free_q[l] || (free_before[l] >= pair_total);
       for (int p = 0; p < LIST_MAX; p++) begin
-        take[l][p] = slot_free[l] && pair[p] && (free_before[l] == pair_before[p]);
+        take[l][p] = free_q[l] && pair_q[p] && (free_before[l] == pair_before[p]);
       end
     end
   end
 
+  // Name every slot's parent as one-hot and in binary
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
-      select_live[l] = keep[l] || (|take[l]);
+      select_hot[l] = take[l] | (self_parent[l] ? (LIST_MAX'(1) << l) : '0);
+      select_live[l] = keep_q[l] || (|take[l]);
+      select_bit[l] = keep_q[l] ? !first_q[l] : (|take[l]);
       select_parent[l] = '0;
-      select_bit[l] = 1'b0;
       select_metric[l] = '0;
-      if (keep[l]) begin
-        select_parent[l] = LIST_W'(l);
-        select_bit[l] = !survive_q[2*l];
-        select_metric[l] = survive_q[2*l] ? cand_metric_q[2*l] : cand_metric_q[2*l+1];
-      end else begin
-        for (int p = 0; p < LIST_MAX; p++) begin
-          if (take[l][p]) begin
-            select_parent[l] = select_parent[l] | LIST_W'(p);
-            select_metric[l] = select_metric[l] | cand_metric_q[2*p+1];
-          end
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (select_hot[l][p]) begin
+          select_parent[l] = select_parent[l] | LIST_W'(p);
         end
-        select_bit[l] = |take[l];
-        if (!(|take[l])) begin
-          select_parent[l] = LIST_W'(l);
+        if (take[l][p]) begin
+          select_metric[l] = select_metric[l] | cand_metric_q[2*p+1];
         end
+      end
+      if (keep_q[l]) begin
+        select_metric[l] = first_q[l] ? cand_metric_q[2*l] : cand_metric_q[2*l+1];
       end
     end
   end
@@ -225,6 +256,7 @@ module tk_sort
   assign sort_core_select.live = select_live;
   assign sort_core_select.parent = select_parent;
   assign sort_core_select.bit_value = select_bit;
+  assign sort_core_parent_hot = select_hot;
 
   // Normalize in the cycle after a leaf, together with pruning, so only the
   // paths that passed the CRC count. No leaf follows a leaf directly, so no

@@ -10,6 +10,8 @@ module tk_walk
   input  logic                   fset_core_wr_valid,
   input  logic [4:0]             fset_core_wr_addr,
   input  logic [RECORD_W-1:0]    fset_core_wr_data,
+  output tk_op_t                 walk_core_op_s0,
+  output tk_op_t                 walk_core_step_s0,
   output tk_op_t                 walk_core_op_s1,
   output logic [3:0]             walk_core_code_log,
   output logic                   walk_core_end,
@@ -32,6 +34,8 @@ module tk_walk
   // Walk state
   tk_op_t              op_q;
   tk_op_t              op_d;
+  tk_op_t              op_step;
+  logic                step_done;
   logic [3:0]          code_log_q;
   logic [LEAF_W-1:0]   leaf_q;
   logic [LEAF_W-1:0]   leaf_next_q;
@@ -134,59 +138,61 @@ module tk_walk
     end
   end
 
-  // Choose the next operation
+  // Choose the next operation of a running walk
   always_comb begin
-    op_d = op_q;
-    walk_done = 1'b0;
+    op_step = op_q;
+    step_done = 1'b0;
 
-    if (core_walk_start) begin
-      op_d = new_op(OP_F, start_code_log, 1'b0);
-    end else if (op_q.valid && !op_q.last) begin
-      op_d.chunk = op_q.chunk + 3'd1;
-      op_d.first = 1'b0;
+    if (op_q.valid && !op_q.last) begin
+      op_step.chunk = op_q.chunk + 3'd1;
+      op_step.first = 1'b0;
       case (op_q.op)
-        OP_F, OP_G: op_d.last = (op_d.chunk == fg_last_chunk(op_q.stage));
-        OP_LEAF_INFO: op_d.last = (op_d.chunk == 3'(LEAF_INFO_LAST));
-        default: op_d.last = 1'b1;
+        OP_F, OP_G: op_step.last = (op_step.chunk == fg_last_chunk(op_q.stage));
+        OP_LEAF_INFO: op_step.last = (op_step.chunk == 3'(LEAF_INFO_LAST));
+        default: op_step.last = 1'b1;
       endcase
     end else if (op_q.valid) begin
       case (op_q.op)
         OP_F, OP_G: begin
           if (op_q.stage == 4'd1) begin
-            op_d = new_op(frozen_next_q ? OP_LEAF_FROZEN : OP_LEAF_INFO, 4'd0, leaf_next_q[0]);
-            op_d.leaf = leaf_next_q;
-            op_d.info = frozen_next_q ? K_W'(0) : info_q;
+            op_step = new_op(frozen_next_q ? OP_LEAF_FROZEN : OP_LEAF_INFO, 4'd0, leaf_next_q[0]);
+            op_step.leaf = leaf_next_q;
+            op_step.info = frozen_next_q ? K_W'(0) : info_q;
           end else begin
-            op_d = new_op(OP_F, op_q.stage - 4'd1, stage_bit(leaf_next_q, op_q.stage - 4'd1));
+            op_step = new_op(OP_F, op_q.stage - 4'd1, stage_bit(leaf_next_q, op_q.stage - 4'd1));
           end
         end
         OP_LEAF_FROZEN, OP_LEAF_INFO: begin
           if (!op_q.leaf[0]) begin
-            op_d = new_op(OP_G, 4'd1, stage_bit(leaf_q, 4'd1));
+            op_step = new_op(OP_G, 4'd1, stage_bit(leaf_q, 4'd1));
           end else if (code_log_q > 4'd1) begin
-            op_d = new_op(OP_COMBINE, 4'd1, stage_bit(leaf_q, 4'd1));
+            op_step = new_op(OP_COMBINE, 4'd1, stage_bit(leaf_q, 4'd1));
           end else begin
-            op_d = '0;
-            walk_done = 1'b1;
+            op_step = '0;
+            step_done = 1'b1;
           end
         end
         OP_COMBINE: begin
           if (!stage_bit(leaf_q, op_q.stage)) begin
-            op_d = new_op(OP_G, op_q.stage + 4'd1, stage_bit(leaf_q, op_q.stage + 4'd1));
+            op_step = new_op(OP_G, op_q.stage + 4'd1, stage_bit(leaf_q, op_q.stage + 4'd1));
           end else if (op_q.stage + 4'd1 < code_log_q) begin
-            op_d = new_op(OP_COMBINE, op_q.stage + 4'd1, stage_bit(leaf_q, op_q.stage + 4'd1));
+            op_step = new_op(OP_COMBINE, op_q.stage + 4'd1, stage_bit(leaf_q, op_q.stage + 4'd1));
           end else begin
-            op_d = '0;
-            walk_done = 1'b1;
+            op_step = '0;
+            step_done = 1'b1;
           end
         end
         default: begin
-          op_d = '0;
-          walk_done = 1'b1;
+          op_step = '0;
+          step_done = 1'b1;
         end
       endcase
     end
   end
+
+  // Start a walk
+  assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0) : op_step;
+  assign walk_done = step_done && !core_walk_start;
 
   // Register the operation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,6 +244,8 @@ module tk_walk
     end
   end
 
+  assign walk_core_op_s0 = op_d;
+  assign walk_core_step_s0 = op_step;
   assign walk_core_op_s1 = op_q;
   assign walk_core_code_log = code_log_q;
   assign walk_core_end = end_q;
