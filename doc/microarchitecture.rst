@@ -52,7 +52,7 @@ A set is 30 words of 64 bits. Word 0 is a ``tk_set_header_t``. Words 1 to 8 are 
 Operation stream
 ~~~~~~~~~~~~~~~~
 
-``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the leaf index of a leaf operation and ``info`` the decoding-order index of an information leaf. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it.
+``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``, and ``walk_core_step_s0`` without the start) so that ``tk_llrpe`` and ``tk_psum`` can register their stage decodes and per-path copy selects a cycle early. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the leaf index of a leaf operation and ``info`` the decoding-order index of an information leaf. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it.
 
 The walk's order and costs are those of the cycle-cost table. ``F(s)`` and ``G(s)`` chunk ``c`` compute outputs ``32c`` to ``32c + 31`` of stage ``s - 1``.
 
@@ -66,7 +66,7 @@ Leaf timing
 
 ``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` computes the candidate metrics in chunk 0, the pairwise comparisons in chunk 1, and the ranks, survivors and slot assignment in chunk 2. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) combinationally in chunk 2. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass.
 
-``tk_crc`` updates each path's syndrome and mask at the same edge and drives ``crc_sort_fail`` one cycle later, registered. ``tk_sort`` clears those live bits at the end of that cycle and normalizes the metrics of the paths that remain live in the same cycle. Because every leaf is followed by at least one other operation, a pruned path never reaches the next leaf's candidates. ``sort_core_select.valid`` is high in exactly the chunk-2 cycles of ``LEAF_INFO`` while the core is not halted, and the other units apply the select on that condition.
+``tk_crc`` registers the select at that edge, copies each path's syndrome, mask and decided bits in the next cycle, and drives ``crc_sort_fail`` in the cycle after, from registers. ``tk_sort`` clears those live bits at the end of that cycle and normalizes the metrics of the paths that remain live in the same cycle. Because every leaf is followed by at least one other operation, a pruned path never reaches the next leaf's candidates. ``sort_core_select.valid`` is high in exactly the chunk-2 cycles of ``LEAF_INFO`` while the core is not halted, and the other units apply the select on that condition.
 
 Winner and done
 ~~~~~~~~~~~~~~~
