@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and add them to the mutant table.
+
+Lines are drawn with shuf from a fixed random source, half from control
+lines and half from datapath lines, and each drawn line gets the first
+operator of the fixed list that applies to it. Existing rows are kept, so a
+later draw only adds rows.
+"""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
+
+# Fixed operator list, tried in this order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " & "),
+    (r"!(?=[a-z(])", ""),
+    (r"~(?=[a-z(])", ""),
+]
+
+CONTROL = re.compile(r"valid|ready|state|count|busy|done|live|pin|flag|start|"
+                     r"last|first|hold|flush|enable|_en\b|pending|full|empty")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|localparam|parameter|input|"
+                  r"output|logic|typedef|function|endfunction|`|assert|cover|for\b)")
+# Reset branches are left alone, since a fault there only stops the reset
+RESET = re.compile(r"rst_n")
+# A non-blocking assignment: only its right-hand side is mutated
+ASSIGN = re.compile(r"^(\s*(?:if\s*\(.*\)\s*)?[A-Za-z_][\w\[\]\.:+*' -]*?\s<=\s)(.*)$")
+
+
+def unit_files(unit):
+    folders = [ROOT / "rtl" / "core", ROOT / "rtl" / "units"]
+    return sorted(p for f in folders for p in f.glob(f"{unit}*.sv"))
+
+
+def candidates(unit):
+    rows = []
+    for path in unit_files(unit):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            body = text.split("//")[0]
+            if not body.strip() or SKIP.match(text) or RESET.search(body) or "<=" not in body and "=" not in body \
+                    and "if" not in body:
+                continue
+            match = ASSIGN.match(body)
+            head, tail = (match.group(1), match.group(2)) if match else ("", body)
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, tail):
+                    new = head + re.sub(pattern, replacement, tail, count=1)
+                    if new != body:
+                        kind = "control" if CONTROL.search(body) else "data"
+                        rows.append((kind, path.relative_to(ROOT).as_posix(), number,
+                                     text, new + text[len(body):]))
+                    break
+    return rows
+
+
+def shuffle(items, seed):
+    # Draw with shuf and a fixed random source so the draw can be repeated
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    lines = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=lines,
+                         capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append", required=True,
+                        help="unit prefix, its test and its number of rows, as UNIT=TEST:COUNT")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
+    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows[1:]}
+    next_id = len(rows)
+
+    for spec in args.unit:
+        unit, rest = spec.split("=")
+        test, count = rest.split(":")
+        count = int(count)
+        pool = [c for c in candidates(unit) if (c[1], str(c[2])) not in taken]
+        drawn = []
+        for kind in ("control", "data"):
+            want = (count + (kind == "control")) // 2
+            drawn += shuffle([c for c in pool if c[0] == kind], args.seed)[:want]
+        if len(drawn) < count:
+            print(f"{unit}: only {len(drawn)} lines could be drawn", file=sys.stderr)
+        for kind, path, number, old, new in drawn:
+            rows.append(f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t"
+                        f"{old.strip()}\t{new.strip()}\t{test}\n")
+            print(f"drew M{next_id:02d} {path}:{number} ({kind})")
+            next_id += 1
+
+    TABLE.write_text("".join(rows))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,10 @@
+#!/usr/bin/env bash
+# Mutant draw of the whole block: thirty rows across the units, each with the
+# test that must catch it. Rows already in the table are kept.
+set -euo pipefail
+cd "$(dirname "${BASH_SOURCE[0]}")/../.."
+python3 dv/mutants/draw.py --seed 1 \
+  --unit tk_walk=core:2 --unit tk_llrpe=core:3 --unit tk_psum=core:2 \
+  --unit tk_sort=core:3 --unit tk_crc=core:3 --unit tk_fset=fset:3 \
+  --unit tk_sched=sched:4 --unit tk_llrbuf=top:2 --unit tk_rrec=top:2 \
+  --unit tk_regs=top:3 --unit tk_out=top:3
