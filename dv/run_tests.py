@@ -217,6 +217,7 @@ def main(argv=None):
     ap = argparse.ArgumentParser(description="Run the project's tests.")
     ap.add_argument("-k", dest="filter", default=None,
                     help="run only the entries whose name, module or toplevel contains this")
+    ap.add_argument("--entry", default=None, help="run only the entry of exactly this name")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     ap.add_argument("--python", default=os.environ.get("PYTHON") or sys.executable,
                     help="Python for pytest and cocotb (default: $PYTHON, else this one)")
@@ -243,6 +244,8 @@ def main(argv=None):
 
     if args.filter:
         jobs = [j for j in jobs if any(args.filter in t for t in j.tags)]
+    if args.entry:
+        jobs = [j for j in jobs if j.name == args.entry]
     if args.list:
         for j in jobs:
             print(f"{j.kind:7s} {j.name}")

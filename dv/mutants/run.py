@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Run the mutants of the enabled units, each on its own copy of the tree.
+
+A mutant is killed when its test reports a failure in its results file,
+which includes the testbench's cycle watchdog. A mutant that does not build
+or leaves no results is not killed and fails the run, as does a survivor
+that is not waived.
+"""
+
+import argparse
+import concurrent.futures as cf
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+WORK = ROOT / "build" / "mutants"
+COPIED = ["rtl", "dv", "tools", "Makefile"]
+
+
+def read_rows():
+    lines = (HERE / "mutants.tsv").read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def read_list(name):
+    path = HERE / name
+    if not path.exists():
+        return {}
+    entries = {}
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            key, _, reason = line.partition(" ")
+            entries[key] = reason.strip()
+    return entries
+
+
+def failures(results):
+    tree = ET.parse(results)
+    cases = tree.getroot().iter("testcase")
+    count = 0
+    total = 0
+    for case in cases:
+        total += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            count += 1
+    return total, count
+
+
+def run_one(row, python):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in COPIED:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item,
+                            ignore=shutil.ignore_patterns("__pycache__", "mutants.tsv"))
+        else:
+            shutil.copy2(source, copy / item)
+
+    # Apply the fault
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "stale", "the table's line is no longer in the source"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    (copy / "dv" / "known_issues.txt").write_text("")
+
+    # Run its test
+    env = dict(os.environ, PYTHON=python)
+    log = copy / "mutant.log"
+    with log.open("w") as handle:
+        subprocess.run([python, "dv/run_tests.py", "-j", "1", "--entry", row["test"]],
+                       cwd=copy, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    found = sorted((copy / "build" / "tests").glob(f"{row['test']}/results.xml"))
+    if not found:
+        return row, "no-result", f"no results file, see {log.relative_to(ROOT)}"
+    failed = sum(failures(path)[1] for path in found)
+    if failed:
+        return row, "killed", f"{failed} failing case(s)"
+    return row, "survived", "every case passed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--all", action="store_true", help="ignore enabled.txt")
+    args = parser.parse_args()
+    python = os.environ.get("PYTHON", sys.executable)
+
+    enabled = read_list("enabled.txt")
+    waived = read_list("waivers.txt")
+    rows = [r for r in read_rows() if args.all or r["unit"] in enabled]
+    if not rows:
+        print("mutants: no enabled unit has rows in the table")
+        return 1
+    print(f"mutants: running {len(rows)} of the table on units {sorted(enabled)}")
+
+    bad = 0
+    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, detail in pool.map(lambda r: run_one(r, python), rows):
+            if verdict == "survived" and row["id"] in waived:
+                verdict = "waived"
+            ok = verdict in ("killed", "waived")
+            bad += not ok
+            print(f"{'PASS' if ok else 'FAIL'} {row['id']} {row['file']}:{row['line']} "
+                  f"{verdict} ({detail})", flush=True)
+    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not killed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
