@@ -15,6 +15,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+NOTE = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a "
+        "copy of the tree, never to the product, and runs against the named test.\n")
 HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
 
 # Fixed operator list, tried in this order
@@ -91,9 +93,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
-    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
-    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows[1:]}
-    next_id = len(rows)
+    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
+    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows[2:]}
+    next_id = len(rows) - 1
 
     for spec in args.unit:
         unit, rest = spec.split("=")

@@ -23,7 +23,8 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 
 def read_rows():
-    lines = (HERE / "mutants.tsv").read_text().splitlines()
+    lines = [line for line in (HERE / "mutants.tsv").read_text().splitlines()
+             if not line.startswith("#")]
     keys = lines[0].split("\t")
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
 
