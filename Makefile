@@ -18,7 +18,7 @@ RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
 FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
-.PHONY: all lint elab test tables header-test accuracy timing-study mutants clean
+.PHONY: all lint elab test tables header-test accuracy timing-study mutants formal clean
 .DEFAULT_GOAL := all
 all: lint elab test
 
@@ -47,6 +47,25 @@ timing-study:
 # One-line RTL faults of the units listed in dv/mutants/enabled.txt
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+
+# Formal proofs of the small build, outside CI (work folders in build/formal/)
+SBY ?= sby
+FORMAL_PROOFS := $(wildcard formal/*.sby)
+formal:
+	@mkdir -p build/formal; rc=0; \
+	if [ -z "$(FORMAL_PROOFS)" ]; then echo "FAIL formal: no proof in formal/"; exit 1; fi; \
+	for f in $(FORMAL_PROOFS); do \
+	  n=$$(basename $$f .sby); log=build/formal/$$n.log; \
+	  echo "RUN  formal $$n"; \
+	  $(SBY) -f --prefix build/formal/$$n $$f > $$log 2>&1; st=$$?; \
+	  if [ $$st -eq 0 ] && grep -q 'DONE (PASS' $$log \
+	     && ! grep -q 'DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)' $$log; then \
+	    echo "PASS formal $$n"; \
+	  else \
+	    echo "FAIL formal $$n (see $$log)"; grep -h 'summary:\|DONE' $$log; rc=1; \
+	  fi; \
+	done; \
+	exit $$rc
 
 tables:
 	$(PYTHON) rtl/pkg/gen_tables.py

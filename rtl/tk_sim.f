@@ -16,3 +16,4 @@ rtl/check/tk_sched_check.sv
 rtl/check/tk_core_check.sv
 rtl/check/tk_llrpe_check.sv
 rtl/check/tk_psum_check.sv
+rtl/check/tk_formal_mirror_check.sv

@@ -1,0 +1,155 @@
+Turku-SCL formal proofs
+=======================
+
+The formal proofs cover the properties that simulation reaches least often: the pointer invariant of the path memories in the decoder core and the conservation rules of the scheduler. Every proof runs on the small build (``TK_LIST_MAX`` = 4, ``TK_CODE_MAX`` = 32) with SymbiYosys. Its wrapper in ``formal/`` instantiates the units under proof, drives their inputs freely within the assumptions listed below, and states each property as an immediate assertion inside ``ifdef FORMAL``. The same property is written as a concurrent assertion in a bound checker, so every simulation run checks it too.
+
+Running the proofs
+------------------
+
+Run them from the repository root::
+
+  make formal
+
+The target runs every ``formal/*.sby`` file, writes one work folder per task and one log per file to ``build/formal/``, and prints ``PASS formal <name>`` or ``FAIL formal <name>`` for each file. It fails when a proof fails, ends undecided (``UNKNOWN``), times out or cannot run, because an undecided proof is not a pass. A counterexample is written as a VCD trace into the task's ``engine_0`` folder, and the log names it. The target is not part of CI.
+
+Pointer invariant of the path memories
+--------------------------------------
+
+``formal/tk_ptr.sby`` proves the rule of the Turku-SCL microarchitecture, section "Memories and pointers": no memory stage is overwritten while another path's pointer refers to it. Its wrapper ``formal/tk_ptr_props.sv`` instantiates ``tk_llrpe`` and ``tk_psum`` as ``tk_core`` connects them. The tasks ``llr_ptr`` and ``sum_ptr`` prove the pointer rules of the LLR memory (pointers ``P``) and of the partial sums (pointers ``Q``). The memory data is then out of the model and the proofs are unbounded. The tasks ``llr_view`` and ``sum_view`` check the private views, which keep the data, so they are bounded. In ``llr_view`` the PE outputs are cut to free values, because the view holds for any value written. The pointer tasks check the first and the last property below, and the view tasks the two between.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Pointer after a write
+     - After every write of stage ``s`` (an ``F`` or ``G`` for ``P``, a leaf or ``COMBINE`` for ``Q``), no slot ``l`` has its pointer for stage ``s`` on a copy ``c`` other than ``l``. This is checked for every slot, live or not.
+   * - Private view
+     - Each slot has a private copy of every stage in the wrapper, written with the values that the unit writes and copied whole from the parent at a selection. For every slot and every stage written since the last start, the memory read through the slot's pointer equals its private copy, for the LLRs, for both halves of each ``B[s]``, and for the top stage's lower half.
+   * - Reads
+     - The PE operands of an ``F`` or ``G`` equal the slot's private copy of the stage read (the channel buffer at stage ``n``), the leaf LLR equals its copy of stage 0, and the ``beta`` of a ``G`` equals the lower half of its copy of ``B[s]``.
+   * - Registered decode
+     - The operation decode that each unit registers from ``walk_*_op_s0`` matches the operation of the cycle, and the copy that each slot reads (``path_hot_q``, ``read_hot_q``, ``other_hot_q``) is the one its pointer names after the edge.
+
+The inputs are free except for these assumptions:
+
+* The design starts from reset. Reset, flush, start, halt, the channel writes and the parent map and decided bits of every selection are free on every cycle, and the one-hot parents are the binary parents decoded.
+* The code length is 32, the only one of this build, so every ``F`` and ``G`` is one chunk.
+* The operations follow the walk's form and order for any frozen set: ``LEAF_INFO`` runs chunks 0 to 2, every other operation one cycle, ``F(s)`` is followed by ``F(s-1)`` or a leaf at ``s`` = 1, a leaf by ``G(1)`` or ``COMBINE(1)``, and ``COMBINE(s)`` by ``G(s+1)`` or ``COMBINE(s+1)``. A walk starts with ``F(n)`` on the start cycle, and ``walk_*_step_s0`` equals ``walk_*_op_s0`` outside it.
+
+Conservation in the scheduler
+-----------------------------
+
+``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in two tasks. The task ``list`` takes ``tk_sched_list`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, with the list-done merge, the cycle counter and the slot-start latch of ``tk_sched`` rebuilt in the wrapper ``formal/tk_sched_conserve_props.sv``. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller does but without its latency, so that the bound covers more windows and commands. The first three properties below are checked in the task ``list`` only, and the others in both tasks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - List-done once
+     - Every list-done names a bank that a trigger moved to SEARCH and that has had no list-done since.
+   * - List-done kept
+     - A list-done request of a rejected or empty list is never replaced by the next one before the merge takes it.
+   * - Trigger queue
+     - The trigger queue never holds more than 8 entries.
+   * - Window insertion
+     - A window is inserted only into a slot with no release command left, and never as a list and a rejection at once.
+   * - One command per attempt
+     - The release commands of an admitted list of ``n`` attempts carry attempts 0 to ``n - 1`` in order, with ``last`` on attempt ``n - 1`` only. A rejection window gives one command, attempt 0 with ``last``. No command comes for a slot without a window.
+   * - Release cycle
+     - Command ``j`` of a list is released for cycle ``D + 5j``, no command is presented more than ``OUT_PREP`` cycles before its cycle, and commands leave in increasing cycle order.
+   * - Windows disjoint
+     - No two windows held in the table overlap. A window is held until its end cycle passes.
+
+The inputs are free except for these assumptions:
+
+* Deadline offsets are below 2^24 cycles, and the counter starts at 0 at reset.
+* A bank is triggered again only after its list-done.
+* The planner answers once per start, no sooner than its fastest plan (four cycles), and admits only a deadline at least ``RELEASE_LEAD`` cycles ahead.
+* Dispatch reports list-done once for each admitted list with a valid attempt, never on two consecutive cycles (a rate recovery takes at least ``RREC(1, 32)`` = 13 cycles).
+* The output unit ends a list only after its last release command.
+* In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, and with a deadline at least ``RELEASE_LEAD`` cycles ahead. A rejection window is inserted only after its gap search, and only for a carrier without a waiting rejection record.
+
+Results
+-------
+
+The results below were measured with ``make formal`` on the small build. The four tasks of ``tk_ptr`` took 311 s together and the two tasks of ``tk_sched_conserve`` 325 s, each file running its tasks in parallel on eight cores, so the target takes about 11 minutes. A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 22 32
+
+   * - Proof
+     - Engine
+     - Kind
+     - Result
+   * - ``tk_ptr`` ``llr_ptr``
+     - abc pdr
+     - unbounded
+     - proved
+   * - ``tk_ptr`` ``sum_ptr``
+     - abc pdr
+     - unbounded
+     - proved
+   * - ``tk_ptr`` ``llr_view``
+     - abc bmc3
+     - bounded, 20 cycles
+     - passed
+   * - ``tk_ptr`` ``sum_view``
+     - abc bmc3
+     - bounded, 60 cycles
+     - passed
+   * - ``tk_sched_conserve`` ``release``
+     - abc bmc3
+     - bounded, 13 cycles
+     - passed
+   * - ``tk_sched_conserve`` ``list``
+     - abc bmc3
+     - bounded, 16 cycles
+     - passed
+
+What is not proved
+------------------
+
+* Dispatch is not in the scheduler proof. That every admitted attempt is dispatched exactly once is checked in simulation only, by ``a_start_admitted`` in ``tk_sched_check``.
+* The list-done of an admitted list with a valid attempt comes from dispatch, which is a free input here. The proof shows that it is never duplicated and never lost at the merge, but not that dispatch sends it.
+* Only the safety halves are proved. That every trigger ends and every admitted attempt is released in the end is not, because a bounded proof cannot state it.
+* The private views and the scheduler rules are bounded. In 16 cycles the task ``list`` reaches the first release commands of one list, and in 13 cycles the task ``release`` reaches a few windows. Longer counterexamples are not excluded.
+* The pointer proofs fix the code length at 32, so the F and G operations of several chunks in larger builds are covered only by simulation.
+
+Simulation mirrors
+------------------
+
+Each formal property has a concurrent assertion that simulation runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Concurrent assertion
+   * - Pointer after a write
+     - ``a_ptr_private`` in ``tk_llrpe_check`` and in ``tk_psum_check``
+   * - Private view
+     - ``a_llr_view`` in ``tk_llrpe_mirror_check``, ``a_sum_view_low`` and ``a_sum_view_high`` in ``tk_psum_mirror_check``
+   * - Reads
+     - ``a_sum_beta`` in ``tk_psum_mirror_check`` and ``a_path_copy`` in ``tk_llrpe_check``
+   * - Registered decode
+     - ``a_decode_fg``, ``a_decode_g``, ``a_decode_stage``, ``a_decode_select`` and ``a_path_copy`` in ``tk_llrpe_check``, and ``a_decode_leaf``, ``a_decode_info``, ``a_decode_combine``, ``a_decode_stage``, ``a_decode_target``, ``a_read_copy`` and ``a_other_copy`` in ``tk_psum_check``
+   * - List-done once
+     - ``a_trigger_once`` and ``a_done_once`` in ``tk_sched_check``
+   * - List-done kept
+     - ``a_done_request_kept`` in ``tk_sched_list_mirror_check``
+   * - Trigger queue
+     - ``a_trigger_queue_bound`` in ``tk_sched_check``
+   * - Window insertion, one command per attempt
+     - ``a_list_admit_closed``, ``a_release_of_open_list`` and ``a_reject_last`` in ``tk_sched_check``
+   * - Release cycle
+     - ``a_release_cycle`` in ``tk_sched_release_mirror_check``, ``a_release_not_early`` and ``a_release_order`` in ``tk_sched_check``
+   * - Windows disjoint
+     - ``a_window_disjoint`` in ``tk_sched_check``
+
+The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and are bound like the other checkers. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
