@@ -74,7 +74,7 @@ Clock and resets
 
 There is one clock domain. The block has two resets.
 
-``rst_n`` resets every flop. While ``rst_n`` is low and for the two cycles of the internal synchronizer after it rises, ``llr_tready`` is low, ``res_tvalid`` and ``irq`` are low, and the AXI4-Lite ready signals (``awready``, ``wready``, ``arready``) are low with ``bvalid`` and ``rvalid`` low. The first AXI4-Lite access after that sees the reset values of the register map, and the first LLR beat is accepted into write bank 0 of its carrier.
+``rst_n`` resets every flop. While ``rst_n`` is low and for the two cycles of the internal synchronizer after it rises, ``llr_tready`` is low, ``res_tvalid``, ``res_tlast`` and ``irq`` are low, and the AXI4-Lite ready signals (``awready``, ``wready``, ``arready``) are low with ``bvalid`` and ``rvalid`` low. The first AXI4-Lite access after that sees the reset values of the register map, and the first LLR beat is accepted into write bank 0 of its carrier.
 
 The soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It flushes the datapath and keeps every register and table, the counters, the cycle counter and the latched slot start. Its sequence is:
 
