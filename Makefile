@@ -18,7 +18,7 @@ RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
 FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
-.PHONY: all lint elab test tables header-test accuracy timing-study mutants formal clean
+.PHONY: all lint elab test tables header-test accuracy timing-study mutants formal coverage clean
 .DEFAULT_GOAL := all
 all: lint elab test
 
@@ -47,6 +47,10 @@ timing-study:
 # One-line RTL faults of the units listed in dv/mutants/enabled.txt
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+
+# Line and branch coverage on Verilator, outside CI (report in build/coverage/)
+coverage:
+	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_TESTS),--tests "$(COV_TESTS)")
 
 # Formal proofs of the small build, outside CI (work folders in build/formal/)
 SBY ?= sby

@@ -1,0 +1,470 @@
+#!/usr/bin/env python3
+"""Line and branch coverage on Verilator"""
+
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+
+import run_tests
+
+ROOT = run_tests.ROOT
+OUT = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+SCRIPT = "dv/sim_verilator.sh"
+TARGET = 90.0
+BUILD_TIMEOUT = 3600
+GROUPS = ("rtl/core", "rtl/units", "rtl/common")
+
+
+class ReportError(Exception):
+    pass
+
+
+class Run:
+    def __init__(self, entry, model):
+        self.entry, self.model = entry, model
+        self.name = entry["name"]
+        self.folder = OUT / "runs" / self.name
+        self.job = run_tests.Job(self.name, "cocotb", [], int(entry.get("timeout", 600)),
+                                 self.folder / "results.xml")
+        self.job.folder = self.folder
+
+    @property
+    def coverage(self):
+        return self.folder / "coverage.dat"
+
+
+class Model:
+    def __init__(self, folder, entry):
+        self.folder, self.entry = folder, entry
+        self.error = None
+        self.seconds = 0.0
+
+
+def model_key(entry):
+    lists = entry["filelist"] if isinstance(entry["filelist"], list) else [entry["filelist"]]
+    return (entry["toplevel"], tuple(lists),
+            tuple(sorted((entry.get("defines") or {}).items())),
+            tuple(sorted((entry.get("parameters") or {}).items())))
+
+
+def script_args(entry, model_folder, build_folder):
+    args = ["bash", SCRIPT, "-b", str(build_folder), "-t", entry["toplevel"],
+            "-M", str(model_folder)]
+    lists = entry["filelist"] if isinstance(entry["filelist"], list) else [entry["filelist"]]
+    for f in lists:
+        args += ["-f", f]
+    for k, v in (entry.get("defines") or {}).items():
+        args += ["-D", k if v is None else f"{k}={v}"]
+    for k, v in (entry.get("parameters") or {}).items():
+        args += ["-G", f"{k}={v}"]
+    return args
+
+
+def run_logged(cmd, log, timeout):
+    """Run cmd into log in its own process group; the exit code, or None on time-out."""
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return None
+
+
+def build_model(model, jobs):
+    model.folder.mkdir(parents=True, exist_ok=True)
+    cmd = script_args(model.entry, model.folder, model.folder) + ["-B", "-j", str(jobs)]
+    start = time.monotonic()
+    rc = run_logged(cmd, model.folder / "run.log", BUILD_TIMEOUT)
+    model.seconds = time.monotonic() - start
+    if rc is None:
+        model.error = f"build timed out after {BUILD_TIMEOUT} s"
+    elif rc != 0:
+        model.error = f"build failed, see {(model.folder / 'build.log').relative_to(ROOT)}"
+    return model
+
+
+def simulator_errors(sim_log):
+    """Lines of the model's own errors, warnings and failed assertions."""
+    found = []
+    with open(sim_log, errors="replace") as handle:
+        for line in handle:
+            if line.startswith(("%Error", "%Warning")) or "Assertion failed" in line:
+                found.append(line.strip()[:160])
+    return found
+
+
+def run_entry(run):
+    job, entry = run.job, run.entry
+    shutil.rmtree(run.folder, ignore_errors=True)
+    run.folder.mkdir(parents=True)
+    cmd = script_args(entry, run.model.folder, run.folder) + ["-m", entry["module"], "-R"]
+    if entry.get("seed") is not None:
+        cmd += ["-s", str(entry["seed"])]
+    if entry.get("random_state") is not None:
+        cmd += ["-r", str(entry["random_state"])]
+    start = time.monotonic()
+    rc = run_logged(cmd, run.folder / "run.log", job.timeout)
+    job.seconds = time.monotonic() - start
+    if rc is None:
+        job.error = f"timed out after {job.timeout} s"
+        return run
+    run_tests.parse_junit(job)
+    sim_log = run.folder / "sim.log"
+    if job.error is None:
+        if not sim_log.is_file():
+            job.error = "no sim.log"
+        elif errors := simulator_errors(sim_log):
+            job.error = f"simulator error: {errors[0]}"
+    if job.error is None and rc != 0:
+        job.error = f"exit code {rc}"
+    if not run.coverage.is_file():
+        job.error = job.error or "no coverage.dat"
+    return run
+
+
+# Coverage data
+
+def parse_points(path):
+    """Coverage points of a .dat file as dicts of their keys plus 'count'."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as handle:
+        for line in handle:
+            m = pattern.match(line.rstrip("\n"))
+            if not m:
+                continue
+            fields = {}
+            for item in m.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            fields["count"] = int(m.group(2))
+            points.append(fields)
+    if not points:
+        raise ReportError(f"{path.relative_to(ROOT)} holds no coverage point")
+    return points
+
+
+def span_lines(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def load_exclusions():
+    """[(file pattern, function or None, reason)] from dv/coverage_exclusions.txt."""
+    if not EXCLUSIONS.is_file():
+        raise ReportError(f"no {EXCLUSIONS.relative_to(ROOT)}")
+    rules = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            raise ReportError(f"{EXCLUSIONS.relative_to(ROOT)}:{number}: '{text}' has no reason")
+        target, _, function = parts[0].partition("@")
+        rules.append((target, function or None, parts[1], number))
+    return rules
+
+
+def function_lines(path, name):
+    """Lines from 'function ... name(' to its endfunction, or None."""
+    lines = path.read_text().splitlines()
+    start = re.compile(rf"^\s*function\b.*\b{re.escape(name)}\s*\(")
+    for index, text in enumerate(lines):
+        if start.search(text):
+            for end in range(index, len(lines)):
+                if re.match(r"^\s*endfunction\b", lines[end]):
+                    return set(range(index + 1, end + 2))
+    return None
+
+
+def apply_exclusions(files, rules):
+    """Drop excluded files and functions; return each rule with what it removed."""
+    used = []
+    for target, function, reason, number in rules:
+        label = f"{target}@{function}" if function else target
+        where = f"{EXCLUSIONS.relative_to(ROOT)}:{number}"
+        sources = [str(p.relative_to(ROOT)) for p in sorted(ROOT.glob(target)) if p.is_file()]
+        if not sources:
+            raise ReportError(f"{where}: '{target}' names no file")
+        hits = []
+        for name in sources:
+            span = None
+            if function:
+                span = function_lines(ROOT / name, function)
+                if span is None:
+                    raise ReportError(f"{where}: no function {function} in {name}")
+            if name not in files:
+                continue
+            if span is None:
+                del files[name]
+            else:
+                lines, branches = files[name]
+                for line in span & lines.keys():
+                    del lines[line]
+                for key in [k for k in branches if k[0] in span]:
+                    del branches[key]
+            hits.append(name)
+        used.append((label, reason, hits))
+    return used
+
+
+def source_figures(points):
+    """{file: ({line: count}, {(line, column, kind): count})} over every test and instance."""
+    files = defaultdict(lambda: (defaultdict(int), defaultdict(int)))
+    covers = defaultdict(int)
+    for p in points:
+        name, kind = p.get("f", ""), p.get("t", "")
+        if kind == "user" or p.get("page", "").startswith("v_user"):
+            covers[(name, int(p.get("l", 0)), p.get("o", ""), p.get("h", ""))] += p["count"]
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        lines, branches = files[name]
+        for line in span_lines(p.get("S", "")):
+            lines[line] = max(lines[line], p["count"])
+        if kind == "branch":
+            key = (int(p["l"]), int(p.get("n", 0)), p.get("o", ""))
+            branches[key] += p["count"]
+    return files, covers
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def figure(hit, total):
+    return f"{percent(hit, total):5.1f}% ({hit}/{total})" if total else "    -"
+
+
+def report(points, rules):
+    files, covers = source_figures(points)
+    used = apply_exclusions(files, rules)
+    rows = []
+    for name in sorted(files):
+        lines, branches = files[name]
+        rows.append((name, sum(c > 0 for c in lines.values()), len(lines),
+                     sum(c > 0 for c in branches.values()), len(branches)))
+    if not rows:
+        raise ReportError("no RTL file is left in the coverage data after the exclusions")
+    stray = [r[0] for r in rows if not r[0].startswith(GROUPS)]
+    if stray:
+        raise ReportError(f"coverage of files outside {', '.join(GROUPS)} and not excluded: "
+                          f"{', '.join(stray)}")
+
+    out = []
+    width = max(len(r[0]) for r in rows) + 2
+    out.append(f"{'file':{width}s}{'lines':>22s}{'branches':>22s}")
+    totals = [0, 0, 0, 0]
+    for group in GROUPS:
+        members = [r for r in rows if r[0].startswith(group + "/")]
+        if not members:
+            continue
+        sums = [sum(r[i] for r in members) for i in range(1, 5)]
+        for name, lh, lt, bh, bt in members:
+            out.append(f"{name:{width}s}{figure(lh, lt):>22s}{figure(bh, bt):>22s}")
+        label = f"{group}/*"
+        out.append(f"{label:{width}s}{figure(sums[0], sums[1]):>22s}"
+                   f"{figure(sums[2], sums[3]):>22s}")
+        out.append("")
+        totals = [a + b for a, b in zip(totals, sums)]
+    out.append(f"{'total':{width}s}{figure(totals[0], totals[1]):>22s}"
+               f"{figure(totals[2], totals[3]):>22s}")
+    if not totals[1] or not totals[3]:
+        raise ReportError("the RTL left after the exclusions has no line or no branch")
+    line_pct, branch_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
+    out.append(f"target {TARGET:.0f}% of lines and of branches: lines "
+               f"{'met' if line_pct >= TARGET else 'not met'}, branches "
+               f"{'met' if branch_pct >= TARGET else 'not met'}")
+    hit = sum(c > 0 for c in covers.values())
+    out.append(f"cover points: {hit} of {len(covers)} hit")
+    for (name, line, comment, _), count in sorted(covers.items()):
+        if count == 0:
+            out.append(f"  not hit: {name}:{line} {comment}")
+
+    out.append("")
+    out.append("excluded:")
+    for target, reason, hits in used:
+        out.append(f"  {target}: {reason}")
+
+    missed = []
+    for name in sorted(files):
+        lines, branches = files[name]
+        for line in sorted(k for k, c in lines.items() if c == 0):
+            missed.append(f"{name}:{line} line")
+        for (line, column, kind) in sorted(k for k, c in branches.items() if c == 0):
+            missed.append(f"{name}:{line}:{column} {kind}")
+    return out, missed
+
+
+def build_and_run(models, runs, jobs):
+    # Build two models at a time, tk_top first, and run each entry once its model is built
+    # The small models take a minute and tk_top several, so it must not start last.
+    order = sorted(models.values(), key=lambda m: m.entry["toplevel"] != "tk_top")
+    print(f"building {len(models)} models for {len(runs)} entries, running on {jobs} jobs",
+          flush=True)
+    lock = threading.Lock()
+    done = 0
+
+    def finished(run):
+        nonlocal done
+        with lock:
+            done += 1
+            passed = sum(s == "pass" for _, s, _ in run.job.cases)
+            failed = sum(s == "fail" for _, s, _ in run.job.cases)
+            state = "FAIL" if (run.job.error or failed) else "ok"
+            extra = f"; {run.job.error}" if run.job.error else ""
+            print(f"[{done}/{len(runs)}] {state:4s} {run.name}: {passed} passed, "
+                  f"{failed} failed{extra} ({run.job.seconds:.1f} s)", flush=True)
+
+    with cf.ThreadPoolExecutor(max_workers=jobs) as run_pool, \
+            cf.ThreadPoolExecutor(max_workers=min(len(models), 2)) as build_pool:
+        pending = []
+        builds = [build_pool.submit(build_model, m, jobs) for m in order]
+        for model in (fut.result() for fut in cf.as_completed(builds)):
+            with lock:
+                state = f"FAIL {model.error}" if model.error else "ok"
+                print(f"  model {model.folder.name}: {state} ({model.seconds:.0f} s)", flush=True)
+            for run in (r for r in runs if r.model is model):
+                if model.error:
+                    run.job.error = f"model {model.folder.name}: {model.error}"
+                    finished(run)
+                else:
+                    pending.append(run_pool.submit(run_entry, run))
+                    pending[-1].add_done_callback(lambda fut: finished(fut.result()))
+        cf.wait(pending)
+
+
+def verilator_coverage(*args):
+    tool = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+    proc = subprocess.run([tool, *args], cwd=ROOT, capture_output=True, text=True)
+    if proc.returncode != 0:
+        raise ReportError(f"{tool} {args[0]} failed: {(proc.stderr or proc.stdout).strip()[:300]}")
+    return proc.stdout
+
+
+def main(argv=None):
+    ap = argparse.ArgumentParser(description="Line and branch coverage on Verilator.")
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    ap.add_argument("--tests", default=os.environ.get("COV_TESTS", ""),
+                    help="manifest entries to run, separated by spaces or commas "
+                         "(default: $COV_TESTS, else all)")
+    ap.add_argument("--python", default=os.environ.get("PYTHON") or sys.executable)
+    ap.add_argument("--report-only", action="store_true",
+                    help="merge and report the coverage of the last run again")
+    args = ap.parse_args(argv)
+    jobs = max(1, args.jobs)
+    python = args.python
+    if os.sep in python and not os.path.isabs(python):
+        python = str(ROOT / python)
+    os.environ["PYTHON"] = python
+    start = time.monotonic()
+
+    try:
+        entries = run_tests.load_manifest()
+        known = run_tests.load_known()
+        rules = load_exclusions()
+    except Exception as exc:
+        print(f"ERROR: {exc}")
+        return 1
+    wanted = [n for n in re.split(r"[\s,]+", args.tests) if n]
+    if wanted:
+        unknown = sorted(set(wanted) - {e["name"] for e in entries})
+        if unknown:
+            print(f"ERROR: COV_TESTS names no manifest entry: {', '.join(unknown)}")
+            return 1
+        entries = [e for e in entries if e["name"] in wanted]
+    if not entries:
+        print("ERROR: no cocotb entry to run")
+        return 1
+    refused = [e["name"] for e in entries if e.get("sim_args")]
+    if refused:
+        print(f"ERROR: simulator arguments of {', '.join(refused)} are for the other simulator")
+        return 1
+
+    # Group the entries by toplevel, file lists, defines and parameters
+    models, runs = {}, []
+    for e in entries:
+        key = model_key(e)
+        if key not in models:
+            models[key] = Model(OUT / "models" / f"{e['toplevel']}-{len(models)}", e)
+        runs.append(Run(e, models[key]))
+    if args.report_only:
+        for r in runs:
+            run_tests.parse_junit(r.job)
+            sim_log = r.folder / "sim.log"
+            if r.job.error is None and (not sim_log.is_file() or simulator_errors(sim_log)):
+                r.job.error = "no sim.log, or errors in it"
+    else:
+        shutil.rmtree(OUT, ignore_errors=True)
+        OUT.mkdir(parents=True)
+        build_and_run(models, runs, jobs)
+    # Judge the runs as the test runner does, known issues included
+    failures, known_hits = [], []
+    for r in runs:
+        results = list(r.job.cases)
+        if r.job.error:
+            results.append(("<run>", "fail", r.job.error))
+        for case, state, message in results:
+            if state != "fail":
+                continue
+            full = f"{r.name}::{case}"
+            key = next((k for k in (full, r.name) if k in known), None)
+            if key and case != "<run>":
+                known_hits.append((full, known[key]))
+            else:
+                failures.append((full, message, r.folder / "run.log"))
+
+    # Merge and report
+    status = 0
+    try:
+        data = [r.coverage for r in runs if r.coverage.is_file()]
+        if len(data) != len(runs):
+            raise ReportError(f"{len(runs) - len(data)} of {len(runs)} runs left no coverage.dat")
+        merged = OUT / "merged.dat"
+        verilator_coverage("--write", str(merged), *map(str, data))
+        verilator_coverage("--annotate", str(OUT / "annotated"), "--annotate-min", "1",
+                           str(merged))
+        verilator_coverage("--write-info", str(OUT / "coverage.info"), str(merged))
+        table, missed = report(parse_points(merged), rules)
+    except (ReportError, OSError) as exc:
+        print(f"\nERROR: no coverage report: {exc}")
+        table, missed, status = None, [], 1
+
+    if table:
+        (OUT / "summary.txt").write_text("\n".join(table) + "\n")
+        (OUT / "missed.txt").write_text("\n".join(missed) + ("\n" if missed else ""))
+        print()
+        print("\n".join(table))
+        print(f"\nannotated sources in {(OUT / 'annotated').relative_to(ROOT)}, "
+              f"lines and branches not hit in {(OUT / 'missed.txt').relative_to(ROOT)}")
+    if known_hits:
+        print("\nknown issues (listed in dv/known_issues.txt):")
+        for full, reason in known_hits:
+            print(f"  {full}: {reason}")
+    if failures:
+        print("\nFAILED on Verilator:")
+        for full, message, log in failures:
+            print(f"  {full}: {message} (log: {log.relative_to(ROOT)})")
+        status = 1
+    print(f"\n{len(runs)} entries, {len(failures)} failed, {time.monotonic() - start:.0f} s")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
