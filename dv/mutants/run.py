@@ -100,12 +100,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--all", action="store_true", help="ignore enabled.txt")
+    parser.add_argument("--id", action="append", help="run only these rows")
     args = parser.parse_args()
     python = os.environ.get("PYTHON", sys.executable)
 
     enabled = read_list("enabled.txt")
     waived = read_list("waivers.txt")
     rows = [r for r in read_rows() if args.all or r["unit"] in enabled]
+    if args.id:
+        rows = [r for r in rows if r["id"] in args.id]
     if not rows:
         print("mutants: no enabled unit has rows in the table")
         return 1
