@@ -14,6 +14,12 @@ SET_WORDS = 30
 SET_LOAD = 32
 SET_GEN = 256
 ANSWER_LIMIT = 2000
+QUIET = SET_GEN + SET_LOAD + 64
+MISS_MIN = 16
+SWEEP_EDGE = 10
+SWEEP_STEP = 5
+FLUSH_KEY = (120, 1728)
+WARM_KEY = (50, 216)
 
 
 def key_word(k, e, bcast):
@@ -456,4 +462,170 @@ async def flush_mid_walk(dut):
     # Pins do not survive the flush, so four fresh sets are pinned and the fifth is refused
     for k, e in [(164, 1728), (40, 216), (80, 432), (90, 864), (36, 108)]:
         await bench.predict(k, e, label="after flush")
+    bench.report()
+
+
+def sweep_offsets(length):
+    """Every offset near the start and the end of an operation, a coarser step between."""
+    near = set(range(SWEEP_EDGE)) | set(range(max(length - SWEEP_EDGE, 0), length + 3))
+    return sorted(near | set(range(SWEEP_EDGE, length, SWEEP_STEP)))
+
+
+def quiet_problems(bench, marks, since, what):
+    """Pulses on the outputs after the marks taken on cycle since."""
+    answers, dones, writes = marks
+    problems = [f"{what}: prediction answer on cycle {a['cycle']}, {a['cycle'] - since} cycles "
+                f"after" for a in bench.answers[answers:]]
+    problems += [f"{what}: load done on cycle {c}, {c - since} cycles after"
+                 for c in bench.dones[dones:]]
+    problems += [f"{what}: set word {addr} written on cycle {c} to cores {cores:02b}"
+                 for c, cores, addr, _ in bench.writes[writes:]]
+    return problems
+
+
+def marks_of(bench):
+    return len(bench.answers), len(bench.dones), len(bench.writes)
+
+
+async def flush_idle(bench):
+    bench.flush = 1
+    await bench.idle(2)
+    bench.cache.clear()
+
+
+async def prepare(bench, kind, core):
+    """Warm the cache with another key and, for a pinned load, pin the flushed key."""
+    warm = await bench.predict(*WARM_KEY, label="warm")
+    if warm["pinned"]:
+        await bench.unpin(warm["entry"])
+    if kind == "pinned load":
+        answer = await bench.predict(*FLUSH_KEY, label="to load")
+        assert answer["pinned"], "the key to load was not pinned in a cache with free entries"
+        return answer["entry"]
+    return 0
+
+
+def offer(bench, kind, core, entry):
+    if kind == "miss":
+        bench.pred_req = key_word(*FLUSH_KEY, False)
+    else:
+        bench.start_load(core, *FLUSH_KEY, entry=entry, pinned=int(kind == "pinned load"))
+
+
+def taken(bench, kind):
+    return bench.pred_ready if kind == "miss" else bench.load_ready
+
+
+async def operation_length(bench, kind, core):
+    """Cycles from the request handshake to the answer or the load's done, without a flush."""
+    entry = await prepare(bench, kind, core)
+    if kind == "miss":
+        answer = await bench.predict(*FLUSH_KEY, label="length")
+        length = answer["latency"]
+        if answer["pinned"]:
+            await bench.unpin(answer["entry"])
+    else:
+        bench.start_load(core, *FLUSH_KEY, entry=entry, pinned=int(kind == "pinned load"))
+        await bench.finish_load(label="length")
+        length = bench.dones[-1] - bench.load_taken[-1][0]
+    await flush_idle(bench)
+    return length
+
+
+async def flush_case(bench, kind, core, offset):
+    """Flush offset cycles after the request's handshake, then check the unit starts afresh."""
+    what = f"{kind} flushed {offset} cycles after its handshake"
+    entry = await prepare(bench, kind, core)
+    await bench.wait_for(lambda: bench.value(bench.dut.fset_sched_pred_ready, "pred_ready")
+                         and bench.value(bench.dut.fset_sched_load_ready, "load_ready"), 64,
+                         "ready before the flushed request")
+
+    # Offer the request, and the flush on the same or a later edge
+    bench.limit = bench.cycle + offset + 16
+    offer(bench, kind, core, entry)
+    bench.flush = int(offset == 0)
+    await bench.step()
+    if not taken(bench, kind):
+        bench.errors.append(f"{what}: request not taken on its first edge, offset not reached")
+    for _ in range(offset - 1):
+        await bench.step()
+    if offset:
+        bench.flush = 1
+        await bench.step()
+    flushed = bench.cycle
+    bench.pred_req = bench.load_req = None
+    marks = marks_of(bench)
+    await bench.idle(QUIET)
+    bench.errors += quiet_problems(bench, marks, flushed, what)
+    bench.cache.clear()
+
+    # Both keys miss, with the model's answers, and a load gives the model's image
+    again = await bench.predict(*FLUSH_KEY, label=f"after {what}")
+    warm = await bench.predict(*WARM_KEY, label=f"warm after {what}")
+    for answer, key in ((again, FLUSH_KEY), (warm, WARM_KEY)):
+        if answer["latency"] is not None and answer["latency"] < MISS_MIN:
+            bench.errors.append(f"{what}: K={key[0]} E={key[1]} answered in "
+                                f"{answer['latency']} cycles, a hit in a flushed cache")
+    if again["pinned"]:
+        await bench.load(core, *FLUSH_KEY, entry=again["entry"], pinned=1, label=f"after {what}")
+    if warm["pinned"]:
+        await bench.unpin(warm["entry"])
+    bench.start_load(1 - core, *FLUSH_KEY)
+    await bench.finish_load(label=f"generated after {what}")
+    await flush_idle(bench)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def flush_sweep(dut):
+    """Flush at every offset of a prediction miss, a generated load and a pinned load."""
+    bench = await setup(dut)
+    for index, kind in enumerate(("miss", "generated load", "pinned load")):
+        core = index % 2
+        length = await operation_length(bench, kind, core)
+        offsets = sweep_offsets(length)
+        dut._log.info("%s: %d cycles from handshake to its end, flushed at %d offsets", kind,
+                      length, len(offsets))
+        for offset in offsets:
+            await flush_case(bench, kind, core, offset)
+        bench.report()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def quiet_after_reset(dut):
+    """No output pulse after rst_n or a flush until a request is made."""
+    bench = await setup(dut)
+    marks = marks_of(bench)
+    await bench.idle(QUIET + 100)
+    bench.errors += quiet_problems(bench, marks, 0, "after rst_n")
+
+    # rst_n in the middle of a walk and in the middle of a generated load
+    for label in ("walk", "load"):
+        if label == "walk":
+            bench.pred_req = key_word(*FLUSH_KEY, False)
+        else:
+            bench.start_load(0, *FLUSH_KEY)
+        await bench.idle(40)
+        bench.pred_req = bench.load_req = None
+        await bench.reset()
+        marks = marks_of(bench)
+        since = bench.cycle
+        await bench.idle(QUIET + 100)
+        bench.errors += quiet_problems(bench, marks, since, f"after rst_n during a {label}")
+
+    # A flush of an idle unit that holds cached and pinned sets
+    first = await bench.predict(*WARM_KEY, label="cached")
+    await bench.predict(*FLUSH_KEY, label="pinned")
+    if first["pinned"]:
+        await bench.unpin(first["entry"])
+    bench.flush = 1
+    await bench.step()
+    marks, since = marks_of(bench), bench.cycle
+    await bench.idle(QUIET + 100)
+    bench.errors += quiet_problems(bench, marks, since, "after a flush of an idle unit")
+    bench.cache.clear()
+
+    # The unit still answers and loads as the model says
+    answer = await bench.predict(*FLUSH_KEY, label="after the quiet checks")
+    if answer["pinned"]:
+        await bench.load(1, *FLUSH_KEY, entry=answer["entry"], pinned=1, label="after the quiet checks")
     bench.report()
