@@ -106,8 +106,10 @@ module tk_out_stream
   // from a counter value that is already a cycle old, and a record must start one cycle
   // before its release cycle, so the record is compared at its release cycle minus three.
   logic [CYCLE_W-1:0] now_q;
-  logic [RECORD_SLOTS-1:0][CYCLE_W-1:0] slot_compare_next;
-  logic [RECORD_SLOTS-1:0][CYCLE_W-1:0] slot_wait_next;
+  logic [CYCLE_W-1:0] arrival_wait;
+  logic [RECORD_SLOTS-1:0][CYCLE_W-1:0] slot_wait;
+  logic [RECORD_SLOTS-1:0] slot_due_next;
+  logic [RECORD_SLOTS-1:0] slot_on_time_next;
   logic [RECORD_SLOTS-1:0] slot_due;
   logic [RECORD_SLOTS-1:0] slot_on_time;
 
@@ -119,11 +121,20 @@ module tk_out_stream
     end
   end
 
+  // Compare the arriving record and every queued one, then pick
+  // The pick follows the subtraction so that the write select stays off the carry chain.
+  assign arrival_wait = now_q - record_in.compare_cycle;
+
   always_comb begin
     for (int i = 0; i < RECORD_SLOTS; i++) begin
-      slot_compare_next[i] = (out_stream_valid_s4 && queue_write_hot[i]) ?
-          record_in.compare_cycle : queue[i].compare_cycle;
-      slot_wait_next[i] = now_q - slot_compare_next[i];
+      slot_wait[i] = now_q - queue[i].compare_cycle;
+      if (out_stream_valid_s4 && queue_write_hot[i]) begin
+        slot_due_next[i] = !arrival_wait[CYCLE_W-1];
+        slot_on_time_next[i] = arrival_wait == '0;
+      end else begin
+        slot_due_next[i] = !slot_wait[i][CYCLE_W-1];
+        slot_on_time_next[i] = slot_wait[i] == '0;
+      end
     end
   end
 
@@ -132,10 +143,8 @@ module tk_out_stream
       slot_due <= '0;
       slot_on_time <= '0;
     end else begin
-      for (int i = 0; i < RECORD_SLOTS; i++) begin
-        slot_due[i] <= !slot_wait_next[i][CYCLE_W-1];
-        slot_on_time[i] <= slot_wait_next[i] == '0;
-      end
+      slot_due <= slot_due_next;
+      slot_on_time <= slot_on_time_next;
     end
   end
 
