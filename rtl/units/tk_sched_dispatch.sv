@@ -177,7 +177,8 @@ module tk_sched_dispatch
     fetch_entry.seq = seq_q;
     fetch_entry.carrier = fetch_carrier_q;
     fetch_entry.attempt = fetch_attempt_q;
-    fetch_entry.core = fetch_core_map_q[fetch_attempt_q];
+    fetch_entry.core = (fetch_attempt_q < ATTEMPT_W'(ATTEMPT_MAX)) ?
+        fetch_core_map_q[fetch_attempt_q] : 1'b0;
     fetch_entry.last = fetch_last_q;
     fetch_entry.first_cce = mem_dispatch_attempt.first_cce;
     fetch_entry.al_code = mem_dispatch_attempt.al_code;
