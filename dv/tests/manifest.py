@@ -55,6 +55,9 @@ COCOTB_TESTS = [
          module="test_top_review_carriers", seed=63, timeout=600),
     dict(name="top_idle", toplevel="tk_top", filelist=SIM, module="test_top_idle", seed=71,
          timeout=600),
+    # Overrun of the bank still in search while its list's late attempts read it.
+    dict(name="top_banks", toplevel="tk_top", filelist=SIM, module="test_top_banks", seed=81,
+         timeout=600),
     # Blind search with every flop and memory of tk_top drawn at random before reset.
     dict(name="top_random_state", toplevel="tk_top", filelist=SIM, module="test_top_random",
          seed=72, random_state=72, timeout=600),
