@@ -63,6 +63,26 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - The gap search starts at the later of ``D`` and the current cycle plus ``RELEASE_LEAD``, or at the current cycle plus ``RELEASE_LEAD`` without a slot start. A trigger after ``D - RELEASE_LEAD`` is rejected with reason ``LATE_TRIGGER``.
      - ``top_errors`` (``late_trigger``, ``trigger_before_slot``), ``top_review_reject`` (``commit_before_slot``) and ``sched`` (``test_rejections``).
 
+Open findings
+-------------
+
+One fault was found by the top-level tests after the design work and has no fix yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-1
+     - The decoding rules let a CRC bit split a path like an information bit and then prune the child that fails. With two or more paths, one child of every path always passes, so the CRC can no longer reject a block: noise on a candidate with enabled RNTIs is reported as a detection (20 of 20 noise-only inputs at AL 4 in the model). Only the reliability-metric threshold screens such false alarms.
+     - High
+     - None yet. Deciding CRC bits from the hard decision without a split, and pruning a path whose decision fails, keeps the CRC's detection power at some cost in block error rate. The choice needs the accuracy run and a review of the specification's rules.
+     - ``top_banks`` and ``top`` show detections on noise, as the model predicts.
+
 Readings not taken
 ------------------
 
