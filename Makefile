@@ -18,7 +18,7 @@ RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
 FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
-.PHONY: all lint elab test tables header-test accuracy timing-study mutants formal coverage clean
+.PHONY: all lint elab test tables header-test accuracy timing-study mutants formal mutant-proofs coverage clean
 .DEFAULT_GOAL := all
 all: lint elab test
 
@@ -67,6 +67,26 @@ formal:
 	    echo "PASS formal $$n"; \
 	  else \
 	    echo "FAIL formal $$n (see $$log)"; grep -h 'summary:\|DONE' $$log; rc=1; \
+	  fi; \
+	done; \
+	exit $$rc
+
+# Equivalence proofs of planted faults that no test can catch, outside CI
+EQY ?= eqy
+MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
+mutant-proofs:
+	@mkdir -p build/formal/mutants; rc=0; \
+	if [ -z "$(MUTANT_PROOFS)" ]; then echo "FAIL mutant-proofs: no proof in formal/mutants/"; exit 1; fi; \
+	for f in $(MUTANT_PROOFS); do \
+	  n=$$(basename $${f%.*}); log=build/formal/mutants/$$n.log; work=build/formal/mutants/$$n/work; \
+	  echo "RUN  mutant-proofs $$n"; \
+	  if [ $${f##*.} = sby ]; then run="$(SBY) -f -d $$work $$f"; else run="$(EQY) -f -d $$work $$f"; fi; \
+	  $(PYTHON) formal/mutants/apply.py $$f > $$log 2>&1 && $$run >> $$log 2>&1; st=$$?; \
+	  if [ $$st -eq 0 ] && grep -q 'DONE (PASS' $$log \
+	     && ! grep -q 'DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)' $$log; then \
+	    echo "PASS mutant-proofs $$n"; \
+	  else \
+	    echo "FAIL mutant-proofs $$n (see $$log)"; grep -h 'FAIL apply\|summary:\|DONE' $$log; rc=1; \
 	  fi; \
 	done; \
 	exit $$rc

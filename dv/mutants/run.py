@@ -106,6 +106,7 @@ def main():
 
     enabled = read_list("enabled.txt")
     waived = read_list("waivers.txt")
+    equivalent = read_list("equivalent.txt")
     rows = [r for r in read_rows() if args.all or r["unit"] in enabled]
     if args.id:
         rows = [r for r in rows if r["id"] in args.id]
@@ -114,16 +115,22 @@ def main():
         return 1
     print(f"mutants: running {len(rows)} of the table on units {sorted(enabled)}")
 
+    # Rows proved equivalent by make mutant-proofs are not simulated
+    for row in [r for r in rows if r["id"] in equivalent]:
+        print(f"PASS {row['id']} {row['file']}:{row['line']} equivalent "
+              f"({equivalent[row['id']]})", flush=True)
+    simulated = [r for r in rows if r["id"] not in equivalent]
+
     bad = 0
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, python), rows):
+        for row, verdict, detail in pool.map(lambda r: run_one(r, python), simulated):
             if verdict == "survived" and row["id"] in waived:
                 verdict = "waived"
             ok = verdict in ("killed", "waived")
             bad += not ok
             print(f"{'PASS' if ok else 'FAIL'} {row['id']} {row['file']}:{row['line']} "
                   f"{verdict} ({detail})", flush=True)
-    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not killed")
+    print(f"mutants: {len(rows) - bad} killed, proved equivalent or waived, {bad} not killed")
     return 1 if bad else 0
 
 

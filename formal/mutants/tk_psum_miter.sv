@@ -1,0 +1,71 @@
+// Partial sums against their mutated copy
+
+module tk_psum_miter
+  import tk_pkg::*;
+(
+  input logic                              clk,
+  input logic                              rst_n,
+  input logic                              flush,
+  input logic                              core_psum_start,
+  input tk_op_t                            walk_psum_op_s0,
+  input tk_op_t                            walk_psum_step_s0,
+  input logic                              crc_psum_halt,
+  input tk_select_t                        sort_core_select,
+  input logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot
+);
+
+  logic [LIST_MAX-1:0][PE_PER_PATH-1:0] gold_beta;
+  logic [LIST_MAX-1:0][PE_PER_PATH-1:0] mutant_beta;
+
+  tk_psum u_gold (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .core_psum_start(core_psum_start),
+    .walk_psum_op_s0(walk_psum_op_s0),
+    .walk_psum_step_s0(walk_psum_step_s0),
+    .crc_psum_halt(crc_psum_halt),
+    .sort_core_select(sort_core_select),
+    .sort_core_parent_hot(sort_core_parent_hot),
+    .psum_llrpe_beta(gold_beta)
+  );
+
+  tk_psum_mutant u_mutant (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .core_psum_start(core_psum_start),
+    .walk_psum_op_s0(walk_psum_op_s0),
+    .walk_psum_step_s0(walk_psum_step_s0),
+    .crc_psum_halt(crc_psum_halt),
+    .sort_core_select(sort_core_select),
+    .sort_core_parent_hot(sort_core_parent_hot),
+    .psum_llrpe_beta(mutant_beta)
+  );
+
+`ifdef FORMAL
+
+  // Start from reset
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_n);
+  end
+
+  // Give the memory without reset the same power-up content in both copies
+  always_comb begin
+    if (init_q) begin
+      for (int l = 0; l < LIST_MAX; l++) assume (u_gold.psum_q[l] == u_mutant.psum_q[l]);
+    end
+  end
+
+  // Compare every output
+  always_comb begin
+    assert (gold_beta == mutant_beta);
+  end
+
+`endif
+
+endmodule : tk_psum_miter
