@@ -1,7 +1,7 @@
 # tools.mk: the command lines of the tools, included by the Makefile.
 # Every command that names a tool of the flow (simulator, synthesis, router,
 # equivalence checker) is set here or in a script beside this file.
-# See tools/README.rst for versions and for which tool runs which step.
+# The tool notes beside this file give versions and which tool runs which step.
 
 # Lint: Verilator and slang, run by tools/lint.sh.
 VERILATOR   ?= verilator
