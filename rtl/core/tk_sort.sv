@@ -32,16 +32,14 @@ module tk_sort
   logic info_metric;
   logic info_compare;
   logic info_select;
-  logic leaf_end;
+  logic leaf_apply;
 
   logic [LIST_MAX-1:0] live_q;
   logic [LIST_MAX-1:0][PM_W-1:0] metric_q;
   logic [NORM_W-1:0] norm_q;
-  logic norm_pending_q;
 
   logic [LIST_MAX-1:0][PM_W-1:0] penalty_zero;
   logic [LIST_MAX-1:0][PM_W-1:0] penalty_one;
-  logic [LIST_MAX-1:0][PM_W-1:0] frozen_metric;
 
   logic [CANDS-1:0][PM_W-1:0] cand_metric;
   logic [CANDS-1:0] cand_valid;
@@ -61,6 +59,7 @@ module tk_sort
   logic [LIST_MAX-1:0][RANK_W-1:0] free_before;
   logic [LIST_MAX-1:0][RANK_W-1:0] pair_before;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] take;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] take_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] select_hot;
   logic [RANK_W-1:0] pair_total;
   logic [LIST_MAX-1:0] self_parent;
@@ -68,7 +67,9 @@ module tk_sort
   logic [LIST_MAX-1:0] select_live;
   logic [LIST_MAX-1:0][LIST_W-1:0] select_parent;
   logic [LIST_MAX-1:0] select_bit;
-  logic [LIST_MAX-1:0][PM_W-1:0] select_metric;
+  logic info_apply_q;
+  logic frozen_apply_q;
+  logic [LIST_MAX-1:0][PM_W-1:0] apply_metric;
 
   logic [LIST_MAX-1:0] pruned_live;
   logic normalize;
@@ -114,7 +115,6 @@ module tk_sort
       (walk_sort_op_s1.chunk == 3'd1) && !crc_sort_halt;
   assign info_select = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
       (walk_sort_op_s1.chunk == 3'd2) && !crc_sort_halt;
-  assign leaf_end = leaf_frozen || info_select;
 
   assign unused_op = ^{walk_sort_op_s1.stage, walk_sort_op_s1.first, walk_sort_op_s1.last,
       walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info};
@@ -134,8 +134,7 @@ module tk_sort
     assign sum_zero = {1'b0, metric_q[l]} + {1'b0, penalty_zero[l]};
     assign sum_one = {1'b0, metric_q[l]} + {1'b0, penalty_one[l]};
 
-    assign frozen_metric[l] = sum_zero[PM_W] ? PM_W'(PM_MAX) : sum_zero[PM_W-1:0];
-    assign cand_metric[2*l] = frozen_metric[l];
+    assign cand_metric[2*l] = sum_zero[PM_W] ? PM_W'(PM_MAX) : sum_zero[PM_W-1:0];
     assign cand_metric[2*l+1] = sum_one[PM_W] ? PM_W'(PM_MAX) : sum_one[PM_W-1:0];
     assign cand_valid[2*l] = live_q[l] && slot_enable[l];
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
@@ -152,8 +151,9 @@ module tk_sort
     end
   end
 
+  // Hold the frozen-leaf metrics here too, because no candidate is pending then
   always_ff @(posedge clk) begin
-    if (info_metric) begin
+    if (info_metric || leaf_frozen) begin
       cand_metric_q <= cand_metric;
     end
   end
@@ -237,17 +237,10 @@ module tk_sort
       select_live[l] = keep_q[l] || (|take[l]);
       select_bit[l] = keep_q[l] ? !first_q[l] : (|take[l]);
       select_parent[l] = '0;
-      select_metric[l] = '0;
       for (int p = 0; p < LIST_MAX; p++) begin
         if (select_hot[l][p]) begin
           select_parent[l] = select_parent[l] | LIST_W'(p);
         end
-        if (take[l][p]) begin
-          select_metric[l] = select_metric[l] | cand_metric_q[2*p+1];
-        end
-      end
-      if (keep_q[l]) begin
-        select_metric[l] = first_q[l] ? cand_metric_q[2*l] : cand_metric_q[2*l+1];
       end
     end
   end
@@ -258,15 +251,56 @@ module tk_sort
   assign sort_core_select.bit_value = select_bit;
   assign sort_core_parent_hot = select_hot;
 
-  // Normalize in the cycle after a leaf, together with pruning, so only the
-  // paths that passed the CRC count. No leaf follows a leaf directly, so no
-  // one reads the metrics in between.
+  // Write the new metrics in the cycle after every leaf, together with pruning
+  // and normalization, to keep the parent search and the LLR read off the
+  // metric registers. No leaf follows a leaf directly, so the candidates and
+  // survivors still hold then and no one reads the metrics in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_apply_q   <= 1'b0;
+      frozen_apply_q <= 1'b0;
+    end else if (flush || core_sort_start) begin
+      info_apply_q   <= 1'b0;
+      frozen_apply_q <= 1'b0;
+    end else begin
+      info_apply_q   <= info_select;
+      frozen_apply_q <= leaf_frozen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_select) begin
+      take_q <= take;
+    end
+  end
+
+  // Pick every slot's new metric from its kept or taken candidate
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      apply_metric[l] = '0;
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (take_q[l][p]) begin
+          apply_metric[l] = apply_metric[l] | cand_metric_q[2*p+1];
+        end
+      end
+      if (keep_q[l]) begin
+        apply_metric[l] = first_q[l] ? cand_metric_q[2*l] : cand_metric_q[2*l+1];
+      end
+      if (frozen_apply_q) begin
+        apply_metric[l] = cand_metric_q[2*l];
+      end
+    end
+  end
+
+  assign leaf_apply  = info_apply_q || frozen_apply_q;
+
+  // Normalize when every path that passed the CRC allows it
   assign pruned_live = live_q & ~crc_sort_fail;
 
   always_comb begin
-    normalize = norm_pending_q && (|pruned_live);
+    normalize = leaf_apply && (|pruned_live);
     for (int l = 0; l < LIST_MAX; l++) begin
-      if (pruned_live[l] && !metric_q[l][PM_W-1]) begin
+      if (pruned_live[l] && !apply_metric[l][PM_W-1]) begin
         normalize = 1'b0;
       end
     end
@@ -278,32 +312,28 @@ module tk_sort
       live_q <= '0;
       metric_q <= '0;
       norm_q <= '0;
-      norm_pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (flush) begin
       live_q <= '0;
       metric_q <= '0;
       norm_q <= '0;
-      norm_pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (core_sort_start) begin
       live_q <= LIST_MAX'(1);
       metric_q <= '0;
       norm_q <= '0;
-      norm_pending_q <= 1'b0;
       list_log_q <= list_log_start;
     end else begin
-      norm_pending_q <= leaf_end;
       if (info_select) begin
-        live_q   <= select_live;
-        metric_q <= select_metric;
+        live_q <= select_live;
       end else begin
         live_q <= pruned_live;
-        if (leaf_frozen) begin
-          metric_q <= frozen_metric;
-        end else if (normalize) begin
-          for (int l = 0; l < LIST_MAX; l++) begin
-            metric_q[l][PM_W-1] <= 1'b0;
+        if (leaf_apply) begin
+          metric_q <= apply_metric;
+          if (normalize) begin
+            for (int l = 0; l < LIST_MAX; l++) begin
+              metric_q[l][PM_W-1] <= 1'b0;
+            end
           end
         end
       end
