@@ -66,7 +66,7 @@ Leaf timing
 
 ``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` computes the candidate metrics in chunk 0, the pairwise comparisons in chunk 1, and the ranks, survivors and slot assignment in chunk 2. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) combinationally in chunk 2. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass.
 
-``tk_crc`` registers the select at that edge, copies each path's syndrome, mask and decided bits in the next cycle, and drives ``crc_sort_fail`` in the cycle after, from registers. ``tk_sort`` clears those live bits at the end of that cycle and normalizes the metrics of the paths that remain live in the same cycle. Because every leaf is followed by at least one other operation, a pruned path never reaches the next leaf's candidates. ``sort_core_select.valid`` is high in exactly the chunk-2 cycles of ``LEAF_INFO`` while the core is not halted, and the other units apply the select on that condition.
+``tk_crc`` registers the select at that edge, copies each path's syndrome, mask and decided bits in the next cycle, and drives ``crc_sort_fail`` in the cycle after, from registers. ``tk_sort`` writes the new path metrics in the cycle after every leaf, from registered candidates and a registered slot assignment, and in the same cycle clears those live bits and normalizes the metrics of the paths that remain live. Nothing reads the metrics in that cycle, because no leaf follows a leaf. Because every leaf is followed by at least one other operation, a pruned path never reaches the next leaf's candidates. ``sort_core_select.valid`` is high in exactly the chunk-2 cycles of ``LEAF_INFO`` while the core is not halted, and the other units apply the select on that condition.
 
 Winner and done
 ~~~~~~~~~~~~~~~
