@@ -398,14 +398,22 @@ module tk_sched_expand
   // Unpin walk over the pinned map
   logic [ATTEMPT_MAX-1:0] unpin_pick;
 
-  assign unpin_pick = pinned_map_q & (~pinned_map_q + 1'b1);
+  // Find the lowest pinned attempt with a prefix OR rather than an increment, so that
+  // synthesis does not build a carry chain across the whole map.
+  always_comb begin
+    logic below;
+    below = 1'b0;
+    for (int a = 0; a < ATTEMPT_MAX; a++) begin
+      unpin_pick[a] = pinned_map_q[a] && !below;
+      below = below || pinned_map_q[a];
+    end
+  end
 
+  // Select its entry from the one-hot pick
   always_comb begin
     sched_fset_unpin_entry = '0;
     for (int a = 0; a < ATTEMPT_MAX; a++) begin
-      if (unpin_pick[a]) begin
-        sched_fset_unpin_entry = entry_map_q[a];
-      end
+      sched_fset_unpin_entry = sched_fset_unpin_entry | ({2{unpin_pick[a]}} & entry_map_q[a]);
     end
   end
 

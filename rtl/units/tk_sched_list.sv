@@ -177,9 +177,14 @@ module tk_sched_list
   logic [CARRIERS-1:0][1:0] queued_q;
   logic push_valid_q;
   trigger_t push_entry_q;
-  logic push_late_q;
+  logic push_behind_q;
+  logic push_differ_q;
+  logic push_late;
   logic push_in_flight_q;
   trigger_t push_entry;
+  logic [CYCLE_W-1:0] arrive_margin;
+
+  assign arrive_margin = arrive_since_q - arrive_offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +199,8 @@ module tk_sched_list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_entry_q <= '0;
-      push_late_q <= 1'b0;
+      push_behind_q <= 1'b1;
+      push_differ_q <= 1'b0;
       push_in_flight_q <= 1'b0;
     end else if (arrive_valid_q) begin
       push_entry_q <= '{
@@ -208,11 +214,16 @@ module tk_sched_list
         seen: arrive_seen_q,
         reason: REASON_NONE
       };
-      push_late_q <= $signed(arrive_since_q - arrive_offset_q) > 0;
+      push_behind_q <= arrive_margin[CYCLE_W-1];
+      push_differ_q <= arrive_since_q != arrive_offset_q;
       push_in_flight_q <= release_list_busy[arrive_carrier_q]
                           || queued_q[arrive_carrier_q] != 2'd0;
     end
   end
+
+  // Split the signed margin test into its sign and a separate equality so that the comparison
+  // does not follow the subtractor's carry chain.
+  assign push_late = !push_behind_q && push_differ_q;
 
   // Take the first reason in the order of the specification
   always_comb begin
@@ -221,7 +232,7 @@ module tk_sched_list
       push_entry.reason = REJECT_NO_SLOT;
     end else if (push_in_flight_q) begin
       push_entry.reason = REJECT_IN_FLIGHT;
-    end else if (push_late_q) begin
+    end else if (push_late) begin
       push_entry.reason = REJECT_LATE_TRIGGER;
     end
   end

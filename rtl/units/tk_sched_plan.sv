@@ -151,8 +151,8 @@ module tk_sched_plan
       end
       case (state_q)
         PLAN_IDLE: begin
+          remain_q <= list_plan_valid_map;
           if (list_plan_start) begin
-            remain_q <= list_plan_valid_map;
             miss_q <= 1'b0;
             state_q <= PLAN_INIT;
           end
@@ -217,13 +217,13 @@ module tk_sched_plan
       core_map_q <= '0;
     end else begin
       case (state_q)
+        // Load the list's fields in every idle cycle, which keeps the wide enables off the
+        // path from the expansion's drain flag to the planner start.
         PLAN_IDLE: begin
-          if (list_plan_start) begin
-            carrier_q <= list_plan_carrier;
-            count_q <= list_plan_count;
-            deadline_q <= list_plan_deadline;
-            core_map_q <= '0;
-          end
+          carrier_q <= list_plan_carrier;
+          count_q <= list_plan_count;
+          deadline_q <= list_plan_deadline;
+          core_map_q <= '0;
         end
         PLAN_INIT: begin
           plan_now_q <= now + (CYCLE_W'(count_q) << PlanShift) + PlanAhead;
