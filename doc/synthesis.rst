@@ -10,9 +10,9 @@ Run it from the repository root. You can synthesize the full block or any unit t
 
   make synth                          # tk_top
   make synth SYNTH_TOP=tk_fset        # one unit
-  make synth SYNTH_TOP=tk_core SYNTH_FLIST=LIST
+  make synth SYNTH_TOP=TOP SYNTH_FLIST=LIST   # another file list
 
-``SYNTH_FLIST`` names the file list and defaults to ``rtl/tk_top.f``. Nested ``-f`` lines are followed, so a list that starts with ``-f rtl/tk_top.f`` and adds a few sources can synthesize a unit that is not yet listed there.
+``SYNTH_FLIST`` names the file list and defaults to ``rtl/tk_top.f``. Nested ``-f`` lines are followed, so a list that starts with ``-f rtl/tk_top.f`` and adds a few sources can synthesize a module that ``rtl/tk_top.f`` does not hold.
 
 The netlist and the reports are written to ``build/synth/<top>/``:
 
@@ -65,70 +65,90 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-These figures were measured on the RTL of the units that existed when this page was written. ``tk_top`` does not exist yet. ``tk_sched`` and ``tk_core`` are not yet listed in ``rtl/tk_top.f``, so they were synthesized with a list that adds their sources after it (``LIST`` below).
+Every top below is listed in ``rtl/tk_top.f`` and was synthesized with the default file list. ``tk_top`` is the whole block with its two cores. The clock is 1,667 ps (600 MHz) in every row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 36 10 10 10 12 10
+   :widths: 11 33 9 9 9 9 9 11
 
    * - Top
      - Measured by
      - Cells
+     - Registers
      - Area (µm²)
      - WNS (ps)
      - TNS (ps)
      - Estimated slack (ps)
    * - ``tk_fset``
      - ``make synth SYNTH_TOP=tk_fset``
-     - 16,567
-     - 3,251
-     - −155.5
-     - −3,251
-     - 3
+     - 16,562
+     - 3,183
+     - 3,247
+     - 93.0
+     - 0
+     - 23
    * - ``tk_llrbuf``
      - ``make synth SYNTH_TOP=tk_llrbuf``
-     - 1,343
-     - 11,189
-     - 155.0
+     - 1,367
+     - 164
+     - 11,192
+     - 180.2
      - 0
-     - 172
+     - 320
    * - ``tk_rrec``
      - ``make synth SYNTH_TOP=tk_rrec``
-     - 23,203
-     - 3,314
-     - −66.4
-     - −1,770
-     - 5
+     - 22,212
+     - 4,903
+     - 3,190
+     - 159.1
+     - 0
+     - 38
    * - ``tk_regs``
      - ``make synth SYNTH_TOP=tk_regs``
-     - 44,126
-     - 7,549
-     - −166.6
-     - −1,408
-     - 20
+     - 43,594
+     - 11,601
+     - 7,499
+     - 1.8
+     - 0
+     - 11
    * - ``tk_out``
      - ``make synth SYNTH_TOP=tk_out``
-     - 46,607
-     - 10,502
-     - −122.0
-     - −28,104
-     - 7
+     - 46,732
+     - 11,491
+     - 10,526
+     - −73.7
+     - −406
+     - 20
    * - ``tk_sched``
-     - ``make synth SYNTH_TOP=tk_sched SYNTH_FLIST=LIST``
-     - 26,777
-     - 4,791
-     - −210.4
-     - −9,267
-     - 3
+     - ``make synth SYNTH_TOP=tk_sched``
+     - 27,487
+     - 6,300
+     - 4,997
+     - −13.4
+     - −13
+     - 21
    * - ``tk_core``
-     - ``make synth SYNTH_TOP=tk_core SYNTH_FLIST=LIST``
-     - 292,186
-     - 41,279
-     - −272.6
-     - −5,720,013
-     - 8
+     - ``make synth SYNTH_TOP=tk_core``
+     - 295,811
+     - 54,032
+     - 41,941
+     - −49.8
+     - −947
+     - 29
+   * - ``tk_top``
+     - ``make synth SYNTH_TOP=tk_top``
+     - 752,565
+     - 145,061
+     - 126,194
+     - −65.6
+     - −428
+     - 37
 
-The area of ``tk_llrbuf`` is almost all memory macros. ``make synth SYNTH_TOP=tk_core SYNTH_FLIST=LIST`` reports 53,786 registers in ``tk_core``, of which 32,704 hold the LLR memory of ``tk_llrpe``. The worst path of each top was measured by the same targets as the table above:
+Four tops miss the clock in the timing report: ``tk_top`` by 65.6 ps, ``tk_out`` by 73.7 ps, ``tk_core`` by 49.8 ps and ``tk_sched`` by 13.4 ps, each measured by the target in its row. For every one of them the estimated slack after layout is positive (21 to 37 ps), so these paths are left for placement to repair, and no figure on this page shows that the block meets 600 MHz until placement and routing have been run. Every other top meets the clock in both figures. The figures of one top move by tens of picoseconds between runs on small, equivalent RTL changes, because synthesis trades spare time for area against its own estimate.
+
+Note that a unit that meets the clock on its own can still miss it inside ``tk_top``, so the timing of the block must be read from ``tk_top``. The worst paths of ``tk_top`` run from the slot assignment of ``tk_sort`` (``g_core[0].u_core.u_sort.pair_q[0]`` and ``free_q[2]``) into the partial sums of ``tk_psum`` (``u_psum.psum_q[5][2]``, ``psum_q[7][2]``), at −65.6, −50.6 and −47.7 ps (``make synth SYNTH_TOP=tk_top``).
+
+The area of ``tk_llrbuf`` is almost all memory macros. In the netlist of ``make synth SYNTH_TOP=tk_core``, 32,704 of the 54,032 registers hold the LLR memory of ``tk_llrpe`` (``u_llrpe.mem_q``), and ``tk_top`` holds two copies of it. The worst path of each top was measured by the same targets as the table above:
 
 .. list-table::
    :header-rows: 1
@@ -139,33 +159,37 @@ The area of ``tk_llrbuf`` is almost all memory macros. ``make synth SYNTH_TOP=tk
      - End
      - Slack (ps)
    * - ``tk_fset``
-     - ``sched_fset_load_valid``
-     - ``u_walk.low_cut_q[4]``
-     - −155.5
+     - ``u_walk.key_q[4]``
+     - ``u_walk.prefreeze_q[8]``
+     - 93.0
    * - ``tk_llrbuf``
-     - ``llr_tuser[8]``
-     - ``own_q[7]``
-     - 155.0
+     - ``llr_tuser[7]``
+     - ``write_bank_q[0]``
+     - 180.2
    * - ``tk_rrec``
-     - ``job_code_log_q[2]``
-     - ``gather_force_c1[12]``
-     - −66.4
+     - ``data_entry_s1[4]``
+     - ``window_b_q[42]``
+     - 159.1
    * - ``tk_regs``
-     - ``out_regs_detect``
-     - ``counters[63]``
-     - −166.6
+     - ``write_addr[6]``
+     - ``overrun_count[31]``
+     - 1.8
    * - ``tk_out``
-     - ``res_tready``
-     - ``res_tdata[40]``
-     - −122.0
+     - ``cmd_s4[0]``
+     - ``u_stream.slot_due[0]``
+     - −73.7
    * - ``tk_sched``
-     - ``fset_sched_load_done``
-     - ``u_dispatch.turn_time_q[51]``
-     - −210.4
+     - ``u_list.arrive_offset_q[0]``
+     - ``u_list.push_entry_q[75]``
+     - −13.4
    * - ``tk_core``
-     - ``u_walk.op_q[25]``
-     - ``u_llrpe.mem_q[7][3][6]``
-     - −272.6
+     - ``u_sort.free_q[0]``
+     - ``u_psum.other_hot_q[57]``
+     - −49.8
+   * - ``tk_top``
+     - ``g_core[0].u_core.u_sort.pair_q[0]``
+     - ``g_core[0].u_core.u_psum.psum_q[5][2]``
+     - −65.6
 
 What has not been run
 ---------------------
