@@ -3,6 +3,7 @@
 // repository root; tools run from there.
 -f rtl/tk_top.f
 // macro models (simulation only)
+rtl/macros/tk_fakeram_model.sv
 rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_256x256.sv
