@@ -88,4 +88,4 @@ Readings not taken
 
 The budget reviewer read the 32,000-cycle figure as holding for each of four carriers at once, which would need about 313 cycles per attempt. The requirement sets 1,200 cycles per attempt on two cores, and 48 attempts at 1,200 cycles on two cores is 28,800 cycles, which fits 32,000 only for one carrier on otherwise idle cores. The figure is therefore read as a single worst-case carrier on idle cores, and overlapping carriers are handled by admission against each list's own deadline.
 
-Two reviewers counted the ``N`` = 512, ``K`` = 164, ``L`` = 8 attempt at about 420 to 460 cycles with the plan's fast-node costs, and found the per-stage pointer scheme safe because all paths work on the same node in the same cycles. The node-by-node walk of this release takes 2,410 cycles for that attempt, so the 1,200-cycle target waits for the fast nodes.
+Two reviewers counted the ``N`` = 512, ``K`` = 164, ``L`` = 8 attempt at about 420 to 460 cycles with the plan's fast-node costs, and found the per-stage pointer scheme safe because all paths work on the same node in the same cycles. The node-by-node walk of the present core takes 2,410 cycles for that attempt, so the 1,200-cycle target waits for the fast nodes.
