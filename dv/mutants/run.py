@@ -14,12 +14,15 @@ import pathlib
 import shutil
 import subprocess
 import sys
-import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
+
+# Judge a run as the test runner does, simulator log included
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 
 
 def read_rows():
@@ -39,18 +42,6 @@ def read_list(name):
             key, _, reason = line.partition(" ")
             entries[key] = reason.strip()
     return entries
-
-
-def failures(results):
-    tree = ET.parse(results)
-    cases = tree.getroot().iter("testcase")
-    count = 0
-    total = 0
-    for case in cases:
-        total += 1
-        if case.find("failure") is not None or case.find("error") is not None:
-            count += 1
-    return total, count
 
 
 def run_one(row, python):
@@ -87,12 +78,16 @@ def run_one(row, python):
     with log.open("w") as handle:
         subprocess.run([python, "dv/run_tests.py", "-j", "1", "--entry", row["test"]],
                        cwd=copy, env=env, stdout=handle, stderr=subprocess.STDOUT)
-    found = sorted((copy / "build" / "tests").glob(f"{row['test']}/results.xml"))
-    if not found:
-        return row, "no-result", f"no results file, see {log.relative_to(ROOT)}"
-    failed = sum(failures(path)[1] for path in found)
-    if failed:
-        return row, "killed", f"{failed} failing case(s)"
+    folder = copy / "build" / "tests" / row["test"]
+    job = run_tests.Job(row["test"], "cocotb", [], 0, folder / "results.xml")
+    job.folder = folder
+    run_tests.parse_junit(job)
+    if job.error is not None:
+        return row, "no-result", f"{job.error}, see {log.relative_to(ROOT)}"
+    run_tests.check_sim_log(job)
+    failed = sum(status == "fail" for _, status, _ in job.cases)
+    if failed or job.error is not None:
+        return row, "killed", f"{failed} failing case(s)" + (f", {job.error}" if job.error else "")
     return row, "survived", "every case passed"
 
 
