@@ -88,7 +88,7 @@ After the soft reset, each carrier discards its beats up to and including its ne
 Timebase and cycle counter
 --------------------------
 
-A free-running 32-bit cycle counter starts at 0 when ``rst_n`` is released and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A carrier's deadline ``D`` is the latched slot start plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets and plans must stay below 2^31 cycles.
+A free-running 32-bit cycle counter starts at 0 when ``rst_n`` is released and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A carrier's deadline ``D`` is the slot start latched for its region (see `Bank ownership`_) plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets and plans must stay below 2^31 cycles.
 
 The counter value at the slot start of the triggering slot is not needed anywhere else. Records carry the slot count (``tb_count`` of that slot start), not the cycle.
 
@@ -97,7 +97,9 @@ LLR input
 
 A CCE is 108 LLRs and arrives as seven consecutive beats with the same ``llr_tuser``. Beats 0 to 5 carry LLRs ``16b`` to ``16b+15`` in lanes 0 to 15. Beat 6 carries LLRs 96 to 107 in lanes 0 to 11, and its lanes 12 to 15 are ignored. Each lane is saturated to [-31, +31] on entry (so -128 becomes -31). A positive LLR favours bit 0 everywhere in the block. ``llr_tready`` is high at all times outside reset, so the writer never stalls the demodulator.
 
-Each carrier owns a window of whole quarters of 32 CCEs in each of the two banks, given by ``WINDOW.BASE`` and ``WINDOW.COUNT`` of its active settings. The CCE index addresses the window, so a carrier with ``COUNT`` = 2 accepts CCE indices 0 to 63. CCE ``c`` of a carrier lies in quarter ``BASE + c / 32``, words ``7 (c mod 32)`` to ``7 (c mod 32) + 6``. Windows of different carriers must not overlap. The block does not check this, and overlapping windows make the carriers overwrite each other's soft bits.
+Each carrier owns a window of whole quarters of 32 CCEs in each of the two banks, given by ``WINDOW.BASE`` and ``WINDOW.COUNT`` of its active settings. The CCE index addresses the window, so a carrier with ``COUNT`` = 2 accepts CCE indices 0 to 63. CCE ``c`` of a carrier lies in quarter ``BASE + c / 32``, words ``7 (c mod 32)`` to ``7 (c mod 32) + 6``. Windows of enabled carriers never overlap. A register write that would enable a carrier with a window sharing a quarter with the window of another enabled carrier is refused (see `Registers`_).
+
+The window that the LLR sink uses for a carrier (its effective window) follows the active ``WINDOW`` only at a region boundary. It is taken over when the carrier's write bank is not in WRITE and no quarter that the change moves (a quarter in the old or the new window but not in both) belongs to a bank in WRITE or SEARCH of any carrier. A bank's quarters are those of the effective window in force at its first beat. Until then the old window stays in effect, for input checks and for the trigger. Each trigger copies the effective window into the list context, and the list's validity checks and soft-bit reads use that copy.
 
 A beat position counter counts the beats of the current CCE. It advances on every accepted beat and returns to 0 after the seventh beat or when ``llr_tuser`` changes. A beat whose tag differs from the previous beat's while the counter is not 0 ends the earlier CCE early. That CCE keeps the beats that were written, an input error is counted for the carrier of the earlier CCE, and the new beat is beat 0 of its own CCE.
 
@@ -113,6 +115,10 @@ Each carrier has two banks, each FREE, WRITE or SEARCH, and a write bank pointer
 
 A bank returns to FREE at the list-done event of the list that it triggered.
 
+Each bank keeps a complete flag for each of its 128 CCE slots (quarter ``q``, CCE ``c mod 32``). A written beat with beat position 0 clears the flag of its CCE, and a written seventh beat sets it. Every flag of a bank is cleared when the bank returns to FREE and by the soft reset. A CCE that lost beats to an overrun, a tag change or a later partial rewrite in the same region therefore has its flag clear when the list is searched.
+
+The first written beat of a region (the beat that moves the write bank from FREE to WRITE) fixes the slot that the region belongs to. The block latches for the carrier, in that cycle, whether a slot start has been seen, the latched slot start and the slot count. The trigger checks and the list context use these values, not the ones current at ``llr_tlast``. From that beat until the list's expansion has ended, or its trigger has been rejected, the carrier's table swap is held (see `Registers`_).
+
 Job lists
 ---------
 
@@ -121,7 +127,7 @@ Trigger checks
 
 A trigger is checked at most 8 cycles after its ``llr_tlast`` beat is accepted, and ``now`` in the rules of this section is the cycle of that check. The block first checks, in this order:
 
-1. No slot start has been latched since reset. The list is rejected with reason ``NO_SLOT``.
+1. No slot start had been latched when the region's first beat was written. The list is rejected with reason ``NO_SLOT``.
 2. The carrier already has a list in flight. The list is rejected with reason ``IN_FLIGHT``. The running list's context, attempts and records are not touched.
 3. The trigger cycle plus ``RELEASE_LEAD`` (16) is after ``D``. The list is rejected with reason ``LATE_TRIGGER``.
 
@@ -132,7 +138,7 @@ Expansion
 
 Otherwise the active candidate table is expanded into attempts, one per cycle. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
 
-The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables and the slot count of the latched slot start. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that falls due while the carrier's list is being expanded waits until the expansion has ended.
+The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables, the slot count latched for the region and the window copied at the trigger. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that falls due between the region's first beat and the end of its expansion waits until the expansion has ended.
 
 A list that expands into no attempt is rejected with reason ``EMPTY``. A list that would expand into more than 48 attempts is rejected with reason ``TOO_MANY``.
 
@@ -155,6 +161,8 @@ Each attempt has an aggregation level ``AL = 2^AL_CODE``, a payload size ``A`` f
      - ``CCE_RANGE``
    * - ``K`` > ``E``
      - ``K_OVER_E``
+   * - A CCE of ``[FIRST_CCE, FIRST_CCE + AL)`` has its complete flag clear in the list's bank
+     - ``INCOMPLETE``
 
 A list whose attempts are all invalid is admitted when its window fits, and its list-done event follows at once.
 
@@ -305,7 +313,7 @@ The payload is given for detected, screened and duplicate records, and payload b
      - The same detection as an earlier kept one of the list (duplicate rule below).
    * - 4
      - ``INVALID``
-     - Not decoded, reason 8 to 11.
+     - Not decoded, reason 8 to 12.
    * - 5
      - ``REJECTED``
      - The whole list was rejected, reason 1 to 7.
@@ -350,6 +358,9 @@ The payload is given for detected, screened and duplicate records, and payload b
    * - 11
      - ``SIZE``
      - ``A`` = 0 or ``A`` > 140.
+   * - 12
+     - ``INCOMPLETE``
+     - A CCE of the candidate was not written completely in the region.
 
 A rejection record has ``STATUS`` 5, its reason, the carrier, ``LAST`` = 1, the timestamp of the slot start latched at its trigger (0 before the first), the list size code of the active settings and ``REJECT_COUNT``. Every other field is 0.
 
@@ -469,7 +480,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
    * - 0x0004
      - ``CTRL``
      - RW
-     - ``[0]`` ``SOFT_RESET``: write 1 to start, reads 1 while busy. ``[7:4]`` ``COMMIT``: write 1 to bit ``4 + c`` to swap carrier ``c``'s settings at the next slot start, reads 1 while pending. Writing 0 to a bit has no effect.
+     - ``[0]`` ``SOFT_RESET``: write 1 to start, reads 1 while busy. ``[7:4]`` ``COMMIT``: write 1 to bit ``4 + c`` to swap carrier ``c``'s settings at the next slot start, reads 1 until the swap has been taken. Writing 0 to a bit has no effect.
    * - 0x0008
      - ``STATUS``
      - RO
@@ -523,7 +534,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
      - RW
      - Rejected lists of carrier ``c``, including those only counted in a waiting record.
 
-Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's list is being expanded in that cycle, the copy and the clearing wait for the cycle after the expansion ends. A shadow write in the cycle of the copy reaches only the shadow. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``.
+Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's swap is held in that cycle (from its region's first beat to the end of its expansion, see `Bank ownership`_), the copy and the clearing wait for the first cycle in which the hold has ended. While a carrier's ``COMMIT`` bit is set, every write to its shadow settings is refused with ``SLVERR`` and not applied, so a held swap takes exactly the settings that were committed. A shadow write in the cycle of the copy is refused in the same way, because the bit is still set. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``.
 
 .. list-table:: Per-carrier settings (offset from 0x1000 + 0x400 c)
    :header-rows: 1
@@ -537,7 +548,7 @@ Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at
      - ``[0]`` ``ENABLE``, ``[2:1]`` ``MODE`` (0 blind, 1 known candidate, 2 broadcast, 3 reserved and treated as blind), ``[5:4]`` ``LIST_LOG`` (``L = 2^LIST_LOG``), ``[6]`` ``EARLY_TERM``.
    * - 0x004
      - ``WINDOW``
-     - ``[1:0]`` ``BASE`` quarter, ``[4:2]`` ``COUNT`` of quarters (0 to 4). A write with ``COUNT`` > 4 or ``BASE + COUNT`` > 4 gets ``SLVERR`` and has no effect.
+     - ``[1:0]`` ``BASE`` quarter, ``[4:2]`` ``COUNT`` of quarters (0 to 4). A write with ``COUNT`` > 4 or ``BASE + COUNT`` > 4 gets ``SLVERR`` and has no effect. A write to ``WINDOW`` or ``MODE`` that leaves the carrier's shadow enabled with a window that shares a quarter with the shadow or active window of another carrier enabled in that copy also gets ``SLVERR`` and has no effect.
    * - 0x008
      - ``DEADLINE``
      - Deadline offset in cycles after the slot start.
@@ -573,8 +584,14 @@ Errors
      - Rejection record with its reason, bank freed, ``REJECT_COUNT`` and ``IRQ_STATUS.REJECT``.
    * - Attempt with ``K > E``, a CCE range outside the window, an unsupported AL or a bad size
      - ``INVALID`` record, not decoded.
-   * - Table swap due during an expansion
+   * - Table swap due between a region's first beat and the end of its expansion
      - The swap waits for the expansion to end.
+   * - Shadow write to a carrier whose ``COMMIT`` bit is set
+     - ``SLVERR``, not applied.
+   * - ``WINDOW`` or ``MODE`` write that makes two enabled windows overlap
+     - ``SLVERR``, not applied.
+   * - Attempt over a CCE whose complete flag is clear
+     - ``INVALID`` record with reason ``INCOMPLETE``, not decoded.
    * - Sink stall past a release cycle
      - Records wait, ``STATUS.LATE``, ``LATE_COUNT`` and ``IRQ_STATUS.LATE``.
    * - AXI4-Lite access to an unmapped address or write to a read-only register
@@ -596,13 +613,15 @@ Where requests meet
    * - An ``IRQ_STATUS`` event and a write of 1 to the same bit in the same cycle
      - The bit stays set.
    * - Shadow write and slot-start copy in the same cycle
-     - The active copy takes the shadow value before the write.
+     - The write is refused with ``SLVERR`` (the ``COMMIT`` bit is set), and the active copy takes the committed shadow.
    * - ``COMMIT`` write and slot start in the same cycle
      - The copy happens at this slot start.
    * - Triggers of two carriers in the same cycle, or a trigger while another carrier's list is expanded or planned
      - Lists are expanded and planned one at a time, in trigger order, lower carrier first within a cycle. The order is free for the user but the plan of the earlier list is committed first.
    * - LLR write and rate-recovery read of the same macro
-     - Cannot happen, because a carrier's write bank and search bank differ and windows are whole quarters.
+     - Cannot happen, because a carrier's write bank and search bank differ, windows are whole quarters, and a window moves only when none of its moved quarters is in WRITE or SEARCH.
+   * - Region's first beat and a slot start in the same cycle
+     - The region belongs to the earlier slot, whose start was latched before that cycle (or to no slot, when none was).
    * - Release read and core write of the result store in the same cycle
      - The release read goes first and the core write waits, so release timing is exact.
    * - Dispatch set load and prediction walk in the frozen-set generator

@@ -76,19 +76,42 @@ package tk_pkg;
   localparam int COST_LEAF_FROZEN = 1;
   localparam int COST_LEAF_INFO = 3;
   localparam int COST_COMBINE = 1;
+  localparam int COST_REP = 4;
+  localparam int COST_NODE_BASE = 3;
+  localparam int COST_STEP = 3;
   localparam int COST_OVERHEAD = 4;
   localparam int CORE_TURNAROUND = 4;
+  localparam int LIST_LOGS = 4;
+
+  // Fast nodes
+  localparam int FAST_STAGE_MAX = 5;
+  localparam int FAST_SIZE_MAX = 1 << FAST_STAGE_MAX;
+  localparam int FAST_REL_W = LLR_W - 1;
+  localparam int FAST_POS_W = FAST_STAGE_MAX;
+  localparam int STEP_W = 3;
+  localparam int CHUNK_W = 5;
 
   // Shared-unit timing
   localparam int RREC_FILL_LATENCY = 4;
-  localparam int SET_WORDS = 30;
-  localparam int SET_LOAD_CYCLES = 32;
+  localparam int SET_WORDS = 62;
+  localparam int SET_ADDR_W = 6;
+  localparam int SET_LOAD_CYCLES = 64;
   localparam int SET_GEN_CYCLES = 256;
   localparam int RESULT_LATENCY = 16;
   localparam int RELEASE_LEAD = 16;
   localparam int PLAN_CYCLES_PER_ATTEMPT = 4;
   localparam int OUT_PREP = 8;
   localparam int DISPATCH_LEAD = 4;
+
+  // Set image word offsets
+  localparam int SET_WORD_HEADER = 0;
+  localparam int SET_WORD_FROZEN = 1;
+  localparam int SET_WORD_MARKS = 9;
+  localparam int SET_WORD_CRC = 30;
+  localparam int SET_WORD_RATE0 = 38;
+  localparam int SET_WORD_CLASS = 46;
+  localparam int SET_MAP_WORDS = CODE_MAX / 64;
+  localparam int SET_CLASS_PER_WORD = 32;
 
   // Job modes
   typedef enum logic [1:0] {
@@ -134,7 +157,8 @@ package tk_pkg;
     INVALID_K_OVER_E = 4'd8,
     INVALID_CCE_RANGE = 4'd9,
     INVALID_AL = 4'd10,
-    INVALID_SIZE = 4'd11
+    INVALID_SIZE = 4'd11,
+    INVALID_INCOMPLETE = 4'd12
   } tk_reason_e;
 
   // Walker operations
@@ -150,14 +174,24 @@ package tk_pkg;
     OP_SPC = 4'd8
   } tk_op_e;
 
-  // Node classes
+  // Node classes of the set image, Rate-0 kept in a map of its own
+  typedef enum logic [1:0] {
+    FAST_NONE = 2'd0,
+    FAST_RATE1 = 2'd1,
+    FAST_REP = 2'd2,
+    FAST_SPC = 2'd3
+  } tk_fast_e;
+
+  // Operation phases
   typedef enum logic [2:0] {
-    NODE_SPLIT = 3'd0,
-    NODE_RATE0 = 3'd1,
-    NODE_RATE1 = 3'd2,
-    NODE_REP = 3'd3,
-    NODE_SPC = 3'd4
-  } tk_node_e;
+    PH_PLAIN = 3'd0,
+    PH_READ = 3'd1,
+    PH_WAIT = 3'd2,
+    PH_CAND = 3'd3,
+    PH_CMP = 3'd4,
+    PH_SEL = 3'd5,
+    PH_COMMIT = 3'd6
+  } tk_phase_e;
 
   // Candidate table entry, also its register layout
   typedef struct packed {
@@ -196,6 +230,8 @@ package tk_pkg;
     logic [RNTIS-1:0][RNTI_W-1:0] rnti;
     logic [CYCLE_W-1:0] timestamp;
     logic [ATTEMPT_W:0] attempt_count;
+    logic [1:0] window_base;
+    logic [2:0] window_count;
   } tk_list_ctx_t;
 
   // Attempt memory entry
@@ -269,10 +305,13 @@ package tk_pkg;
     logic valid;
     tk_op_e op;
     logic [3:0] stage;
-    logic [2:0] chunk;
+    logic [CHUNK_W-1:0] chunk;
+    tk_phase_e phase;
+    logic [STEP_W-1:0] step;
     logic first;
     logic last;
     logic right;
+    logic crc;
     logic [CODE_LOG_MAX-1:0] leaf;
     logic [K_W-1:0] info;
   } tk_op_t;
@@ -283,6 +322,7 @@ package tk_pkg;
     logic [LIST_MAX-1:0] live;
     logic [LIST_MAX-1:0][LIST_W-1:0] parent;
     logic [LIST_MAX-1:0] bit_value;
+    logic [LIST_MAX-1:0] erase;
   } tk_select_t;
 
   // Record beats
