@@ -621,7 +621,7 @@ Where requests meet
    * - LLR write and rate-recovery read of the same macro
      - Cannot happen, because a carrier's write bank and search bank differ, windows are whole quarters, and a window moves only when none of its moved quarters is in WRITE or SEARCH.
    * - Region's first beat and a slot start in the same cycle
-     - The region belongs to the earlier slot, whose start was latched before that cycle (or to no slot, when none was).
+     - The region belongs to the new slot, and a swap due at that slot start is taken before the hold begins.
    * - Release read and core write of the result store in the same cycle
      - The release read goes first and the core write waits, so release timing is exact.
    * - Dispatch set load and prediction walk in the frozen-set generator

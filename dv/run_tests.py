@@ -37,7 +37,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 TESTS = ROOT / "dv" / "tests"
 MANIFEST = TESTS / "manifest.py"
 KNOWN = ROOT / "dv" / "known_issues.txt"
-BUILD = ROOT / "build" / "tests"
+BUILD = pathlib.Path(os.environ.get("TK_TEST_BUILD", ROOT / "build" / "tests")).resolve()
 PYTEST_TIMEOUT = 900
 ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
               "timeout", "seed", "random_state", "sim_args"}
