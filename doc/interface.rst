@@ -173,7 +173,7 @@ Each valid attempt's decode length ``C`` is predicted from its frozen set (see `
 
 * The core is the one with the earlier ``t(core_free)``, core 0 on a tie.
 * ``rrec_end = max(t(rrec_free), t(core_started))`` plus ``RREC(AL, N) = 7 AL + N / 16 + 4``, where ``core_started`` is the planned start of the previous admitted attempt on the same core, of this list or an earlier one, kept with a busy flag like the other times. The channel buffer that the new attempt fills is free only once that attempt has started.
-* ``set_end = max(t(set_free), t(core_started))`` plus the set cost, which is ``SET_LOAD`` (32) when the attempt's set was in the frozen-set cache and pinned at admission and ``SET_GEN + SET_LOAD`` (256 + 32) otherwise.
+* ``set_end = max(t(set_free), t(core_started))`` plus the set cost, which is ``SET_LOAD`` (64) when the attempt's set was in the frozen-set cache and pinned at admission and ``SET_GEN + SET_LOAD`` (256 + 64) otherwise.
 * ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
 * ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
 
@@ -397,25 +397,55 @@ All LLRs inside the decoder are 8-bit signed values in [-127, +127]. A node at s
 * the right child gets ``g(alpha_i, alpha_(i+h), beta_left,i)``, which is ``b + a`` when the partial sum is 0 and ``b - a`` when it is 1, saturated to [-127, +127],
 * the node's partial sums are ``beta_i = beta_left,i XOR beta_right,i`` and ``beta_(i+h) = beta_right,i``.
 
-The decoder walks the tree depth first, left before right. Every path holds its own ``alpha``, ``beta``, path metric, decided bits and CRC state. At the start only path slot 0 is live, with metric 0.
+The decoder walks the tree depth first, left before right, and takes some nodes whole (see `Fast nodes`_). Every path holds its own ``alpha``, ``beta``, path metric, decided bits and CRC state. At the start only path slot 0 is live, with metric 0.
+
+The information bit of decoding order ``k`` carries message bit ``c_m`` with ``m = Pi(k)``. It is a payload bit when ``m < A'`` and a CRC bit otherwise.
 
 A leaf with LLR ``alpha`` and decision ``u`` costs the penalty ``|alpha|`` when ``u`` disagrees with the hard decision (``u = 1`` for ``alpha >= 0`` or ``u = 0`` for ``alpha < 0``), and 0 otherwise. Path metrics are 12-bit unsigned and every addition saturates at 4095.
 
 At a frozen leaf every live path decides 0 and adds its penalty.
 
-At an information leaf, live path slot ``l`` gives candidates ``2l`` (``u = 0``) and ``2l + 1`` (``u = 1``), each with its parent's metric plus its penalty. If there are at most ``L`` candidates, all survive. Otherwise the ``L`` candidates that come first in the order of (metric, candidate index) survive, so ties go to the lower candidate index. Survivors are assigned to slots as follows:
+At a CRC leaf every live path takes the hard decision of its own LLR (``u = 1`` when ``alpha < 0``), adds no penalty and is checked at once (see `CRC check and pruning`_). An LLR of exactly 0 at a CRC leaf is an erasure: the path decides 0, the check of that bit is skipped and no RNTI is cleared. A CRC bit never splits a path.
+
+At a payload leaf, live path slot ``l`` gives candidates ``2l`` (``u = 0``) and ``2l + 1`` (``u = 1``), each with its parent's metric plus its penalty. If there are at most ``L`` candidates, all survive. Otherwise the ``L`` candidates that come first in the order of (metric, candidate index) survive, so ties go to the lower candidate index. Survivors are assigned to slots as follows:
 
 1. A slot whose parent has at least one surviving candidate keeps the surviving candidate with the lower index.
 2. Slots whose parents have no surviving candidate, and slots that were not live, are free. They are taken in ascending slot order by the second survivors (``u = 1``) of parents that kept both candidates, in ascending parent slot order.
 
 A survivor inherits its parent's decided bits, partial sums, metric and CRC state and then applies its own bit.
 
-After every leaf, once the paths that failed at it are pruned, if at least one path is live and every live path's metric is at least 2048, 2048 is subtracted from each live metric and the core's normalization count is incremented. The reliability metric of a path is its metric plus 2048 times the normalization count, saturated at 65535.
+After every leaf, after every step of a fast node and at the end of every fast node, once the paths that failed there are pruned, if at least one path is live and every live path's metric is at least 2048, 2048 is subtracted from each live metric and the core's normalization count is incremented. The reliability metric of a path is its metric plus 2048 times the normalization count, saturated at 65535.
+
+Fast nodes
+~~~~~~~~~~
+
+A node at stage ``s`` with ``1 <= s < n`` covers the leaves ``u_f`` to ``u_(f+S-1)`` with ``S = 2^s``. It is classified from the frozen set and the CRC positions:
+
+* Rate-0, at any stage, when every leaf is frozen.
+* Otherwise, when ``S <= 32`` and its information bits are not a mix of payload and CRC bits: repetition (REP) when only the last leaf is an information bit, Rate-1 when every leaf is, and single-parity-check (SPC) when ``S >= 4``, only the first leaf is frozen and no information bit is a CRC bit.
+* Otherwise the node is split.
+
+The root is always split. The walk takes the first node on its way down that is not split as a whole and never visits its children. Write ``alpha_i`` (``i < S``) for the node's LLRs of a path, ``h_i = 1`` when ``alpha_i < 0`` and 0 otherwise, ``P0`` for the sum of ``|alpha_i|`` over ``alpha_i < 0`` and ``P1`` for the sum over ``alpha_i >= 0``, both saturated at 4095. The reliability order ``r_0, r_1, ...`` lists the positions by increasing ``|alpha_i|``, the lower position first on a tie. A node's ``beta`` is its codeword ``x``, and its leaves are ``u = x G`` with ``G`` the ``s``-fold Kronecker power of ``[[1, 0], [1, 1]]`` (its own inverse).
+
+Rate-0
+   Every live path adds ``P0`` to its metric. ``x`` is all zeros.
+REP, payload bit
+   Live slot ``l`` gives candidates ``2l`` (``u = 0``, cost ``P0``) and ``2l + 1`` (``u = 1``, cost ``P1``), selected and assigned to slots as at a payload leaf. ``x`` repeats ``u``.
+REP, CRC bit
+   Every live path decides ``u = 1`` when ``P1 < P0`` and ``u = 0`` otherwise, adds the smaller of the two and is checked. There is no erasure.
+Rate-1, payload bits
+   Every live path starts from ``x = h``. Steps ``t = 0`` to ``T - 1`` with ``T = min(L - 1, S)`` follow. In step ``t`` live slot ``l`` gives candidates ``2l`` (``x`` unchanged, its metric) and ``2l + 1`` (``x`` with bit ``r_t`` flipped, its metric plus ``|alpha_(r_t)|``), selected and assigned as at a payload leaf. A survivor inherits its parent's ``x``. After the last step each path's leaves ``u`` are its information bits ``k`` to ``k + S - 1``.
+Rate-1, CRC bits
+   Every live path takes ``x = h`` with no penalty and no step, and every CRC bit of ``u`` is checked. There is no erasure.
+SPC
+   Every live path starts from ``x = h`` with parity ``p``, the XOR of ``h``. Step 0 splits nothing: every live path adds ``p |alpha_(r_0)|`` and flips bit ``r_0`` of ``x`` when ``p = 1``. Steps ``t = 1`` to ``T - 1`` with ``T = min(L, S)`` follow. In step ``t`` live slot ``l`` gives candidates ``2l`` (``x`` unchanged) and ``2l + 1`` (bits ``r_t`` and ``r_0`` of ``x`` flipped), whose cost adds ``|alpha_(r_t)| + |alpha_(r_0)|`` when bit ``r_0`` of the path's ``x`` equals ``h_(r_0)`` and ``|alpha_(r_t)| - |alpha_(r_0)|`` otherwise, selected and assigned as at a payload leaf. Leaves ``u_1`` to ``u_(S-1)`` are the information bits, and ``u_0`` is 0.
+
+Costs are added to the metric saturating at 4095, and the difference of the SPC cost is formed before the addition. The information bits of a node are decoded in the order of their leaves.
 
 CRC check and pruning
 ~~~~~~~~~~~~~~~~~~~~~
 
-Each path keeps a 24-bit syndrome ``S`` (bit 23 first) and an RNTI mask ``M``. ``S`` starts as the CRC register contribution of 24 ones in front of an ``A'``-bit message (0 in broadcast mode), and ``M`` as the attempt's RNTI mask. The information bit of decoding order ``k`` is ``c_m`` with ``m = Pi(k)``. When a path decides ``c_m = 1`` with ``m < A'`` (a payload bit), ``S`` is XORed with ``x^(24 + A' - 1 - m) mod g(x)``, where ``g`` is the CRC24C polynomial. When it decides CRC bit ``j = m - A'``, bit ``q = 23 - j`` of ``S`` is XORed with the decided bit and then checked:
+Each path keeps a 24-bit syndrome ``S`` (bit 23 first) and an RNTI mask ``M``. ``S`` starts as the CRC register contribution of 24 ones in front of an ``A'``-bit message (0 in broadcast mode), and ``M`` as the attempt's RNTI mask. The information bit of decoding order ``k`` is ``c_m`` with ``m = Pi(k)``. When a path decides ``c_m = 1`` with ``m < A'`` (a payload bit), ``S`` is XORed with ``x^(24 + A' - 1 - m) mod g(x)``, where ``g`` is the CRC24C polynomial. When it decides CRC bit ``j = m - A'``, bit ``q = 23 - j`` of ``S`` is XORed with the decided bit and then, unless the bit is an erasure, checked:
 
 * for ``j < 8`` and for every ``j`` in broadcast mode, the path fails when ``S[q]`` is 1,
 * otherwise every RNTI ``r`` whose bit ``q`` differs from ``S[q]`` is cleared from ``M``, and the path fails when ``M`` is empty after the clearing. An attempt whose mask starts empty therefore fails at its first masked CRC bit.
@@ -424,12 +454,12 @@ The interleaver places every CRC bit after all the payload bits that it depends 
 
 At the end the winner is the live path with the smallest metric, the lower slot on a tie. If no path is live the result is ``NOT_FOUND``. Otherwise ``RNTI_INDEX`` is the lowest set bit of the winner's ``M`` (0 in broadcast mode), the payload is ``c_0`` to ``c_(A-1)`` of the winner, and the status is ``SCREENED`` when the reliability metric is greater than the list's ``THRESHOLD`` and ``DETECTED`` otherwise.
 
-With early termination on, the core stops its datapath once every path has failed, while the walk runs to its end, so the result and every cycle count are the same with early termination off.
+With early termination on, the core stops its datapath once every path has failed (no LLR, partial-sum, metric or CRC state is written and the selection is idle), while the walk runs to its end, so the record and every cycle count are the same with early termination off.
 
 Cycle costs
 -----------
 
-The walk issues one operation at a time, and every operation has a fixed length that depends only on its type, its stage and the list size. The same table gives the frozen-set generator's prediction, the walk and the reference model's timing. In the walk, a node at stage ``s >= 1`` issues ``F(s)``, walks its left child, issues ``G(s)``, walks its right child and, for ``s < n``, issues ``COMBINE(s)``. A leaf issues ``LEAF_FROZEN`` or ``LEAF_INFO``.
+The walk issues one operation at a time, and every operation has a fixed length that depends only on its type, its stage and the list size. The same table gives the frozen-set generator's prediction, the walk and the reference model's timing. In the walk, a split node at stage ``s >= 1`` issues ``F(s)``, walks its left child, issues ``G(s)``, walks its right child and, for ``s < n``, issues ``COMBINE(s)``. A leaf issues ``LEAF_FROZEN`` or ``LEAF_INFO`` (payload and CRC leaves alike), and a node taken whole issues one fast-node operation.
 
 .. list-table::
    :header-rows: 1
@@ -437,7 +467,7 @@ The walk issues one operation at a time, and every operation has a fixed length 
 
    * - Operation
      - Stage
-     - Cycles for every list size
+     - Cycles
    * - ``F``, ``G``
      - 1 to 6
      - 1
@@ -453,12 +483,22 @@ The walk issues one operation at a time, and every operation has a fixed length 
    * - ``LEAF_INFO``
      - 0
      - 3
+   * - ``RATE0``
+     - 1 to ``n - 1``
+     - ``R + 1`` with ``R = max(1, 2^(s-5))``
+   * - ``REP``
+     - 1 to 5
+     - 4
+   * - ``RATE1``
+     - 1 to 5
+     - ``3 + 3T``, ``T = min(L - 1, 2^s)`` for payload bits and 0 for CRC bits
+   * - ``SPC``
+     - 2 to 5
+     - ``3 + 3T``, ``T = min(L, 2^s)``
 
-The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512`` every walk has 1,056 cycles of ``F`` and ``G``, 510 of ``COMBINE`` and ``512 + 2K`` of leaves, so ``C = 2,082 + 2K``. At ``K = 164`` this is 2,410 cycles.
+The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512``, ``K = 164`` and ``L = 8`` the walk takes 825 cycles at ``E = 432`` and 837 at ``E = 864`` and 1,728.
 
-The fast-node operations (Rate-0, Rate-1, repetition and single-parity-check nodes) are defined in the operation encoding but not issued yet. Their planned costs for the timing study are 1 cycle for a Rate-0 node of up to 32 bits and ``2^(s-5) + 1`` above that, 3 for a repetition node, ``1 + 2 min(L - 1, 2^s)`` for a Rate-1 node and ``2 + 2 min(L, 2^s)`` for an SPC node, each of at most 32 bits.
-
-Rate recovery of an attempt takes ``RREC(AL, N) = 7 AL + N / 16 + 4`` cycles from its start to the last channel-buffer write, and a set load takes 32 cycles.
+Rate recovery of an attempt takes ``RREC(AL, N) = 7 AL + N / 16 + 4`` cycles from its start to the last channel-buffer write, and a set load takes 64 cycles.
 
 Registers
 ---------

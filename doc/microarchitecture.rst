@@ -32,7 +32,7 @@ External ports of tk_core
    * - ``rrec_core_wr_valid``, ``rrec_core_wr_row[4:0]``, ``rrec_core_wr_data[15:0][7:0]``
      - in
      - Channel-buffer write, 16 LLRs of codeword positions ``16 row`` to ``16 row + 15``, into the fill buffer.
-   * - ``fset_core_wr_valid``, ``fset_core_wr_addr[4:0]``, ``fset_core_wr_data[63:0]``
+   * - ``fset_core_wr_valid``, ``fset_core_wr_addr[5:0]``, ``fset_core_wr_data[63:0]``
      - in
      - Set-image write into the fill set slot (image layout below).
    * - ``core_out_done_valid``, ``core_out_result`` (``tk_core_result_t``)
@@ -47,31 +47,93 @@ Each core has two channel buffers and two set slots. The fill select starts at 0
 Set image
 ~~~~~~~~~
 
-A set is 30 words of 64 bits. Word 0 is a ``tk_set_header_t``. Words 1 to 8 are the frozen map, with bit ``b`` of word ``1 + w`` set when ``u_(64w + b)`` is frozen (bits at and above ``N`` are 1). Words 9 to 29 hold the information marks, eight per word, with bits ``[8i+7:8i]`` of word ``9 + w`` holding ``Pi(8w + i)``, the message index of information bit ``8w + i`` in decoding order (0 above ``K - 1``).
+A set is 62 words of 64 bits (``SET_WORDS``), loaded in word order. Bit ``b`` of a map word ``w`` of a section is map bit ``64 w + b``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Words
+     - Contents
+   * - 0
+     - ``tk_set_header_t``. Its ``predicted`` field holds ``C`` at ``L = 8``.
+   * - 1 to 8
+     - Frozen map: bit ``i`` set when ``u_i`` is frozen (bits at and above ``N`` are 1).
+   * - 9 to 29
+     - Marks: bits ``[8i+7:8i]`` of word ``9 + w`` hold ``Pi(8w + i)``, the message index of information bit ``8w + i`` in decoding order (0 above ``K - 1``).
+   * - 30 to 37
+     - CRC map: bit ``i`` set when ``u_i`` is an information bit that carries a CRC bit.
+   * - 38 to 45
+     - Rate-0 map: bit ``o(s) + j`` set when node ``j`` of stage ``s`` is Rate-0, for ``1 <= s < n`` and ``j < N / 2^s``, with ``o(s) = 512 - 2^(10-s)`` (stage 1 at 0, stage 2 at 256, up to stage 8 at 508).
+   * - 46 to 61
+     - Fast classes (``tk_fast_e``, two bits): field ``o(s) + j`` for node ``j`` of stage ``s``, ``1 <= s <= 5`` and ``s < n``, in bits ``[2f+1:2f]`` of word ``46 + F / 32`` with ``f = F mod 32``. A Rate-0 or split node has ``FAST_NONE``. A REP or Rate-1 node whose information bits are CRC bits has its ordinary class, and the walk finds the CRC case in the CRC map.
+
+The frozen-set generator also returns one decode length per list size (``fset_sched_pred_cycles[list_log]``).
 
 Operation stream
 ~~~~~~~~~~~~~~~~
 
-``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``, and ``walk_core_step_s0`` without the start) so that ``tk_llrpe`` and ``tk_psum`` can register their stage decodes and per-path copy selects a cycle early. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the leaf index of a leaf operation and ``info`` the decoding-order index of an information leaf. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it.
+``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``, and ``walk_core_step_s0`` without the start) so that ``tk_llrpe`` and ``tk_psum`` can register their stage decodes and per-path copy selects a cycle early. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Operation
+     - Phases by chunk
+   * - ``F``, ``G``, ``COMBINE``, ``LEAF_FROZEN``
+     - ``PH_PLAIN`` in every chunk.
+   * - ``LEAF_INFO``
+     - ``PH_CAND``, ``PH_CMP``, ``PH_SEL``, step 0.
+   * - ``RATE0``
+     - ``PH_READ`` in chunks 0 to ``R - 1`` (chunk ``c`` reads LLRs ``32c`` to ``32c + 31`` of the node), then ``PH_COMMIT``.
+   * - ``REP``
+     - ``PH_READ``, ``PH_CAND``, ``PH_CMP``, ``PH_SEL``, step 0.
+   * - ``RATE1``, ``SPC``
+     - ``PH_READ``, ``PH_WAIT``, then for each step ``t`` = 0 to ``T - 1`` ``PH_CAND``, ``PH_CMP`` and ``PH_SEL`` with ``step = t``, then ``PH_COMMIT``.
 
 The walk's order and costs are those of the cycle-cost table. ``F(s)`` and ``G(s)`` chunk ``c`` compute outputs ``32c`` to ``32c + 31`` of stage ``s - 1``.
 
 Memories and pointers
 ~~~~~~~~~~~~~~~~~~~~~
 
-The channel buffer is stage ``n``. Stages 0 to ``n - 1`` of the LLR memory have ``LIST_MAX`` copies. Path slot ``l`` always writes copy ``l`` and reads stage ``s`` through its pointer ``P[l][s]``. ``F(s)`` and ``G(s)`` set ``P[l][s-1] = l`` for every slot as they write. The partial sums ``B[s]`` (``2^s`` bits for ``s = 1`` to ``n``) hold the children's ``beta`` of the current node at stage ``s``, the left child's in the lower half. They use pointers ``Q[l][s]`` in the same way. A leaf writes its decided bit into ``B[1]`` at the half given by ``right``. ``COMBINE(s)`` writes ``[B[s].low XOR B[s].high, B[s].high]`` into half ``right`` of ``B[s+1]`` copy ``l``, taking the other half from copy ``Q[l][s+1]``, and sets ``Q[l][s+1] = l``. ``G(s)`` reads the lower half of ``B[s]``.
+The channel buffer is stage ``n``. Stages 0 to ``n - 1`` of the LLR memory have ``LIST_MAX`` copies. Path slot ``l`` always writes copy ``l`` and reads stage ``s`` through its pointer ``P[l][s]``. ``F(s)`` and ``G(s)`` set ``P[l][s-1] = l`` for every slot as they write. The partial sums ``B[s]`` (``2^s`` bits for ``s = 1`` to ``n``) hold the children's ``beta`` of the current node at stage ``s``, the left child's in the lower half. They use pointers ``Q[l][s]`` in the same way. A leaf writes its decided bit into ``B[1]`` at the half given by ``right``, and a fast node at stage ``s`` writes its whole ``beta`` (``2^s`` bits) into ``B[s+1]`` at the half given by ``right`` in one write: ``REP`` at its ``PH_SEL`` chunk (``bit_value`` repeated), ``RATE0`` at its ``PH_COMMIT`` chunk (zeros), and ``RATE1`` and ``SPC`` at their ``PH_COMMIT`` chunk (``sort_core_node_x``). Like ``COMBINE(s-1)``, such a write takes the other half from copy ``Q[l][s+1]`` and sets ``Q[l][s+1] = l``. ``COMBINE(s)`` writes ``[B[s].low XOR B[s].high, B[s].high]`` into half ``right`` of ``B[s+1]`` copy ``l``. ``G(s)`` reads the lower half of ``B[s]``. No operation of a fast node writes the LLR memory, so its node LLRs at stage ``s`` stay unchanged while it runs.
 
 Leaf timing
 ~~~~~~~~~~~
 
-``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` computes the candidate metrics in chunk 0, the pairwise comparisons in chunk 1, and the ranks, survivors and slot assignment in chunk 2. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) combinationally in chunk 2. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass.
+``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` computes the candidate metrics in ``PH_CAND``, the pairwise comparisons in ``PH_CMP``, and the ranks, survivors and slot assignment in ``PH_SEL``. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) combinationally in ``PH_SEL``. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass. At a CRC leaf (``crc`` set) the select is the identity (``parent[l] = l``, ``live`` unchanged, metrics unchanged), ``bit_value[l]`` is the hard decision of slot ``l`` and ``erase[l]`` is set when its LLR is 0. ``erase`` is 0 everywhere else.
 
-``tk_crc`` registers the select at that edge, copies each path's syndrome, mask and decided bits in the next cycle, and drives ``crc_sort_fail`` in the cycle after, from registers. ``tk_sort`` writes the new path metrics in the cycle after every leaf, from registered candidates and a registered slot assignment, and in the same cycle clears those live bits and normalizes the metrics of the paths that remain live. Nothing reads the metrics in that cycle, because no leaf follows a leaf. Because every leaf is followed by at least one other operation, a pruned path never reaches the next leaf's candidates. ``sort_core_select.valid`` is high in exactly the chunk-2 cycles of ``LEAF_INFO`` while the core is not halted, and the other units apply the select on that condition.
+``tk_crc`` registers the select at that edge, copies each path's syndrome, mask and decided bits in the next cycle, and drives ``crc_sort_fail`` in the cycle after, from registers. ``tk_sort`` writes the new path metrics in the cycle after every selection, from registered candidates and a registered slot assignment, and clears the failed live bits and normalizes the metrics of the paths that remain live when the fail arrives. Because every leaf and fast node is followed by at least one other operation before the next candidates are formed, a pruned path never reaches them. ``sort_core_select.valid`` is high in exactly the ``PH_SEL`` cycles while the core is not halted, and the other units apply the select on that condition.
+
+Fast-node operations
+~~~~~~~~~~~~~~~~~~~~
+
+The node operands are per-path state. ``tk_llrpe`` forms them from the node's LLRs at stage ``s``, read through the pointers in ``PH_READ``, registers them, and on every applied select moves slot ``parent[l]``'s operands into slot ``l`` like every other path state. They are driven from registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Contents and timing
+   * - ``llrpe_core_node_hard[l][31:0]``
+     - ``h`` of slot ``l`` (bits at and above ``2^s`` are 0), from the chunk after ``PH_READ`` to the end of ``REP``, ``RATE1`` and ``SPC``.
+   * - ``llrpe_sort_node_pen0[l]``, ``llrpe_sort_node_pen1[l]`` (``PM_W`` bits)
+     - ``P0`` and ``P1`` of slot ``l``, from the chunk after ``PH_READ`` to the end of ``REP``. For ``RATE0``, ``P0`` summed over every ``PH_READ`` chunk and saturated at 4095, in its ``PH_COMMIT`` chunk.
+   * - ``llrpe_sort_rel_mag[l]`` (7 bits), ``llrpe_sort_rel_pos[l]`` (5 bits)
+     - ``|alpha_(r_t)|`` and ``r_t`` of slot ``l`` in the ``PH_CAND`` chunk of step ``t`` of ``RATE1`` and ``SPC``.
+   * - ``llrpe_sort_rel0_mag[l]``, ``llrpe_sort_rel0_pos[l]``
+     - ``|alpha_(r_0)|`` and ``r_0`` of slot ``l``, from the ``PH_CAND`` chunk of step 0 to the end of ``RATE1`` and ``SPC``.
+
+``tk_sort`` forms the candidates of ``REP`` and of every step of ``RATE1`` and ``SPC`` in ``PH_CAND`` and selects through the same two stages as a leaf. It keeps each slot's ``x`` as path state and drives ``sort_core_node_x[l][31:0]`` (``x`` of slot ``l``) in the ``PH_COMMIT`` chunk of ``RATE1`` and ``SPC``. Steps that split nothing (``SPC`` step 0, ``REP`` on a CRC bit) drive an identity select. In a ``RATE1`` or ``SPC`` step ``bit_value[l]`` tells whether slot ``l`` took the flip, and ``tk_crc`` and ``tk_psum`` only move path state on it. ``RATE0`` adds ``P0`` in its ``PH_COMMIT`` chunk.
+
+``tk_crc`` folds the information bits of a node after its last selection: at the ``PH_SEL`` chunk of ``REP`` from ``bit_value``, and at the ``PH_COMMIT`` chunk of ``RATE1`` and ``SPC`` from ``u = x G`` of ``sort_core_node_x``, taking information bits ``info`` onward (``u_0`` to ``u_(S-1)`` for ``RATE1``, ``u_1`` to ``u_(S-1)`` for ``SPC``). It checks every CRC bit of a ``REP`` or ``RATE1`` node with ``crc`` set, with no erasure, and its fails reach ``tk_sort`` with the timing of a leaf's.
 
 Winner and done
 ~~~~~~~~~~~~~~~
 
-After ``walk_core_end``, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``, forms the result and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum`` and ``tk_sort``.
+After ``walk_core_end``, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``, forms the result and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum``, ``tk_sort`` and ``tk_crc``, including the node operands, and holds the selection idle.
 
 Shared units
 ------------
@@ -111,7 +173,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``sched_regs_cand_carrier``, ``sched_regs_cand_index``, ``regs_sched_cand`` (``tk_cand_t``)
      - Active candidate read, combinational, regs to sched.
    * - ``sched_regs_expanding[c]``
-     - Carrier ``c`` is being expanded, so its swap waits.
+     - Carrier ``c``'s trigger has arrived and its expansion has not ended, so its swap waits.
    * - ``sched_regs_slot_start``, ``sched_regs_slot_count``, ``sched_regs_slot_cycle``, ``sched_regs_slot_seen``
      - Slot start pulse, latched count and cycle, and whether a slot start was seen.
    * - ``regs_all_hold``
@@ -122,6 +184,14 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
      - One-cycle flush, issued while ``regs_all_hold`` is high and ``out_regs_idle`` is high.
    * - ``llrbuf_sched_trigger_valid``, ``llrbuf_sched_trigger_carrier``, ``llrbuf_sched_trigger_bank``
      - Trigger of a carrier's list on the bank that went to SEARCH. The scheduler queues triggers, so at most one per cycle arrives.
+   * - ``llrbuf_sched_trigger_window_base``, ``llrbuf_sched_trigger_window_count``
+     - Effective window of the carrier at its trigger, copied into the list context.
+   * - ``llrbuf_sched_region_valid``, ``llrbuf_sched_region_carrier``
+     - First written beat of a region. The scheduler latches the slot start, slot count and slot-seen flag for the carrier (a slot start in the same cycle counts).
+   * - ``llrbuf_regs_region_open[c]``
+     - From the cycle after a region's first beat up to the cycle in which its trigger is presented. With ``sched_regs_expanding[c]``, which is high from the trigger's arrival at the scheduler to the end of its expansion or its rejection, it holds carrier ``c``'s swap without a gap.
+   * - ``llrbuf_sched_complete[b]``
+     - Complete flags of bank ``b``, one per CCE slot (``32 quarter + cce mod 32``), registered.
    * - ``sched_llrbuf_done_valid``, ``sched_llrbuf_done_carrier``, ``sched_llrbuf_done_bank``
      - List-done, frees the bank.
    * - ``llrbuf_regs_overrun[c]``, ``llrbuf_regs_input_error[c]``, ``llrbuf_regs_write_bank[c]``
@@ -136,8 +206,8 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
      - Last channel-buffer write of the request, ``RREC(AL, N)`` cycles after the request handshake.
    * - ``sched_fset_pred_valid``, ``fset_sched_pred_ready``, ``sched_fset_pred_key`` (``tk_set_key_t``)
      - Prediction request for one attempt.
-   * - ``fset_sched_pred_valid``, ``fset_sched_pred_code_log``, ``fset_sched_pred_rm``, ``fset_sched_pred_cycles``, ``fset_sched_pred_entry``, ``fset_sched_pred_pinned``
-     - Prediction result. ``pinned`` means the set is in cache entry ``entry`` and its pin count was incremented for this attempt.
+   * - ``fset_sched_pred_valid``, ``fset_sched_pred_code_log``, ``fset_sched_pred_rm``, ``fset_sched_pred_cycles[list_log]``, ``fset_sched_pred_entry``, ``fset_sched_pred_pinned``
+     - Prediction result, with one decode length per list size. ``pinned`` means the set is in cache entry ``entry`` and its pin count was incremented for this attempt.
    * - ``sched_fset_unpin_valid``, ``sched_fset_unpin_entry``
      - Drops one pin, for each pinned attempt of a rejected list.
    * - ``sched_fset_load_valid``, ``fset_sched_load_ready``, ``sched_fset_load_core``, ``sched_fset_load_key``, ``sched_fset_load_entry``, ``sched_fset_load_pinned``
@@ -145,7 +215,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``fset_core_wr_valid[k]``, ``fset_core_wr_addr``, ``fset_core_wr_data``
      - Set-image writes into core ``k``.
    * - ``fset_sched_load_done``
-     - Last set-image word written, at most ``SET_LOAD`` (32) cycles after a pinned load's handshake and ``SET_GEN + SET_LOAD`` after any other. ``fset_sched_load_ready`` is high again in the done cycle.
+     - Last set-image word written, at most ``SET_LOAD`` (64) cycles after a pinned load's handshake and ``SET_GEN + SET_LOAD`` after any other. ``fset_sched_load_ready`` is high again in the done cycle.
    * - ``sched_core_start_valid[k]``, ``core_sched_start_ready[k]``, ``sched_core_job[k]``
      - Core start, one job bus per core so that both cores can start in the same cycle.
    * - ``core_out_done_valid[k]``, ``core_out_result[k]``
