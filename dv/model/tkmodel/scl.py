@@ -5,6 +5,7 @@ from functools import lru_cache
 
 import numpy as np
 
+from .construction import FAST_KINDS
 from .tables import CRC_LEN, CRC_ONES, CRC_POW
 
 LLR_MAX = 127
@@ -73,10 +74,29 @@ def lowest_bit(value):
     return (value & -value).bit_length() - 1
 
 
-class Walker:
-    """Depth-first walk shared by every flavour of the decoder."""
+def node_transform(x):
+    # u = x G along the last axis, G being its own inverse
+    u = np.array(x, dtype=np.int8, copy=True)
+    size = u.shape[-1]
+    half = 1
+    while half < size:
+        view = u.reshape(u.shape[:-1] + (size // (2 * half), 2, half))
+        view[..., 0, :] ^= view[..., 1, :]
+        half *= 2
+    return u
 
-    def __init__(self, ch, codeset, list_log, mode, rnti_masks, rntis, fixed, vector, trace=None):
+
+class Walker:
+    """Depth-first walk shared by every flavour of the decoder.
+
+    vector selects the numpy selection, ordering and CRC over blocks, or the
+    per-block loops that spell the rules out. fast takes Rate-0, REP, Rate-1
+    and SPC nodes whole; it defaults to the fixed-point setting, so the
+    floating-point twin walks node by node.
+    """
+
+    def __init__(self, ch, codeset, list_log, mode, rnti_masks, rntis, fixed, vector,
+                 trace=None, fast=None):
         self.codeset = codeset
         self.n = codeset.n
         self.L = 1 << list_log
@@ -84,6 +104,7 @@ class Walker:
         self.bcast = mode == MODE_BCAST
         self.fixed = fixed
         self.vector = vector
+        self.fast = fixed if fast is None else fast
         self.trace = trace
         self.rntis = [int(r) & 0xFFFF for r in rntis] + [0] * (8 - len(rntis))
         ch = np.asarray(ch)
@@ -106,8 +127,6 @@ class Walker:
         self.mask[:] = np.asarray(rnti_masks, np.int64).reshape(B, 1) & 0xFF
         self.norm_count = np.zeros(B, np.int64)
         self.info_index = 0
-        self.frozen = codeset.frozen
-        self.marks = codeset.marks
         self.rows = np.arange(B)[:, None]
 
     # Node kernels
@@ -125,8 +144,11 @@ class Walker:
         return self.root if stage == self.n else self.alpha[stage]
 
     def walk(self, stage, first):
+        kind, crc = self.codeset.kind(stage, first)
         if stage == 0:
-            return self.leaf(first)
+            return self.leaf(first, kind)
+        if self.fast and kind in FAST_KINDS:
+            return getattr(self, "node_" + kind)(stage, first, crc)
         half = 1 << (stage - 1)
         parent = self.node_alpha(stage)
 
@@ -147,33 +169,54 @@ class Walker:
         disagree = (alpha >= 0) if bit else (alpha < 0)
         return np.where(disagree, np.abs(alpha), 0).astype(self.dtype)
 
-    def add_metric(self, metric, penalty):
-        total = metric + penalty
+    def add_metric(self, metric, cost):
+        total = metric + cost
         return np.minimum(total, PM_MAX) if self.fixed else total
 
-    def leaf(self, index):
+    def emit(self, op, stage, first, info):
+        if self.trace is not None:
+            self.trace(op, stage, first, info, self.live.copy(), self.metric.copy())
+
+    # Leaves
+    def leaf(self, index, kind):
         alpha = self.alpha[0][..., 0]
-        if self.frozen[index]:
+        info = None
+        if kind == "frozen":
             self.metric = self.add_metric(self.metric, self.penalty(alpha, 0))
             bit = np.zeros((self.B, self.L), np.int8)
-            info = None
+        elif kind == "crc":
+            info = self.next_info(1)
+            bit = (alpha < 0).astype(np.int8)
+            self.bits[..., self.codeset.marks[info]] = bit
+            self.prune(self.check(info, bit, erase=alpha == 0))
         else:
-            info = self.info_index
-            self.info_index += 1
-            if self.vector:
-                parent, bit, live, metric = self.select_vector(alpha)
-            else:
-                parent, bit, live, metric = self.select_loop(alpha)
-            self.permute(parent)
-            self.metric = metric
-            self.live = live
-            self.bits[..., self.marks[info]] = bit
-            fail = self.crc_vector(info, bit) if self.vector else self.crc_loop(info, bit)
-            self.live &= ~fail
+            info = self.next_info(1)
+            cost0 = self.add_metric(self.metric, self.penalty(alpha, 0))
+            cost1 = self.add_metric(self.metric, self.penalty(alpha, 1))
+            bit = self.split(cost0, cost1)
+            self.bits[..., self.codeset.marks[info]] = bit
+            self.check(info, bit)
         self.normalize()
-        if self.trace is not None:
-            self.trace(index, info, self.live.copy(), self.metric.copy(), bit.copy())
+        self.emit("LEAF_FROZEN" if kind == "frozen" else "LEAF_INFO", 0, index, info)
         return bit[..., None].astype(np.int8)
+
+    def next_info(self, count):
+        info = self.info_index
+        self.info_index += count
+        return info
+
+    def split(self, cost0, cost1, state=()):
+        """Select among both candidates of every live path; returns the bit taken."""
+        select = self.select_vector if self.vector else self.select_loop
+        parent, bit, live, metric = select(cost0, cost1)
+        self.permute(parent)
+        moved = [array[self.rows, parent] for array in state]
+        self.metric = metric
+        self.live = live
+        return (bit, moved) if state else bit
+
+    def prune(self, fail):
+        self.live &= ~fail
 
     def normalize(self):
         if not self.fixed:
@@ -194,8 +237,122 @@ class Walker:
         self.syndrome = self.syndrome[rows, parent]
         self.mask = self.mask[rows, parent]
 
+    # Fast nodes
+    def operands(self, stage):
+        """Hard decisions, P0, P1, magnitudes and reliability order of every path."""
+        alpha = self.alpha[stage]
+        if self.vector:
+            hard = (alpha < 0).astype(np.int8)
+            magnitude = np.abs(alpha)
+            p0 = np.minimum(np.where(hard == 1, magnitude, 0).sum(axis=-1), PM_MAX)
+            p1 = np.minimum(np.where(hard == 0, magnitude, 0).sum(axis=-1), PM_MAX)
+            order = np.argsort(magnitude, axis=-1, kind="stable")
+            return hard, p0, p1, magnitude, order
+        B, L, size = alpha.shape
+        hard = np.zeros((B, L, size), np.int8)
+        magnitude = np.zeros((B, L, size), np.int64)
+        p0 = np.zeros((B, L), np.int64)
+        p1 = np.zeros((B, L), np.int64)
+        order = np.zeros((B, L, size), np.int64)
+        for b in range(B):
+            for slot in range(L):
+                values = [int(v) for v in alpha[b, slot]]
+                for i, value in enumerate(values):
+                    hard[b, slot, i] = value < 0
+                    magnitude[b, slot, i] = abs(value)
+                p0[b, slot] = min(sum(-v for v in values if v < 0), PM_MAX)
+                p1[b, slot] = min(sum(v for v in values if v >= 0), PM_MAX)
+                order[b, slot] = sorted(range(size), key=lambda i: (abs(values[i]), i))
+        return hard, p0, p1, magnitude, order
+
+    def node_rate0(self, stage, first, crc):
+        _, p0, _, _, _ = self.operands(stage)
+        self.metric = self.add_metric(self.metric, p0)
+        self.normalize()
+        self.emit("RATE0", stage, first, None)
+        return np.zeros((self.B, self.L, 1 << stage), np.int8)
+
+    def node_rep(self, stage, first, crc):
+        _, p0, p1, _, _ = self.operands(stage)
+        info = self.next_info(1)
+        if crc:
+            bit = (p1 < p0).astype(np.int8)
+            self.metric = self.add_metric(self.metric, np.minimum(p0, p1))
+            self.bits[..., self.codeset.marks[info]] = bit
+            self.prune(self.check(info, bit))
+        else:
+            bit = self.split(self.add_metric(self.metric, p0), self.add_metric(self.metric, p1))
+            self.bits[..., self.codeset.marks[info]] = bit
+            self.check(info, bit)
+        self.normalize()
+        self.emit("REP", stage, first, info)
+        return np.repeat(bit[..., None], 1 << stage, axis=-1).astype(np.int8)
+
+    def node_rate1(self, stage, first, crc):
+        hard, _, _, magnitude, order = self.operands(stage)
+        size = 1 << stage
+        x = hard.copy()
+        steps = 0 if crc else min(self.L - 1, size)
+        for t in range(steps):
+            position = order[..., t]
+            cost = np.take_along_axis(magnitude, position[..., None], -1)[..., 0]
+            take, (x, magnitude, order) = self.split(
+                self.metric, self.add_metric(self.metric, cost), (x, magnitude, order))
+            position = order[..., t]
+            flip = np.take_along_axis(x, position[..., None], -1) ^ take[..., None]
+            np.put_along_axis(x, position[..., None], flip, -1)
+            self.normalize()
+            self.emit("RATE1", stage, first, t)
+        info = self.next_info(size)
+        self.finish_node(x, info, range(size), check_crc=crc)
+        self.emit("RATE1", stage, first, info)
+        return x
+
+    def node_spc(self, stage, first, crc):
+        hard, _, _, magnitude, order = self.operands(stage)
+        size = 1 << stage
+        x = hard.copy()
+        parity = np.bitwise_xor.reduce(hard, axis=-1)
+
+        # Step 0 repairs the parity on the least reliable bit
+        least = order[..., :1]
+        least_mag = np.take_along_axis(magnitude, least, -1)[..., 0]
+        self.metric = self.add_metric(self.metric, parity * least_mag)
+        np.put_along_axis(x, least, np.take_along_axis(x, least, -1) ^ parity[..., None], -1)
+        self.normalize()
+        self.emit("SPC", stage, first, 0)
+
+        for t in range(1, min(self.L, size)):
+            least = order[..., :1]
+            least_mag = np.take_along_axis(magnitude, least, -1)[..., 0]
+            position = order[..., t : t + 1]
+            step_mag = np.take_along_axis(magnitude, position, -1)[..., 0]
+            same = (np.take_along_axis(x, least, -1) == np.take_along_axis(hard, least, -1))[..., 0]
+            cost = np.where(same, step_mag + least_mag, step_mag - least_mag)
+            take, (x, hard, magnitude, order) = self.split(
+                self.metric, self.add_metric(self.metric, cost), (x, hard, magnitude, order))
+            for column in (order[..., :1], order[..., t : t + 1]):
+                np.put_along_axis(x, column, np.take_along_axis(x, column, -1) ^ take[..., None], -1)
+            self.normalize()
+            self.emit("SPC", stage, first, t)
+        info = self.next_info(size - 1)
+        self.finish_node(x, info, range(1, size), check_crc=False)
+        self.emit("SPC", stage, first, info)
+        return x
+
+    def finish_node(self, x, info, leaves, check_crc):
+        """Fold a node's information bits in leaf order, then prune and normalize."""
+        u = node_transform(x)
+        fail = np.zeros_like(self.live)
+        for offset, leaf in enumerate(leaves):
+            bit = u[..., leaf]
+            self.bits[..., self.codeset.marks[info + offset]] = bit
+            fail |= self.check(info + offset, bit, verdict=check_crc)
+        self.prune(fail)
+        self.normalize()
+
     # Path selection, written out per block
-    def select_loop(self, alpha):
+    def select_loop(self, cost0, cost1):
         B, L = self.B, self.L
         parent = np.zeros((B, L), np.int64)
         bits = np.zeros((B, L), np.int8)
@@ -206,10 +363,8 @@ class Walker:
             for slot in range(L):
                 if not self.live[b, slot]:
                     continue
-                for bit in (0, 1):
-                    cost = self.add_metric(self.metric[b, slot],
-                                           self.penalty(alpha[b, slot], bit))
-                    candidates.append((cost, 2 * slot + bit))
+                candidates.append((cost0[b, slot], 2 * slot))
+                candidates.append((cost1[b, slot], 2 * slot + 1))
             if len(candidates) > L:
                 candidates = sorted(candidates)[:L]
             surviving = {index: cost for cost, index in candidates}
@@ -239,8 +394,8 @@ class Walker:
                 parent[b, slot] = slot
         return parent, bits, live, metric
 
-    def crc_loop(self, info, bit):
-        m = self.marks[info]
+    def check_loop(self, info, bit, erase, verdict):
+        m = self.codeset.marks[info]
         a_prime = self.codeset.a_prime
         fail = np.zeros((self.B, self.L), bool)
         for b in range(self.B):
@@ -255,6 +410,8 @@ class Walker:
                 j = m - a_prime
                 q = CRC_LEN - 1 - j
                 self.syndrome[b, slot] ^= value << q
+                if not verdict or (erase is not None and erase[b, slot]):
+                    continue
                 s_bit = int(self.syndrome[b, slot]) >> q & 1
                 if j < CRC_UNMASKED or self.bcast:
                     fail[b, slot] = s_bit == 1
@@ -268,11 +425,9 @@ class Walker:
         return fail
 
     # Path selection, vectorized over blocks
-    def select_vector(self, alpha):
+    def select_vector(self, cost0, cost1):
         B, L = self.B, self.L
         rows = self.rows
-        cost0 = self.add_metric(self.metric, self.penalty(alpha, 0))
-        cost1 = self.add_metric(self.metric, self.penalty(alpha, 1))
         cost = np.stack([cost0, cost1], axis=-1).reshape(B, 2 * L)
         alive = np.repeat(self.live, 2, axis=1)
         dead = DEAD_INT if self.fixed else np.inf
@@ -309,8 +464,8 @@ class Walker:
             live[block, slot] = True
         return parent, bits, live, metric
 
-    def crc_vector(self, info, bit):
-        m = self.marks[info]
+    def check_vector(self, info, bit, erase, verdict):
+        m = self.codeset.marks[info]
         a_prime = self.codeset.a_prime
         value = bit.astype(np.int64)
         if m < a_prime:
@@ -319,12 +474,21 @@ class Walker:
         j = m - a_prime
         q = CRC_LEN - 1 - j
         self.syndrome ^= value << q
+        if not verdict:
+            return np.zeros_like(self.live)
+        checked = self.live if erase is None else self.live & ~erase
         s_bit = (self.syndrome >> q) & 1
         if j < CRC_UNMASKED or self.bcast:
-            return self.live & (s_bit == 1)
+            return checked & (s_bit == 1)
         ones, zeros = rnti_split(self.rntis, q)
-        self.mask &= np.where(s_bit == 1, ones, zeros)
-        return self.live & (self.mask == 0)
+        self.mask = np.where(checked, self.mask & np.where(s_bit == 1, ones, zeros), self.mask)
+        return checked & (self.mask == 0)
+
+    def check(self, info, bit, erase=None, verdict=True):
+        """Fold one decided information bit into the CRC state; returns the failed paths."""
+        if self.vector:
+            return self.check_vector(info, bit, erase, verdict)
+        return self.check_loop(info, bit, erase, verdict)
 
     def run(self):
         self.walk(self.n, 0)
@@ -352,33 +516,35 @@ def _check_order(codeset):
     assert not bad, f"K={codeset.K}: CRC bits decided before payload bits {bad[:4]}"
 
 
-def scl_decode(ch, codeset, list_log, mode, rnti_mask, rntis, trace=None):
-    """Bit-exact decode of one block of rate-recovered LLRs (codeword order)."""
+def _check_mode(mode, codeset):
     if (mode == MODE_BCAST) != codeset.bcast:
         raise ValueError("broadcast mode and code set disagree")
     _check_order(codeset)
+
+
+def scl_decode(ch, codeset, list_log, mode, rnti_mask, rntis, trace=None, fast=True):
+    """Bit-exact decode of one block of rate-recovered LLRs (codeword order)."""
+    _check_mode(mode, codeset)
     walker = Walker(np.asarray(ch)[None, :], codeset, list_log, mode, [rnti_mask], rntis,
-                    fixed=True, vector=False, trace=trace)
+                    fixed=True, vector=False, trace=trace, fast=fast)
     found, rnti_index, metric, bits, slot, path_metric = walker.run()
     return Result(found=bool(found[0]), rnti_index=int(rnti_index[0]), metric=int(metric[0]),
-                  bits=[int(b) for b in bits[0]], cycles=codeset.predicted, slot=int(slot[0]),
-                  path_metric=int(path_metric[0]) if found[0] else 0,
+                  bits=[int(b) for b in bits[0]], cycles=codeset.cycles(list_log),
+                  slot=int(slot[0]), path_metric=int(path_metric[0]) if found[0] else 0,
                   norm_count=int(walker.norm_count[0]),
                   live=[bool(v) for v in walker.live[0]])
 
 
 def scl_decode_batch(ch, codeset, list_log, mode, rnti_masks, rntis, fixed=True):
     """Vectorized decode of blocks along axis 0, fixed point or floating point."""
-    if (mode == MODE_BCAST) != codeset.bcast:
-        raise ValueError("broadcast mode and code set disagree")
-    _check_order(codeset)
+    _check_mode(mode, codeset)
     ch = np.asarray(ch)
     if np.ndim(rnti_masks) == 0:
         rnti_masks = np.full(ch.shape[0], rnti_masks)
     walker = Walker(ch, codeset, list_log, mode, rnti_masks, rntis, fixed=fixed, vector=True)
     found, rnti_index, metric, bits, _, _ = walker.run()
     return BatchResult(found=found, rnti_index=rnti_index, metric=metric, bits=bits,
-                       cycles=codeset.predicted)
+                       cycles=codeset.cycles(list_log))
 
 
 def scl_decode_float(ch, codeset, list_log, mode, rnti_masks, rntis):

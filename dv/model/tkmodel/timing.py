@@ -4,95 +4,53 @@ from dataclasses import dataclass, field
 
 TURNAROUND = 4
 OVERHEAD = 4
-SET_LOAD = 32
+SET_LOAD = 64
 SET_GEN = 256
 RESULT_LATENCY = 16
 RELEASE_LEAD = 16
+DISPATCH_LEAD = 4
+PLAN_CYCLES_PER_ATTEMPT = 4
 RECORD_BEATS = 5
+FAST_STAGE_MAX = 5
+LIST_LOGS = 4
 MASK32 = (1 << 32) - 1
+
+OPERATIONS = ("F", "G", "COMBINE", "LEAF_FROZEN", "LEAF_INFO", "RATE0", "REP", "RATE1", "SPC")
 
 
 def cost_fg(stage):
     return 1 if stage <= 6 else 1 << (stage - 6)
 
 
-def decode_cycles(n, K, L=8):
-    # Split nodes at stages 1..n, combines below the root, then the leaves
-    N = 1 << n
-    total = OVERHEAD
-    for stage in range(1, n + 1):
-        nodes = N >> stage
-        total += nodes * 2 * cost_fg(stage)
-        if stage < n:
-            total += nodes
-    total += (N - K) * 1 + K * 3
-    return total
+def rate0_reads(stage):
+    return max(1, 1 << max(stage - 5, 0))
 
 
-def walk_cycles(frozen, L=8):
-    # Node-by-node walk of an explicit frozen map, same result as decode_cycles
-    N = len(frozen)
-    n = N.bit_length() - 1
-    return OVERHEAD + _walk(frozen, 0, n, n, L, fast=False)
-
-
-def fast_walk_cycles(frozen, L=8, nodes=None):
-    N = len(frozen)
-    n = N.bit_length() - 1
-    return OVERHEAD + _walk(frozen, 0, n, n, L, fast=True, nodes=nodes)
-
-
-def fast_node_cost(kind, stage, L):
+def fast_steps(op, stage, L, crc=False):
+    # Selection steps of a Rate-1 or SPC node
     size = 1 << stage
-    if kind == "rate0":
-        return 1 if size <= 32 else (1 << (stage - 5)) + 1
-    if size > 32:
-        return None
-    if kind == "rate1":
-        return 1 + 2 * min(L - 1, size)
-    if kind == "rep":
+    if op == "RATE1":
+        return 0 if crc else min(L - 1, size)
+    if op == "SPC":
+        return min(L, size)
+    return 0
+
+
+def op_cycles(op, stage, L, crc=False):
+    """Length of one operation of the walk by type, stage and list size."""
+    if op in ("F", "G"):
+        return cost_fg(stage)
+    if op in ("COMBINE", "LEAF_FROZEN"):
+        return 1
+    if op == "LEAF_INFO":
         return 3
-    if kind == "spc":
-        return 2 + 2 * min(L, size)
-    raise ValueError(kind)
-
-
-def classify(frozen_slice):
-    info = [not f for f in frozen_slice]
-    kinds = []
-    if not any(info):
-        kinds.append("rate0")
-    if all(info):
-        kinds.append("rate1")
-    if len(info) > 1 and not any(info[:-1]) and info[-1]:
-        kinds.append("rep")
-    if len(info) > 1 and not info[0] and all(info[1:]):
-        kinds.append("spc")
-    return kinds
-
-
-def _walk(frozen, first, stage, n, L, fast, nodes=None):
-    size = 1 << stage
-    if fast:
-        # Take the cheapest fast node that applies
-        best = None
-        for kind in classify(frozen[first:first + size]):
-            cost = fast_node_cost(kind, stage, L)
-            if cost is not None and (best is None or cost < best[1]):
-                best = (kind, cost)
-        if best is not None:
-            if nodes is not None:
-                nodes.append((best[0], stage, first, best[1]))
-            return best[1]
-    if stage == 0:
-        return 1 if frozen[first] else 3
-    half = size // 2
-    total = 2 * cost_fg(stage)
-    total += _walk(frozen, first, stage - 1, n, L, fast, nodes)
-    total += _walk(frozen, first + half, stage - 1, n, L, fast, nodes)
-    if stage < n:
-        total += 1
-    return total
+    if op == "RATE0":
+        return rate0_reads(stage) + 1
+    if op == "REP":
+        return 4
+    if op in ("RATE1", "SPC"):
+        return 3 + 3 * fast_steps(op, stage, L, crc)
+    raise ValueError(op)
 
 
 def rrec_cycles(al, N):
@@ -146,7 +104,7 @@ class Plan:
     rrec_free: Timer = field(default_factory=Timer)
     set_free: Timer = field(default_factory=Timer)
     windows: list = field(default_factory=list)
-    keep_core_started: bool = False
+    keep_core_started: bool = True
     core_started: list = field(default_factory=lambda: [Timer(), Timer()])
 
     def tick(self, now):
