@@ -6,32 +6,50 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from tkmodel.construction import construct  # noqa: E402
-from tkmodel.timing import (Plan, decode_cycles, fast_walk_cycles, release_cycles,  # noqa: E402
-                            rrec_cycles, walk_cycles)
+from tkmodel.timing import (SET_GEN, SET_LOAD, Plan, op_cycles, release_cycles,  # noqa: E402
+                            rrec_cycles)
 
 
 def test_costs():
     assert rrec_cycles(1, 128) == 7 + 8 + 4
     assert rrec_cycles(16, 512) == 112 + 32 + 4
-    assert decode_cycles(9, 164) == 2410
-    assert decode_cycles(5, 25) == 4 + 2 * 31 + 30 + 7 + 75
+    assert (SET_LOAD, SET_GEN) == (64, 256)
+    assert [op_cycles("F", s, 8) for s in range(1, 10)] == [1] * 6 + [2, 4, 8]
+    assert [op_cycles("G", s, 1) for s in range(1, 10)] == [1] * 6 + [2, 4, 8]
+    assert op_cycles("COMBINE", 8, 8) == op_cycles("LEAF_FROZEN", 0, 8) == 1
+    assert op_cycles("LEAF_INFO", 0, 1) == op_cycles("LEAF_INFO", 0, 8, crc=True) == 3
+    assert [op_cycles("RATE0", s, 8) for s in range(1, 9)] == [2] * 5 + [3, 5, 9]
+    assert {op_cycles("REP", s, L, crc) for s in range(1, 6) for L in (1, 2, 4, 8)
+            for crc in (False, True)} == {4}
+    assert [op_cycles("RATE1", 3, L) for L in (1, 2, 4, 8)] == [3, 6, 12, 24]
+    assert [op_cycles("RATE1", 1, L) for L in (1, 2, 4, 8)] == [3, 6, 9, 9]
+    assert {op_cycles("RATE1", s, L, crc=True) for s in range(1, 6) for L in (1, 8)} == {3}
+    assert [op_cycles("SPC", 2, L) for L in (1, 2, 4, 8)] == [6, 9, 15, 15]
+    assert [op_cycles("SPC", 5, L) for L in (1, 2, 4, 8)] == [6, 9, 15, 27]
+
+
+def test_list_size_only_lengthens_fast_nodes():
     code = construct(164, 864)
-    assert walk_cycles(code.frozen) == 2410
-    assert fast_walk_cycles(code.frozen, 8) < 2410
+    lengths = [code.cycles(list_log) for list_log in range(4)]
+    assert lengths == sorted(lengths) and code.predicted == lengths[3]
+    steps = sum(1 for o in code.ops() if o.op in ("RATE1", "SPC"))
+    assert steps and lengths[0] < lengths[3]
+    plain = construct(164, 864).ops(fast=False)
+    assert all(o.op in ("F", "G", "COMBINE", "LEAF_FROZEN", "LEAF_INFO") for o in plain)
 
 
 def test_two_attempts_share_the_cores():
     plan = Plan()
     now, deadline = 1000, 20000
-    result = plan.admit(now, deadline, [(2410, 8, 512, False), (2410, 8, 512, True)], 2)
+    result = plan.admit(now, deadline, [(837, 8, 512, False), (837, 8, 512, True)], 2)
     assert result.admitted and result.window == (deadline, deadline + 10)
     first, second = result.attempts
     assert first.core == 0 and second.core == 1
-    assert first.rrec_end == now + 92 and first.set_end == now + 288
-    assert first.start == now + 288 and first.end == now + 288 + 2410
+    assert first.rrec_end == now + 92 and first.set_end == now + 320
+    assert first.start == now + 320 and first.end == now + 320 + 837
     assert second.rrec_end == now + 92 + 92
-    assert second.set_end == now + 288 + 32
-    assert second.start == now + 320 and second.end == now + 320 + 2410
+    assert second.set_end == now + 320 + 64
+    assert second.start == now + 384 and second.end == now + 384 + 837
 
 
 def test_third_attempt_waits_for_a_core():
@@ -48,9 +66,9 @@ def test_third_attempt_waits_for_a_core():
 
 def test_deadline_and_window_rejections_keep_state():
     plan = Plan()
-    assert plan.admit(0, 5000, [(2410, 8, 512, False)], 1).admitted
+    assert plan.admit(0, 5000, [(837, 8, 512, False)], 1).admitted
     saved = (list(plan.core_free), plan.rrec_free, plan.set_free, list(plan.windows))
-    late = plan.admit(10, 2000, [(2410, 8, 512, False)], 1)
+    late = plan.admit(10, 1100, [(837, 8, 512, False)], 1)
     assert not late.admitted and late.reason == "DEADLINE"
     clash = plan.admit(10, 5003, [(100, 1, 128, True)], 1)
     assert not clash.admitted and clash.reason == "WINDOW"
@@ -73,9 +91,9 @@ def test_busy_flags_and_wrap():
     now = (1 << 32) - 100
     result = plan.admit(now, 5000, [(600, 1, 128, True)], 1)
     assert result.admitted
-    assert result.attempts[0].end == (now + 32 + 600) & 0xFFFFFFFF
+    assert result.attempts[0].end == (now + 64 + 600) & 0xFFFFFFFF
     later = plan.admit(4000, 20000, [(600, 1, 128, True)], 1)
-    assert later.attempts[0].core == 1 or later.attempts[0].start == 4000 + 32
+    assert later.attempts[0].core == 1 or later.attempts[0].start == 4000 + 64
 
 
 def test_reject_window_gap():
@@ -88,3 +106,14 @@ def test_reject_window_gap():
 
 def test_release_cycles():
     assert release_cycles(1000, 3) == [1000, 1005, 1010]
+
+
+def test_fill_waits_for_the_start_of_an_earlier_list():
+    # The channel buffer a new attempt fills is free only once the core's last attempt started
+    plan = Plan()
+    first = plan.admit(0, 100000, [(837, 16, 512, False), (837, 16, 512, False)], 2).attempts
+    second = plan.admit(10, 200000, [(837, 1, 128, True)], 1).attempts[0]
+    assert second.core == first[0].core
+    assert second.rrec_end == first[0].start + rrec_cycles(1, 128)
+    assert second.set_end == max(first[1].set_end, first[0].start) + SET_LOAD
+    assert second.start == first[0].end + 4
