@@ -1,37 +1,69 @@
 Turku-SCL decode-length study
 =============================
 
-The present decoder core walks the code tree node by node. Before fast nodes are designed, the reference model computes how long the same attempts would take with them, using the operation latencies that the present pipeline really has: one cycle for ``F`` and ``G`` at stages 1 to 6 and ``2^(s-6)`` cycles above, one cycle for ``COMBINE``, three cycles for an information leaf, and the planned fast-node costs of the Turku-SCL interface specification, section "Cycle costs". Rate-0 nodes of any size are taken whole, and Rate-1, repetition and single-parity-check nodes of at most 32 bits. Where a node qualifies for two fast types, the cheaper is taken.
-
-Run it from the repository root::
+Each attempt's decode length ``C`` follows from its frozen set and list size through the cycle-cost table of the Turku-SCL interface specification, section "Cycle costs". The reference model walks the code tree with the same node classes as the core and adds up the operation lengths. Run the study from the repository root::
 
   make timing-study
 
-The figures are start to next start, that is the decode length ``C`` plus the turnaround of four cycles, for ``N`` = 512, ``K`` = 164 and ``L`` = 8 (``make timing-study``).
+The script exits with 1 when a figure misses its budget.
+
+Largest attempt
+---------------
+
+The figures are for ``N`` = 512 and ``K`` = 164, the longest attempt that the block decodes. Start to next start is ``C`` plus the turnaround of four cycles, and the target is at most 1,200 cycles at ``L`` = 8.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 18 22 22 24
+   :widths: 12 16 12 12 12 12 24
 
    * - ``E``
      - Rate matching
-     - Node by node
-     - With fast nodes
-     - Target
+     - ``L`` = 1
+     - ``L`` = 2
+     - ``L`` = 4
+     - ``L`` = 8
+     - Start to next start at ``L`` = 8
    * - 432
      - puncturing
-     - 2,414
-     - 489
-     - at most 1,200
+     - 482
+     - 560
+     - 695
+     - 809
+     - 813
    * - 864
      - repetition
-     - 2,414
-     - 500
-     - at most 1,200
+     - 497
+     - 575
+     - 710
+     - 821
+     - 825
    * - 1,728
      - repetition
-     - 2,414
-     - 500
-     - at most 1,200
+     - 497
+     - 575
+     - 710
+     - 821
+     - 825
 
-With fast nodes every case meets the 1,200-cycle target with more than half of it to spare, so the pipeline needs no change before the fast nodes are added. The present node-by-node walk misses the target. The study counts cycles only and does not model the decoding itself, so the fast nodes still need the bit-exact model's agreement when they are designed.
+Only the Rate-1 and SPC nodes depend on the list size, so ``L`` = 1 sets the floor. At ``L`` = 8 the Rate-1 and SPC steps take about half of the walk, and the 16 information leaves that stay in stage-1 nodes mixing payload and CRC bits take 48 cycles.
+
+Worst carrier
+-------------
+
+A carrier with 48 attempts of this size at aggregation level 16, none of whose sets is cached, is planned on two idle cores. The estimate adds the trigger check (8 cycles), one expansion cycle and four planning cycles per attempt and the dispatch lead before the first start. Every attempt then waits for its set to be generated and loaded (320 cycles) and for rate recovery (148 cycles), and the last result is ready 16 cycles after its decode ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Cycles
+     - Budget
+   * - Trigger to the start of dispatch
+     - 252
+     -
+   * - Trigger to the last result
+     - 20,704
+     - 32,000
+
+The two cores alternate, so the set loads (640 cycles for two attempts) stay shorter than a decode and never hold a core idle after the first pair.
