@@ -9,8 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from tkmodel import timing
-from tkmodel.construction import construct
+from tkmodel.construction import SET_WORDS, construct
 from tkmodel.encoder import bpsk_llrs, build_dci
 from tkmodel.rrec import rate_recover
 from tkmodel.scl import scl_decode
@@ -19,6 +18,9 @@ CLOCK_NS = 10
 MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
 ROWS_LANES = 16
 DONE_SLACK = 64
+TURNAROUND = 4
+ATTEMPT_BUDGET = 1200
+SET_ADDR_BITS = 6
 
 # Packed layouts, most significant field first
 JOB_FIELDS = [("carrier", 2), ("attempt", 6), ("mode", 2), ("list_log", 2), ("early_term", 1),
@@ -54,7 +56,7 @@ class Attempt:
     def __init__(self, label, codeset, channel, job, expect):
         self.label, self.codeset, self.job, self.expect = label, codeset, job, expect
         self.words = [int(w) for w in codeset.set_image()]
-        assert len(self.words) == 30, f"{label}: set image has {len(self.words)} words"
+        assert len(self.words) == SET_WORDS == 62, f"{label}: set image has {len(self.words)} words"
         channel = [int(v) for v in np.asarray(channel).ravel()]
         assert len(channel) == codeset.N
         self.rows = []
@@ -65,6 +67,25 @@ class Attempt:
             self.rows.append(word)
         self.start_cycle = None
         self.aborted = False
+        self.features = node_features(codeset)
+        self.pruned_at = expect.get("pruned_at")
+
+
+def node_features(codeset):
+    """Node cases of the walk: CRC-only REP and Rate-1 nodes, CRC leaves, mixed splits."""
+    features = set()
+    for op in codeset.ops():
+        if op.op in ("REP", "RATE1", "SPC", "RATE0"):
+            features.add(op.op + (" crc" if op.crc else ""))
+        if op.op == "LEAF_INFO":
+            features.add("crc leaf" if op.crc else "payload leaf")
+        if op.op == "F" and op.stage <= 5:
+            size = 1 << op.stage
+            info = ~codeset.frozen[op.leaf:op.leaf + size]
+            crc = codeset.crc_leaf[op.leaf:op.leaf + size]
+            if crc.any() and (info & ~crc).any():
+                features.add("mixed split")
+    return features
 
 
 def message_length(payload_size, bcast):
@@ -99,21 +120,22 @@ def make_attempt(rng, label, payload_size, e, *, bcast=False, list_log=3, mode=N
         llrs = bpsk_llrs(e_bits, 100.0 if snr_db is None else snr_db, noise, scale)
         channel = rate_recover(llrs, codeset)
 
-    result = scl_decode(channel, codeset, list_log, mode, rnti_mask, rntis)
+    # Note where the last path dies, for the early-termination cases
+    events = []
+    trace = lambda op, stage, first, info, live, metric: events.append(bool(live.any()))
+    result = scl_decode(channel, codeset, list_log, mode, rnti_mask, rntis, trace=trace)
+    cycles = codeset.cycles(list_log)
     job = dict(carrier=rng.randrange(4) if carrier is None else carrier,
                attempt=rng.randrange(48) if attempt is None else attempt,
                mode=mode, list_log=list_log, early_term=early_term, rnti_mask=rnti_mask,
                rnti=sum(v << (16 * r) for r, v in enumerate(rntis)),
-               predicted=int(codeset.predicted))
+               predicted=cycles)
     expect = dict(found=int(bool(result.found)), rnti_index=int(result.rnti_index),
-                  metric=int(result.metric), bits=as_bits(result.bits)[:k],
-                  cycles=int(result.cycles))
-
-    # Cross-check the model's own timing before it judges the design
-    model_cycles = timing.decode_cycles(codeset.n, k, 1 << list_log)
-    assert int(codeset.predicted) == int(model_cycles) == expect["cycles"], (
-        f"{label}: model disagrees with itself, predicted {codeset.predicted}, "
-        f"decode_cycles {model_cycles}, scl_decode {expect['cycles']}")
+                  metric=int(result.metric), bits=as_bits(result.bits)[:k], cycles=cycles,
+                  pruned_at=events.index(False) if False in events else None,
+                  operations=len(events))
+    assert result.cycles == cycles and codeset.header() >> 34 & 0x3FFF == codeset.cycles(3), (
+        f"{label}: model disagrees with itself on the decode length")
     return Attempt(f"{label} N={codeset.N} K={k} E={e} L={1 << list_log} mode={mode}",
                    codeset, channel, job, expect)
 
@@ -233,6 +255,8 @@ class CoreBench:
     async def start(self, attempt, writes=()):
         """Offer the start until it is taken, writing the next fill after it."""
         self.pending_start = attempt
+        attempt.done_index = len(self.done_seen)
+        attempt.offered = self.cycle + 1
         self.limit = self.cycle + attempt.job["predicted"] + 4 * DONE_SLACK + 200
         job = pack(JOB_FIELDS, attempt.job)
         while True:
@@ -244,13 +268,14 @@ class CoreBench:
             await self.step(**writes.pop(0))
             if attempt.start_cycle is None:
                 raise AssertionError(f"{attempt.label}: start not taken with ready high")
+        attempt.fill_end = self.cycle
 
     async def wait_done(self, attempt):
-        self.limit = self.cycle + attempt.job["predicted"] + 2 * DONE_SLACK
-        count = len(self.done_seen)
-        while len(self.done_seen) == count:
+        self.limit = self.cycle + attempt.expect["cycles"] + 2 * DONE_SLACK
+        while len(self.done_seen) <= attempt.done_index:
             await self.step()
-        cycle, run, result = self.done_seen[-1]
+        cycle, run, result = self.done_seen[attempt.done_index]
+        attempt.done_cycle = cycle
         return self.check(attempt, cycle, result)
 
     def check(self, attempt, cycle, result):
@@ -258,10 +283,10 @@ class CoreBench:
         problems = list(self.errors)
         self.errors.clear()
         elapsed = cycle - attempt.start_cycle
-        if elapsed != job["predicted"]:
-            problems.append(f"done {elapsed} cycles after start, predicted {job['predicted']}")
-        if result["measured"] != job["predicted"]:
-            problems.append(f"measured {result['measured']}, predicted {job['predicted']}")
+        if elapsed != expect["cycles"]:
+            problems.append(f"done {elapsed} cycles after start, model C = {expect['cycles']}")
+        if result["measured"] != expect["cycles"]:
+            problems.append(f"measured {result['measured']}, model C = {expect['cycles']}")
         for name in ("carrier", "attempt"):
             if result[name] != job[name]:
                 problems.append(f"{name} {result[name]}, job gave {job[name]}")
@@ -279,17 +304,30 @@ class CoreBench:
         status = "ok" if not problems else "FAIL"
         self.dut._log.info("%s %s: found=%d metric=%d cycles=%d", status, label,
                            result["found"], result["metric"], elapsed)
+        if problems:
+            self.dut._log.info("  model found=%d rnti=%d metric=%d, seen rnti=%d metric=%d",
+                               expect["found"], expect["rnti_index"], expect["metric"],
+                               result["rnti_index"], result["metric"])
         return [f"{label}: {p}" for p in problems]
 
 
-async def run_attempts(bench, attempts):
+async def run_attempts(bench, attempts, label=""):
     """Run attempts back to back, each fill written while the previous one decodes."""
     problems = []
     await bench.fill(attempts[0])
     for index, attempt in enumerate(attempts):
         following = attempts[index + 1] if index + 1 < len(attempts) else None
         await bench.start(attempt, bench.fill_cycles(following) if following else ())
+        if index:
+            # The core takes a start at most TURNAROUND cycles after done
+            previous = attempts[index - 1]
+            ready_from = max(previous.done_cycle, previous.fill_end)
+            if attempt.start_cycle - ready_from > TURNAROUND:
+                problems.append(f"{attempt.label}: started {attempt.start_cycle - previous.done_cycle} "
+                                f"cycles after the previous done")
         problems += await bench.wait_done(attempt)
+    if label:
+        bench.dut._log.info("%s: %d attempts, %d mismatches", label, len(attempts), len(problems))
     return problems
 
 
@@ -301,26 +339,35 @@ def report(dut, problems, count):
 
 async def setup(dut):
     bench = CoreBench(dut)
+    assert len(dut.fset_core_wr_addr) == SET_ADDR_BITS, (
+        f"fset_core_wr_addr is {len(dut.fset_core_wr_addr)} bits, the set image needs "
+        f"{SET_ADDR_BITS}")
     await bench.reset()
     return bench
 
 
-def find_code(rng, target_n, bcast, e_choices=None, tries=400):
+def find_code(rng, target_n, bcast, e_choices=None, tries=400, rm=None):
     """A random (payload size, E) whose code length is target_n."""
     for _ in range(tries):
         if e_choices:
             e = rng.choice(e_choices)
         else:
             e = rng.randint(25 if bcast else 36, min(1728, 4 * target_n))
-        if e < 25:
-            continue
         payload_size = rng.randint(1, min(140, e - 24))
         k = message_length(payload_size, bcast)
         if k > e:
             continue
-        if construct(k, e, bcast=bcast).N == target_n:
+        code = construct(k, e, bcast=bcast)
+        if code.N == target_n and (rm is None or code.rm == rm):
             return payload_size, e
-    raise AssertionError(f"no code of length {target_n} found in {tries} tries")
+    raise AssertionError(f"no code of length {target_n} {rm or ''} found in {tries} tries")
+
+
+def covered(attempts):
+    features = set()
+    for attempt in attempts:
+        features |= attempt.features
+    return features
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -337,10 +384,11 @@ async def small_codes(dut):
         make_attempt(rng, "N64 largest bcast K", 40, 64, bcast=True, list_log=1),
         make_attempt(rng, "N64 K=36 E=72", 12, 72, list_log=2),
         make_attempt(rng, "N64 noisy", 20, 60, snr_db=2.0),
+        make_attempt(rng, "N32 L=1", 4, 30, bcast=True, list_log=0),
     ]
     for a in attempts:
         assert a.codeset.N in (32, 64), f"{a.label}: model gives N={a.codeset.N}"
-    report(dut, await run_attempts(bench, attempts), len(attempts))
+    report(dut, await run_attempts(bench, attempts, "small codes"), len(attempts))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -361,9 +409,13 @@ async def modes_and_rntis(dut):
                          early_term=early_term),
             make_attempt(rng, f"blind all rntis et={early_term}", 12, 108, rnti_mask=0xFF,
                          early_term=early_term),
+            make_attempt(rng, f"empty mask et={early_term}", 12, 108, rnti_mask=0,
+                         early_term=early_term),
         ]
     assert any(not a.expect["found"] for a in attempts), "no attempt exercises NOT_FOUND"
-    report(dut, await run_attempts(bench, attempts), len(attempts))
+    assert any(a.expect["found"] and a.expect["rnti_index"] for a in attempts), (
+        "no detection at an RNTI index above 0")
+    report(dut, await run_attempts(bench, attempts, "modes"), len(attempts))
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -372,33 +424,155 @@ async def list_sizes(dut):
     rng = random.Random(303)
     bench = await setup(dut)
     attempts = []
-    for snr in (None, 1.0, 0.0):
+    for snr in (None, 1.0, 0.0, -1.0):
         seed = rng.getrandbits(32)
         for list_log in range(4):
             attempts.append(make_attempt(random.Random(seed), f"snr={snr}", 45, 216,
                                          list_log=list_log, snr_db=snr))
-    report(dut, await run_attempts(bench, attempts), len(attempts))
+    report(dut, await run_attempts(bench, attempts, "list sizes"), len(attempts))
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
+def noise_channel(rng, codeset, scale=31):
+    llrs = [rng.randint(-scale, scale) for _ in range(codeset.E)]
+    return rate_recover(np.array(llrs), codeset)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def early_termination(dut):
     """Early termination on and off give the same outcome on the same cycle."""
     rng = random.Random(404)
     bench = await setup(dut)
     attempts = []
-    for case in range(4):
+    cases = [(16, 216, 0, 1.5), (33, 216, 2, None), (50, 432, 3, None), (100, 864, 3, None),
+             (140, 1728, 1, None), (20, 108, 3, -2.0)]
+    for case, (payload_size, e, list_log, snr) in enumerate(cases):
         seed = rng.getrandbits(32)
         for early_term in (0, 1):
-            attempts.append(make_attempt(random.Random(seed), f"case {case} et={early_term}",
-                                         16 + 17 * (case // 2), 216, wrong_rnti=case % 2 == 0,
-                                         list_log=0 if case == 0 else 2, rnti_mask=0x24,
-                                         early_term=early_term,
-                                         snr_db=1.5 if case == 3 else None))
-    assert any(not a.expect["found"] for a in attempts), "no attempt exercises NOT_FOUND"
-    problems = await run_attempts(bench, attempts)
-    for off, on in zip(attempts[0::2], attempts[1::2]):
+            for noise in (False, True):
+                local = random.Random(seed + noise)
+                k = message_length(payload_size, False)
+                channel = noise_channel(local, construct(k, e)) if noise else None
+                attempts.append(make_attempt(local, f"case {case} noise={int(noise)} "
+                                             f"et={early_term}", payload_size, e,
+                                             wrong_rnti=case % 2 == 0, list_log=list_log,
+                                             rnti_mask=0x24, early_term=early_term,
+                                             snr_db=snr, channel=channel))
+    midway = [a for a in attempts if a.pruned_at is not None and a.job["early_term"]]
+    assert len(midway) >= 4, "too few attempts lose every path before the end of the walk"
+    dut._log.info("%d attempts lose every path midway, earliest after %d of %d operations",
+                  len(midway), min(a.pruned_at for a in midway),
+                  min(a.expect["operations"] for a in midway))
+    problems = await run_attempts(bench, attempts, "early termination")
+    pairs = {}
+    for attempt in attempts:
+        key = attempt.label.rsplit(" et=", 1)[0]
+        pairs.setdefault(key, []).append(attempt)
+    for key, (off, on) in pairs.items():
         if off.expect != on.expect:
-            problems.append(f"{on.label}: model outcome changes with early termination")
+            problems.append(f"{key}: model outcome changes with early termination")
+        if off.done_cycle - off.start_cycle != on.done_cycle - on.start_cycle:
+            problems.append(f"{key}: done {off.done_cycle - off.start_cycle} cycles after start "
+                            f"with early termination off, {on.done_cycle - on.start_cycle} on")
+    report(dut, problems, len(attempts))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def noise_only(dut):
+    """Noise-only inputs, so the CRC rejects and paths die on the way."""
+    rng = random.Random(454)
+    bench = await setup(dut)
+    attempts = []
+    for index in range(16):
+        target = [64, 128, 256, 512][index % 4]
+        bcast = index % 5 == 4
+        payload_size, e = find_code(rng, target, bcast)
+        k = message_length(payload_size, bcast)
+        channel = noise_channel(rng, construct(k, e, bcast), rng.choice([4, 31]))
+        attempts.append(make_attempt(rng, f"noise {index}", payload_size, e, bcast=bcast,
+                                     list_log=index % 4, early_term=index % 2,
+                                     rnti_mask=0xFF, channel=channel))
+    rejected = sum(not a.expect["found"] for a in attempts)
+    midway = sum(a.pruned_at is not None for a in attempts)
+    dut._log.info("model: %d of %d rejected, %d lose every path midway", rejected,
+                  len(attempts), midway)
+    assert rejected >= len(attempts) - 2 and midway >= len(attempts) // 2
+    report(dut, await run_attempts(bench, attempts, "noise only"), len(attempts))
+
+
+def rm_boundary_keys():
+    """(payload size, E, broadcast) on both sides of the rate-matching boundaries."""
+    keys = [
+        # 16K = 7E splits puncturing from shortening
+        (11, 80, True), (12, 80, False), (46, 160, False), (47, 160, False),
+        (81, 240, False), (82, 240, False), (109, 304, False), (110, 304, False),
+        # E around N
+        (1, 31, True), (1, 32, True), (1, 33, True), (12, 63, False), (12, 64, False),
+        (12, 65, False), (16, 127, False), (16, 128, False), (16, 129, False),
+        (76, 255, False), (76, 256, False), (76, 257, False), (126, 511, False),
+        (126, 512, False), (126, 513, False),
+        # first code-length rule at 9/8 and 9/16
+        (137, 288, False), (138, 288, False), (12, 72, False), (16, 72, False),
+    ]
+    return keys
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def rate_matching_boundaries(dut):
+    """Every rate-matching mode, on both sides of the puncturing and shortening boundary."""
+    rng = random.Random(555)
+    bench = await setup(dut)
+    attempts = []
+    for index, (payload_size, e, bcast) in enumerate(rm_boundary_keys()):
+        attempts.append(make_attempt(rng, f"boundary {index}", payload_size, e, bcast=bcast,
+                                     list_log=index % 4, snr_db=rng.choice([None, 2.0, 0.0]),
+                                     early_term=rng.getrandbits(1)))
+    modes = {a.codeset.rm for a in attempts}
+    assert modes == {"repeat", "puncture", "shorten"}, modes
+    sides = {(a.codeset.E, a.codeset.rm) for a in attempts}
+    for e in (80, 160, 240, 304):
+        assert {(e, "puncture"), (e, "shorten")} <= sides, f"E={e} misses a side"
+    report(dut, await run_attempts(bench, attempts, "rate matching"), len(attempts))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def crc_nodes(dut):
+    """Sets with CRC-only REP and Rate-1 nodes, CRC leaves and nodes split for a mix."""
+    rng = random.Random(606)
+    bench = await setup(dut)
+    attempts = []
+    want = {"REP crc", "RATE1 crc", "crc leaf", "mixed split", "SPC", "RATE1", "REP", "RATE0"}
+    for index in range(12):
+        target = [128, 256, 512][index % 3]
+        payload_size, e = find_code(rng, target, False)
+        snr = [None, 1.0, -1.0, 0.0][index % 4]
+        attempts.append(make_attempt(rng, f"crc nodes {index}", payload_size, e,
+                                     list_log=[3, 2, 1, 0][index % 4], snr_db=snr,
+                                     rnti_mask=rng.randrange(1, 256),
+                                     early_term=index % 2))
+    missing = want - covered(attempts)
+    assert not missing, f"no attempt has {sorted(missing)}"
+    report(dut, await run_attempts(bench, attempts, "CRC nodes"), len(attempts))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def largest_code(dut):
+    """N = 512, K = 164 at L = 8 within the attempt budget."""
+    rng = random.Random(707)
+    bench = await setup(dut)
+    attempts = []
+    for e in (432, 864, 1728):
+        for snr in (None, -3.0 if e == 432 else -6.0 if e == 864 else -9.0):
+            attempts.append(make_attempt(rng, f"largest E={e} snr={snr}", 140, e, list_log=3,
+                                         snr_db=snr, rnti_mask=0xFF, early_term=int(snr is None)))
+    for attempt in attempts:
+        assert attempt.codeset.N == 512 and attempt.codeset.K == 164
+        assert attempt.expect["cycles"] + TURNAROUND <= ATTEMPT_BUDGET, (
+            f"{attempt.label}: model C = {attempt.expect['cycles']} misses the budget")
+    problems = await run_attempts(bench, attempts, "largest code")
+    for previous, attempt in zip(attempts, attempts[1:]):
+        gap = attempt.start_cycle - previous.start_cycle
+        if gap > ATTEMPT_BUDGET:
+            problems.append(f"{attempt.label}: {gap} cycles from the previous start")
     report(dut, problems, len(attempts))
 
 
@@ -422,25 +596,26 @@ def random_attempts(rng, count, label):
         channel = None
         if rng.random() < 0.1:
             channel = [rng.randint(-127, 127) for _ in range(target)]
+        mode = MODE_BCAST if bcast else rng.choice([MODE_BLIND, MODE_BLIND, MODE_KNOWN])
         attempts.append(make_attempt(rng, f"{label} {index}", payload_size, e, bcast=bcast,
-                                     list_log=rng.randrange(4), snr_db=snr,
+                                     mode=mode, list_log=rng.randrange(4), snr_db=snr,
                                      early_term=rng.getrandbits(1), channel=channel))
     return attempts
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+@cocotb.test(timeout_time=300, timeout_unit="ms")
 async def random_back_to_back(dut):
     """Random codes, each fill written during the previous decode."""
-    rng = random.Random(505)
+    rng = random.Random(808)
     bench = await setup(dut)
-    attempts = random_attempts(rng, 15, "random")
-    report(dut, await run_attempts(bench, attempts), len(attempts))
+    attempts = random_attempts(rng, 30, "random")
+    report(dut, await run_attempts(bench, attempts, "random"), len(attempts))
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def reset_mid_attempt(dut):
     """rst_n and flush in the middle of a decode, each followed by a clean attempt."""
-    rng = random.Random(606)
+    rng = random.Random(909)
     bench = await setup(dut)
     problems = []
     for kind in ("rst_n", "flush"):
@@ -448,7 +623,7 @@ async def reset_mid_attempt(dut):
         clean = make_attempt(rng, f"after {kind}", 30, 216, list_log=2)
         await bench.fill(victim)
         await bench.start(victim, bench.fill_cycles(clean))
-        for _ in range(victim.job["predicted"] // 2):
+        for _ in range(victim.expect["cycles"] // 2):
             await bench.step()
         victim.aborted = True
         if kind == "rst_n":
@@ -460,8 +635,8 @@ async def reset_mid_attempt(dut):
         dut._log.info("%s at cycle %d", kind, bench.cycle)
 
         # Watch for a stray done past the victim's planned end
-        bench.limit = bench.cycle + victim.job["predicted"] + 2 * DONE_SLACK
-        for _ in range(victim.job["predicted"] + DONE_SLACK):
+        bench.limit = bench.cycle + victim.expect["cycles"] + 2 * DONE_SLACK
+        for _ in range(victim.expect["cycles"] + DONE_SLACK):
             await bench.step()
         stray = [c for c, run, _ in bench.done_seen if run is victim]
         if stray:

@@ -6,13 +6,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from tkmodel.construction import RM_CODES, construct
+from tkmodel.construction import RM_CODES, SET_WORDS, construct
 
 CLOCK_NS = 10
 ENTRIES = 4
-SET_WORDS = 30
-SET_LOAD = 32
+SET_LOAD = 64
 SET_GEN = 256
+LIST_LOGS = 4
+COST_BITS = 14
+SET_ADDR_BITS = 6
 ANSWER_LIMIT = 2000
 QUIET = SET_GEN + SET_LOAD + 64
 MISS_MIN = 16
@@ -102,6 +104,11 @@ class FsetBench:
         self.drive()
         dut.rst_n.value = 0
 
+    def cycles_of(self, word):
+        # One decode length per list size, list size 0 in the low bits
+        mask = (1 << COST_BITS) - 1
+        return [(word >> (COST_BITS * list_log)) & mask for list_log in range(LIST_LOGS)]
+
     def value(self, signal, name):
         raw = signal.value
         if not raw.is_resolvable:
@@ -131,7 +138,7 @@ class FsetBench:
                 cycle=now,
                 code_log=self.value(dut.fset_sched_pred_code_log, "pred_code_log"),
                 rm=self.value(dut.fset_sched_pred_rm, "pred_rm"),
-                cycles=self.value(dut.fset_sched_pred_cycles, "pred_cycles"),
+                cycles=self.cycles_of(self.value(dut.fset_sched_pred_cycles, "pred_cycles")),
                 entry=self.value(dut.fset_sched_pred_entry, "pred_entry"),
                 pinned=self.value(dut.fset_sched_pred_pinned, "pred_pinned")))
         cores = self.value(dut.fset_core_wr_valid, "fset_core_wr_valid")
@@ -194,7 +201,8 @@ class FsetBench:
         problems = []
         if taken is None or self.pred_req is not None:
             problems.append("answer before the request was taken")
-        want = dict(code_log=codeset.n, rm=RM_CODES[codeset.rm], cycles=int(codeset.predicted))
+        want = dict(code_log=codeset.n, rm=RM_CODES[codeset.rm],
+                    cycles=[codeset.cycles(list_log) for list_log in range(LIST_LOGS)])
         for name, value in want.items():
             if answer[name] != value:
                 problems.append(f"{name} {answer[name]}, model {value}")
@@ -205,7 +213,7 @@ class FsetBench:
         if cache_problem:
             problems.append(cache_problem)
         name = f"predict {label} K={k} E={e} bcast={int(bcast)} N={codeset.N} {codeset.rm}"
-        self.dut._log.info("%s %s: entry=%d pinned=%d cycles=%d latency=%s",
+        self.dut._log.info("%s %s: entry=%d pinned=%d cycles=%s latency=%s",
                            "FAIL" if problems else "ok", name, answer["entry"], answer["pinned"],
                            answer["cycles"], answer["latency"])
         self.errors += [f"{name}: {p}" for p in problems]
@@ -239,6 +247,7 @@ class FsetBench:
         if done - self.load_issue > bound:
             problems.append(f"done {done - self.load_issue} cycles after the request, over {bound}")
         seen = {}
+        order = []
         for cycle, cores, addr, data in self.writes[self.load_writes_from:]:
             if cycle > done:
                 problems.append(f"word {addr} written {cycle - done} cycles after done")
@@ -248,6 +257,9 @@ class FsetBench:
             if addr in seen:
                 problems.append(f"word {addr} written twice")
             seen[addr] = data
+            order.append(addr)
+        if order != sorted(order):
+            problems.append(f"words written out of order: {order[:8]}...")
         for addr in range(SET_WORDS):
             if addr not in seen:
                 problems.append(f"word {addr} never written")
@@ -277,6 +289,10 @@ class FsetBench:
 
 async def setup(dut):
     bench = FsetBench(dut)
+    widths = {"fset_core_wr_addr": SET_ADDR_BITS, "fset_sched_pred_cycles": LIST_LOGS * COST_BITS}
+    for name, width in widths.items():
+        assert len(getattr(dut, name)) == width, (
+            f"{name} is {len(getattr(dut, name))} bits, the interface needs {width}")
     await bench.reset()
     return bench
 
@@ -347,6 +363,28 @@ async def random_predictions(dut):
             bench.flush = 1
             await bench.idle(2)
             bench.cache.clear()
+    bench.report()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def random_images(dut):
+    """Generated loads of random keys, every word of the image against the model."""
+    rng = random.Random(12)
+    bench = await setup(dut)
+    seen = set()
+    for index in range(40):
+        bcast = index % 4 == 3
+        while True:
+            e = rng.randint(25, 1728) if index % 2 else 108 * rng.choice([1, 2, 4, 8, 16])
+            k = payload_k(rng.randint(1, 140), bcast)
+            if k <= e:
+                break
+        code = construct(k, e, bcast=bcast)
+        seen.add((code.N, code.rm))
+        await bench.load(index % 2, k, e, bcast, label=f"{index + 1}/40 N={code.N} {code.rm}")
+        await flush_idle(bench)
+    dut._log.info("codes seen: %s", sorted(seen))
+    assert {rm for _, rm in seen} == {"repeat", "puncture", "shorten"}, seen
     bench.report()
 
 
@@ -423,7 +461,7 @@ async def load_during_walk(dut):
         codeset = construct(*key)
         answer = bench.answers[count]
         for name, value in (("code_log", codeset.n), ("rm", RM_CODES[codeset.rm]),
-                            ("cycles", int(codeset.predicted))):
+                            ("cycles", [codeset.cycles(list_log) for list_log in range(LIST_LOGS)])):
             if answer[name] != value:
                 bench.errors.append(f"walk under a load K={key[0]} E={key[1]}: {name} "
                                     f"{answer[name]}, model {value}")
