@@ -496,7 +496,7 @@ The walk issues one operation at a time, and every operation has a fixed length 
      - 2 to 5
      - ``3 + 3T``, ``T = min(L, 2^s)``
 
-The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512``, ``K = 164`` and ``L = 8`` the walk takes 825 cycles at ``E = 432`` and 837 at ``E = 864`` and 1,728.
+The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512``, ``K = 164`` and ``L = 8`` the walk takes 809 cycles at ``E = 432`` and 821 at ``E = 864`` and 1,728.
 
 Rate recovery of an attempt takes ``RREC(AL, N) = 7 AL + N / 16 + 4`` cycles from its start to the last channel-buffer write, and a set load takes 64 cycles.
 
