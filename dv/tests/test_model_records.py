@@ -1,6 +1,7 @@
 # Reference model: records and duplicates
 
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -13,7 +14,7 @@ from tkmodel.records import REASON, STATUS, Record, apply_duplicates  # noqa: E4
 def random_record(rng):
     size = int(rng.integers(1, 141))
     payload = [int(b) for b in rng.integers(0, 2, size)] + [0] * (140 - size)
-    return Record(status=int(rng.integers(0, 6)), reason=int(rng.integers(0, 12)),
+    return Record(status=int(rng.integers(0, 6)), reason=int(rng.integers(0, 13)),
                   carrier=int(rng.integers(0, 4)), attempt=int(rng.integers(0, 48)),
                   candidate=int(rng.integers(0, 48)), size_index=int(rng.integers(0, 4)),
                   first_cce=int(rng.integers(0, 128)), last=int(rng.integers(0, 2)),
@@ -91,3 +92,18 @@ def test_duplicate_of_lowest_kept():
     apply_duplicates(records)
     assert [r.status for r in records] == [0, 0, 3]
     assert records[2].duplicate_of == 0
+
+
+def spec_codes(title):
+    """{name: code} of the Status or Reason table of the interface specification."""
+    text = (pathlib.Path(__file__).resolve().parents[2] / "doc" / "interface.rst").read_text()
+    block = re.split(r"\n\n(?=\S)", text.split(f".. list-table:: {title}\n", 1)[1])[0]
+    rows = re.findall(r"\* - (\d+)\n\s+- ``(\w+)``", block)
+    return {name: int(code) for code, name in rows}
+
+
+def test_codes_match_specification():
+    assert spec_codes("Status") == STATUS
+    reasons = spec_codes("Reason")
+    assert len(reasons) == 12
+    assert reasons == {name: code for name, code in REASON.items() if code}
