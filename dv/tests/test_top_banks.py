@@ -1,6 +1,5 @@
 """tk_top bank ownership"""
 
-import dataclasses
 import random
 
 import numpy as np
@@ -11,7 +10,7 @@ from cocotb.triggers import ClockCycles
 from tk_env import (CCE_BEATS, DECODE_COUNT, DETECT_COUNT, IRQ_DETECTION, IRQ_INPUT_ERROR,
                     IRQ_LATE, IRQ_LIST_DONE, IRQ_OVERRUN, IRQ_REJECT, IRQ_STATUS, LATE_COUNT,
                     RECORD_BEATS, RECORD_COUNT, STATUS_REG, Candidate, Expected, Settings,
-                    TopEnv, blocks_region, check_sent, expand, expect_list,
+                    TopEnv, blocks_region, check_overwrite_visible, check_sent, expect_list,
                     input_error_count, list_work, overrun_count, plan_span, reject_count,
                     rejection, saturate)
 from tkmodel import timing
@@ -31,39 +30,6 @@ SIZES = [12, 8, 4, 0]
 LATE = range(4, 8)
 EARLY_BLOCKS = ((0, (0, 3, 0, 1)), (1, (8, 2, 1, 2)))
 LATE_BLOCKS = ((4, (16, 2, 0, 3)), (5, (20, 2, 1, 4)), (6, (24, 2, 2, 5)), (7, (28, 2, 0, 6)))
-
-
-def outcome(record):
-    return (record.status, record.rnti_index, record.metric, tuple(record.payload))
-
-
-def attempt_record(settings, region, attempt):
-    """Model record of one attempt alone, decoded from region."""
-    cand = settings.candidates[attempt.candidate]
-    alone = dataclasses.replace(settings, candidates=[
-        Candidate(attempt.first_cce, attempt.al_code, 1 << attempt.size_index, cand.rnti_mask)])
-    return expect_list(alone, region, CARRIER, 0, f"attempt {attempt.index}")[0]
-
-
-def check_overwrite_visible(settings, original, other, late, label):
-    """Every CCE of other must change the record of every late attempt that reads it."""
-    base = {c: saturate(v) for c, v in original.items()}
-    view = {c: saturate(v) for c, v in other.items()}
-    attempts = expand(settings)
-    for j in late:
-        att = attempts[j]
-        want = outcome(attempt_record(settings, base, att))
-        cces = range(att.first_cce, att.first_cce + (1 << att.al_code))
-        for cce in cces:
-            assert not np.array_equal(base[cce], view[cce]), f"{label}: CCE {cce} is unchanged"
-            mixed = dict(base)
-            mixed[cce] = view[cce]
-            assert outcome(attempt_record(settings, mixed, att)) != want, (
-                f"{label}: CCE {cce} leaves attempt {j}'s record unchanged")
-        mixed = dict(base)
-        mixed.update({cce: view[cce] for cce in cces})
-        assert outcome(attempt_record(settings, mixed, att)) != want, (
-            f"{label}: its CCEs leave attempt {j}'s record unchanged")
 
 
 async def bank_state(env, what, bank, in_flight):

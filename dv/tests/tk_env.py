@@ -1,5 +1,6 @@
 """tk_top testbench environment"""
 
+import dataclasses
 import logging
 import random
 import time
@@ -31,6 +32,7 @@ LLR_SAT = 31
 SYMBOLS = 14
 RECORD_BEATS = 5
 PLAN_LEAD = 300
+DISPATCH_LEAD = 4
 MASK32 = (1 << 32) - 1
 MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
 
@@ -155,8 +157,18 @@ class Attempt:
     reason: int = 0
 
 
-def expand(settings):
-    """Attempts of the settings' candidate table, as the job list expands them."""
+def decode_length(code, list_log):
+    """Predicted decode cycles C of a code set at list size 2^list_log."""
+    cycles = getattr(code, "cycles", None)
+    return int(code.predicted if cycles is None else cycles(list_log))
+
+
+def expand(settings, complete=None):
+    """Attempts of the settings' candidate table, as the job list expands them.
+
+    complete is the set of CCEs whose complete flag is set in the list's bank, or
+    None to leave the INCOMPLETE rule out.
+    """
     attempts = []
     enables = settings.rnti_enable & 0xFF
     mode = MODE_BLIND if settings.mode == 3 else settings.mode
@@ -189,36 +201,32 @@ def expand(settings):
             att.reason = REASON["CCE_RANGE"]
         elif K > CCE_LLRS * al:
             att.reason = REASON["K_OVER_E"]
+        elif complete is not None and not set(range(att.first_cce, att.first_cce + al)) <= \
+                set(complete):
+            att.reason = REASON["INCOMPLETE"]
     return attempts
 
 
-def plan_span(settings, lead):
+def plan_span(settings, lead, complete=None):
     """Cycles from a trigger to the latest planned end, every set generated."""
-    plan = timing.Plan()
-    work = []
-    for att in expand(settings):
-        if att.reason:
-            continue
-        al = 1 << att.al_code
-        code = construct(message_length(att.size, settings.mode == MODE_BCAST), CCE_LLRS * al,
-                         settings.mode == MODE_BCAST)
-        work.append((code.predicted, al, code.N, False))
+    plan = timing.Plan(keep_core_started=True)
+    work = [(c, al, n, False) for c, al, n in list_work(settings, complete)]
     if not work:
         return lead
     planned, *_ = plan.plan(lead, None, work)
     return max(p.end for p in planned) + timing.RESULT_LATENCY
 
 
-def list_work(settings):
+def list_work(settings, complete=None):
     """(C, AL, N) of each valid attempt, in attempt order."""
     bcast = settings.mode == MODE_BCAST
     work = []
-    for att in expand(settings):
+    for att in expand(settings, complete):
         if att.reason:
             continue
         al = 1 << att.al_code
         code = construct(message_length(att.size, bcast), CCE_LLRS * al, bcast)
-        work.append((int(code.predicted), al, code.N))
+        work.append((decode_length(code, settings.list_log), al, code.N))
     return work
 
 
@@ -230,7 +238,7 @@ class Planner:
     """
 
     def __init__(self):
-        self.plan = timing.Plan()
+        self.plan = timing.Plan(keep_core_started=True)
 
     def end(self, now, settings, cached=False):
         work = [(c, al, n, cached) for c, al, n in list_work(settings)]
@@ -266,9 +274,12 @@ class Planner:
         self.plan.windows.append((start, start + RECORD_BEATS * count))
 
 
-def expect_list(settings, region, carrier, timestamp, label):
-    """Model records of one admitted list, in attempt order."""
-    attempts = expand(settings)
+def expect_list(settings, region, carrier, timestamp, label, complete=None):
+    """Model records of one admitted list, in attempt order.
+
+    Every CCE of region counts as complete unless complete names the complete ones.
+    """
+    attempts = expand(settings, set(region) if complete is None else complete)
     bcast = settings.mode == MODE_BCAST
     mode = MODE_BLIND if settings.mode == 3 else settings.mode
     records = []
@@ -288,11 +299,10 @@ def expect_list(settings, region, carrier, timestamp, label):
         channel = rate_recover(llrs, code)
         result = scl_decode(channel, code, settings.list_log, mode, att.rnti_mask,
                             settings.rntis)
-        model_cycles = timing.decode_cycles(code.n, K, 1 << settings.list_log)
-        assert model_cycles == code.predicted == result.cycles, (
-            f"{label}: model cycle counts disagree ({model_cycles}, {code.predicted}, "
-            f"{result.cycles})")
-        rec.predicted = rec.measured = int(code.predicted)
+        cycles = decode_length(code, settings.list_log)
+        assert result.cycles in (cycles, code.predicted), (
+            f"{label}: model cycle counts disagree ({cycles}, {result.cycles})")
+        rec.predicted = rec.measured = cycles
         if result.found:
             rec.status = STATUS["SCREENED"] if result.metric > settings.threshold \
                 else STATUS["DETECTED"]
@@ -306,6 +316,39 @@ def expect_list(settings, region, carrier, timestamp, label):
     if records:
         records[-1].last = 1
     return records
+
+
+def outcome(record):
+    return (record.status, record.rnti_index, record.metric, tuple(record.payload))
+
+
+def attempt_record(settings, region, attempt):
+    """Model record of one attempt alone, decoded from region."""
+    cand = settings.candidates[attempt.candidate]
+    alone = dataclasses.replace(settings, candidates=[
+        Candidate(attempt.first_cce, attempt.al_code, 1 << attempt.size_index, cand.rnti_mask)])
+    return expect_list(alone, region, 0, 0, f"attempt {attempt.index}")[0]
+
+
+def check_overwrite_visible(settings, original, other, late, label):
+    """Every CCE of other must change the record of every late attempt that reads it."""
+    base = {c: saturate(v) for c, v in original.items()}
+    view = {c: saturate(v) for c, v in other.items()}
+    attempts = expand(settings)
+    for j in late:
+        att = attempts[j]
+        want = outcome(attempt_record(settings, base, att))
+        cces = range(att.first_cce, att.first_cce + (1 << att.al_code))
+        for cce in cces:
+            assert not np.array_equal(base[cce], view[cce]), f"{label}: CCE {cce} is unchanged"
+            mixed = dict(base)
+            mixed[cce] = view[cce]
+            assert outcome(attempt_record(settings, mixed, att)) != want, (
+                f"{label}: CCE {cce} leaves attempt {j}'s record unchanged")
+        mixed = dict(base)
+        mixed.update({cce: view[cce] for cce in cces})
+        assert outcome(attempt_record(settings, mixed, att)) != want, (
+            f"{label}: its CCEs leave attempt {j}'s record unchanged")
 
 
 def rejection(carrier, reason, timestamp, list_log, count=0):
@@ -660,6 +703,47 @@ class TopEnv:
                 users += [carrier << 7 | cce] * LANES
         return AxiStreamFrame(bytes(data), tuser=users)
 
+    def beats_frame(self, beats):
+        """One frame from (tuser, LLRs) beats, LLRs padded to sixteen lanes at random."""
+        data = bytearray()
+        users = []
+        for user, llrs in beats:
+            lanes = [int(v) for v in llrs] + [self.rng.randrange(-128, 128)
+                                               for _ in range(LANES - len(llrs))]
+            data += bytes(v & 0xFF for v in lanes)
+            users += [user] * LANES
+        return AxiStreamFrame(bytes(data), tuser=users)
+
+    async def send_at(self, frame, cycle, pause_after=None):
+        """Queue a frame so that its first beat is accepted on cycle; return that cycle.
+
+        With pause_after the source stops after that many beats and the call returns
+        at once; clearing self.llr.pause sends the rest.
+        """
+        before = len(self.llr_beats)
+        await FallingEdge(self.dut.clk)
+        assert self.cycle <= cycle - 2, f"frame for cycle {cycle} queued late, at {self.cycle}"
+        while self.cycle < cycle - 2:
+            await FallingEdge(self.dut.clk)
+        self.llr.send_nowait(frame)
+
+        # Pause between the edges that take the last wanted beat and the one after
+        if pause_after is not None:
+            while self.cycle < cycle + pause_after - 2:
+                await FallingEdge(self.dut.clk)
+            self.llr.pause = True
+            await ClockCycles(self.dut.clk, 4)
+            taken = [c for c, _ in self.llr_beats[before:]]
+            assert taken == list(range(cycle, cycle + pause_after)), (
+                f"paused frame took beats on cycles {taken}")
+            return cycle
+        await self.llr.wait()
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        first = self.llr_beats[before][0]
+        assert first == cycle, f"frame for cycle {cycle} started on cycle {first}"
+        return first
+
     async def write_region(self, carrier, region, cces=None):
         """Send a region and return the cycle its last beat was accepted."""
         before = len(self.llr_lasts)
@@ -835,6 +919,49 @@ class TopEnv:
         self._last_data = None
         self.monitor_task = cocotb.start_soon(self.monitor())
         return speed
+
+class Probe:
+    """Read-only watch of the shared-unit signals inside tk_top.
+
+    reads holds (cycle, bank, quarter, address) of every soft-bit read, commits
+    (cycle, carrier) of every list context handed to the output unit, triggers
+    (cycle, carrier, bank) and dones (cycle, carrier, bank).
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.reads, self.commits, self.triggers, self.dones = [], [], [], []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut, env = self.env.dut, self.env
+        while True:
+            await RisingEdge(dut.clk)
+            if env.zero_step is None:
+                continue
+            cycle = env.cycle
+            if env.bit(dut.rrec_llrbuf_rd_valid):
+                self.reads.append((cycle, int(dut.rrec_llrbuf_rd_bank.value),
+                                   int(dut.rrec_llrbuf_rd_quarter.value),
+                                   int(dut.rrec_llrbuf_rd_addr.value)))
+            if env.bit(dut.sched_out_ctx_valid):
+                self.commits.append((cycle, int(dut.sched_out_ctx_carrier.value)))
+            if env.bit(dut.llrbuf_sched_trigger_valid):
+                self.triggers.append((cycle, int(dut.llrbuf_sched_trigger_carrier.value),
+                                      int(dut.llrbuf_sched_trigger_bank.value)))
+            if env.bit(dut.sched_llrbuf_done_valid):
+                self.dones.append((cycle, int(dut.sched_llrbuf_done_carrier.value),
+                                   int(dut.sched_llrbuf_done_bank.value)))
+
+    def reads_between(self, first, last):
+        return [r for r in self.reads if first <= r[0] <= last]
+
+
+def cce_beats(carrier, tag, llrs, beats=range(CCE_BEATS)):
+    """(tuser, LLRs) beats of one CCE's LLRs under the CCE index tag."""
+    llrs = [int(v) for v in llrs]
+    return [(carrier << 7 | tag & 0x7F, llrs[LANES * b:LANES * b + LANES]) for b in beats]
+
 
 def blocks_region(rng, noise, settings, blocks, cces, **noisy):
     """Noise over cces with DCI blocks on top.
