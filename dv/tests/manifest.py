@@ -61,6 +61,9 @@ COCOTB_TESTS = [
     # Blind search with every flop and memory of tk_top drawn at random before reset.
     dict(name="top_random_state", toplevel="tk_top", filelist=SIM, module="test_top_random",
          seed=72, random_state=72, timeout=600),
+    # Lost and partial CCEs give INCOMPLETE records.
+    dict(name="top_lost_cce", toplevel="tk_top", filelist=SIM, module="test_top_lost_cce",
+         seed=91, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
