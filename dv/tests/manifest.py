@@ -64,6 +64,9 @@ COCOTB_TESTS = [
     # Lost and partial CCEs give INCOMPLETE records.
     dict(name="top_lost_cce", toplevel="tk_top", filelist=SIM, module="test_top_lost_cce",
          seed=91, timeout=600),
+    # Window moves between carriers while a list reads its bank.
+    dict(name="top_window_move", toplevel="tk_top", filelist=SIM, module="test_top_window_move",
+         seed=92, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
