@@ -67,6 +67,9 @@ COCOTB_TESTS = [
     # Window moves between carriers while a list reads its bank.
     dict(name="top_window_move", toplevel="tk_top", filelist=SIM, module="test_top_window_move",
          seed=92, timeout=600),
+    # Held table swap and shadow writes refused while COMMIT is set.
+    dict(name="top_held_swap", toplevel="tk_top", filelist=SIM, module="test_top_held_swap",
+         seed=95, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
