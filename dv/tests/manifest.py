@@ -67,6 +67,9 @@ COCOTB_TESTS = [
     # Window moves between carriers while a list reads its bank.
     dict(name="top_window_move", toplevel="tk_top", filelist=SIM, module="test_top_window_move",
          seed=92, timeout=600),
+    # Regions at a slot start keep the slot and table of their first beat.
+    dict(name="top_slot_edge", toplevel="tk_top", filelist=SIM, module="test_top_slot_edge",
+         seed=93, timeout=600),
     # Held table swap and shadow writes refused while COMMIT is set.
     dict(name="top_held_swap", toplevel="tk_top", filelist=SIM, module="test_top_held_swap",
          seed=95, timeout=600),

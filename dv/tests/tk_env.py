@@ -351,6 +351,19 @@ def check_overwrite_visible(settings, original, other, late, label):
             f"{label}: its CCEs leave attempt {j}'s record unchanged")
 
 
+def plan_deadlines(lists, first=100, gap=10, slack=100):
+    """Give lists of (carrier, settings, region, sent) back to back region offsets and
+    deadlines admitted in that order; return them with their offsets appended."""
+    planner = Planner()
+    runs, offset = [], first
+    for carrier, settings, region, sent in lists:
+        end = offset + CCE_BEATS * len(region)
+        settings.deadline = planner.admit(end + PLAN_LEAD, settings, slack)
+        runs.append((carrier, settings, region, sent, offset))
+        offset = end + gap
+    return runs
+
+
 def rejection(carrier, reason, timestamp, list_log, count=0):
     return Record(status=STATUS["REJECTED"], reason=REASON[reason], carrier=carrier, last=1,
                   timestamp=timestamp, list_log=list_log, reject_count=count, payload=[0] * 140)
@@ -715,7 +728,8 @@ class TopEnv:
         return AxiStreamFrame(bytes(data), tuser=users)
 
     async def send_at(self, frame, cycle, pause_after=None):
-        """Queue a frame so that its first beat is accepted on cycle; return that cycle.
+        """Queue a frame, or frames back to back, so that the first beat is accepted on
+        cycle; return that cycle.
 
         With pause_after the source stops after that many beats and the call returns
         at once; clearing self.llr.pause sends the rest.
@@ -725,7 +739,8 @@ class TopEnv:
         assert self.cycle <= cycle - 2, f"frame for cycle {cycle} queued late, at {self.cycle}"
         while self.cycle < cycle - 2:
             await FallingEdge(self.dut.clk)
-        self.llr.send_nowait(frame)
+        for part in frame if isinstance(frame, list) else [frame]:
+            self.llr.send_nowait(part)
 
         # Pause between the edges that take the last wanted beat and the one after
         if pause_after is not None:
@@ -863,15 +878,27 @@ class TopEnv:
     async def check_stream(self, start, expected, cycles, what, settle=100):
         """Wait for the expected records after index start, in release order, and compare."""
         expected = sorted(expected, key=lambda e: e.release)
-        await self.wait_records(start + len(expected), cycles, what)
+        try:
+            await self.wait_records(start + len(expected), cycles, what)
+        except AssertionError:
+            # Show what did arrive before failing
+            self.compare(self.records[start:], expected)
+            raise
         await ClockCycles(self.dut.clk, settle)
         self.check(len(self.records) == start + len(expected),
                    f"{what}: {len(self.records) - start} records, expected {len(expected)}")
         return self.compare(self.records[start:start + len(expected)], expected)
 
-    async def run_lists(self, lists, label):
-        """Commit, send and check lists of (carrier, settings, region, sent, start offset)."""
-        slot = await self.commit_stretched({c: s for c, s, *_ in lists}, 1000)
+    async def run_lists(self, lists, label, stretch=1000):
+        """Commit, send and check lists of (carrier, settings, region, sent, start offset).
+
+        With stretch None the slot keeps the timebase's symbol length.
+        """
+        carriers = {c: s for c, s, *_ in lists}
+        if stretch is None:
+            slot = await self.commit_many(carriers)
+        else:
+            slot = await self.commit_stretched(carriers, stretch)
         expected = []
         for carrier, settings, region, sent, _ in lists:
             records = expect_list(settings, {c: saturate(v) for c, v in region.items()}, carrier,
@@ -924,7 +951,8 @@ class Probe:
     """Read-only watch of the shared-unit signals inside tk_top.
 
     reads holds (cycle, bank, quarter, address) of every soft-bit read, commits
-    (cycle, carrier) of every list context handed to the output unit, triggers
+    (cycle, carrier, block cycle counter) of every list context handed to the
+    output unit, triggers
     (cycle, carrier, bank) and dones (cycle, carrier, bank).
     """
 
@@ -945,7 +973,8 @@ class Probe:
                                    int(dut.rrec_llrbuf_rd_quarter.value),
                                    int(dut.rrec_llrbuf_rd_addr.value)))
             if env.bit(dut.sched_out_ctx_valid):
-                self.commits.append((cycle, int(dut.sched_out_ctx_carrier.value)))
+                self.commits.append((cycle, int(dut.sched_out_ctx_carrier.value),
+                                     int(dut.sched_all_now.value)))
             if env.bit(dut.llrbuf_sched_trigger_valid):
                 self.triggers.append((cycle, int(dut.llrbuf_sched_trigger_carrier.value),
                                       int(dut.llrbuf_sched_trigger_bank.value)))
@@ -997,14 +1026,14 @@ def place_dci(region, first_cce, e_llrs):
         region[first_cce + k] = np.asarray(e_llrs[CCE_LLRS * k:CCE_LLRS * (k + 1)])
 
 
-def make_block(rng, noise, size, rnti, al, snr_db=None, scale=2.0, clip=LLR_SAT):
+def make_block(rng, noise, size, rnti, al, snr_db=None, scale=2.0, clip=LLR_SAT, bcast=False):
     """A DCI block's channel LLRs: noiseless at full scale, or BPSK over AWGN.
 
     With clip above 31 the noisy LLRs are only limited to the lane's 8 bits, so the
     block's own saturation is exercised.
     """
     payload = [rng.getrandbits(1) for _ in range(size)]
-    _, e_bits = build_dci(payload, rnti, CCE_LLRS * al)
+    _, e_bits = build_dci(payload, rnti, CCE_LLRS * al, bcast)
     if snr_db is None:
         llrs = clip * (1 - 2 * np.asarray(e_bits))
         return payload, np.clip(llrs, -128, 127)
