@@ -73,6 +73,9 @@ COCOTB_TESTS = [
     # Held table swap and shadow writes refused while COMMIT is set.
     dict(name="top_held_swap", toplevel="tk_top", filelist=SIM, module="test_top_held_swap",
          seed=95, timeout=600),
+    # A list planned to the last cycle of its deadline.
+    dict(name="top_margin", toplevel="tk_top", filelist=SIM, module="test_top_margin",
+         seed=96, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
