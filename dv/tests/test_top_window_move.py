@@ -5,7 +5,6 @@ import random
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from tk_env import (ACTIVE, CCE_BEATS, CTRL, MODE_OFF, PLAN_LEAD, RECORD_BEATS, SYMBOLS,
