@@ -76,6 +76,9 @@ COCOTB_TESTS = [
     # A list planned to the last cycle of its deadline.
     dict(name="top_margin", toplevel="tk_top", filelist=SIM, module="test_top_margin",
          seed=96, timeout=600),
+    # Broadcast, known-candidate and blind modes against the model.
+    dict(name="top_modes", toplevel="tk_top", filelist=SIM, module="test_top_modes",
+         seed=97, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
