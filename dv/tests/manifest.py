@@ -82,6 +82,9 @@ COCOTB_TESTS = [
     # Early termination on and off: the same records on the same cycles.
     dict(name="top_early_term", toplevel="tk_top", filelist=SIM, module="test_top_early_term",
          seed=99, timeout=600),
+    # Next region into the other bank while the last attempt reads.
+    dict(name="top_bank_overlap", toplevel="tk_top", filelist=SIM, module="test_top_bank_overlap",
+         seed=100, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
