@@ -79,6 +79,9 @@ COCOTB_TESTS = [
     # Broadcast, known-candidate and blind modes against the model.
     dict(name="top_modes", toplevel="tk_top", filelist=SIM, module="test_top_modes",
          seed=97, timeout=600),
+    # List sizes one after another and mixed across carriers.
+    dict(name="top_list_sizes", toplevel="tk_top", filelist=SIM, module="test_top_list_sizes",
+         seed=98, timeout=600),
     # Early termination on and off: the same records on the same cycles.
     dict(name="top_early_term", toplevel="tk_top", filelist=SIM, module="test_top_early_term",
          seed=99, timeout=600),
