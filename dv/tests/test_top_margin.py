@@ -21,9 +21,9 @@ CANDIDATES = [Candidate(0, 0, 0b0001), Candidate(2, 1, 0b0001), Candidate(6, 0, 
               Candidate(8, 1, 0b0001)]
 
 
-def exact_span(settings):
-    """Cycles from the planning time to the last end, every set cached, nothing busy."""
-    work = [(c, al, n, True) for c, al, n in list_work(settings)]
+def exact_span(settings, cached=True):
+    """Cycles from the planning time to the last end, nothing busy."""
+    work = [(c, al, n, cached) for c, al, n in list_work(settings)]
     planned, *_ = timing.Plan(keep_core_started=True).plan(0, None, work)
     return max(p.end for p in planned)
 
@@ -43,7 +43,8 @@ async def smallest_margin(dut):
                         candidates=CANDIDATES)
     settings.deadline = env.deadline_for(settings)
     span = exact_span(settings)
-    dut._log.info("planned span %d cycles from the planning time, %d attempts", span,
+    dut._log.info("planned span %d cycles from the planning time, %d with every set "
+                  "generated, %d attempts", span, exact_span(settings, cached=False),
                   len(list_work(settings)))
 
     async def run_list(slot, label):
