@@ -88,6 +88,9 @@ COCOTB_TESTS = [
     # Next region into the other bank while the last attempt reads.
     dict(name="top_bank_overlap", toplevel="tk_top", filelist=SIM, module="test_top_bank_overlap",
          seed=100, timeout=600),
+    # Four full lists in one slot, admitted and rejected as planned, then held by the sink.
+    dict(name="top_full_lists", toplevel="tk_top", filelist=SIM, module="test_top_full_lists",
+         seed=101, timeout=900),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
