@@ -61,6 +61,36 @@ COCOTB_TESTS = [
     # Blind search with every flop and memory of tk_top drawn at random before reset.
     dict(name="top_random_state", toplevel="tk_top", filelist=SIM, module="test_top_random",
          seed=72, random_state=72, timeout=600),
+    # Lost and partial CCEs give INCOMPLETE records.
+    dict(name="top_lost_cce", toplevel="tk_top", filelist=SIM, module="test_top_lost_cce",
+         seed=91, timeout=600),
+    # Window moves between carriers while a list reads its bank.
+    dict(name="top_window_move", toplevel="tk_top", filelist=SIM, module="test_top_window_move",
+         seed=92, timeout=600),
+    # Regions at a slot start keep the slot and table of their first beat.
+    dict(name="top_slot_edge", toplevel="tk_top", filelist=SIM, module="test_top_slot_edge",
+         seed=93, timeout=600),
+    # Held table swap and shadow writes refused while COMMIT is set.
+    dict(name="top_held_swap", toplevel="tk_top", filelist=SIM, module="test_top_held_swap",
+         seed=95, timeout=600),
+    # A list planned to the last cycle of its deadline.
+    dict(name="top_margin", toplevel="tk_top", filelist=SIM, module="test_top_margin",
+         seed=96, timeout=600),
+    # Broadcast, known-candidate and blind modes against the model.
+    dict(name="top_modes", toplevel="tk_top", filelist=SIM, module="test_top_modes",
+         seed=97, timeout=600),
+    # List sizes one after another and mixed across carriers.
+    dict(name="top_list_sizes", toplevel="tk_top", filelist=SIM, module="test_top_list_sizes",
+         seed=98, timeout=600),
+    # Early termination on and off: the same records on the same cycles.
+    dict(name="top_early_term", toplevel="tk_top", filelist=SIM, module="test_top_early_term",
+         seed=99, timeout=600),
+    # Next region into the other bank while the last attempt reads.
+    dict(name="top_bank_overlap", toplevel="tk_top", filelist=SIM, module="test_top_bank_overlap",
+         seed=100, timeout=600),
+    # Four full lists in one slot, admitted and rejected as planned, then held by the sink.
+    dict(name="top_full_lists", toplevel="tk_top", filelist=SIM, module="test_top_full_lists",
+         seed=101, timeout=900),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
