@@ -362,7 +362,7 @@ The payload is given for detected, screened and duplicate records, and payload b
      - ``INCOMPLETE``
      - A CCE of the candidate was not written completely in the region.
 
-A rejection record has ``STATUS`` 5, its reason, the carrier, ``LAST`` = 1, the timestamp of the slot start latched at its trigger (0 before the first), the list size code of the active settings and ``REJECT_COUNT``. Every other field is 0.
+A rejection record has ``STATUS`` 5, its reason, the carrier, ``LAST`` = 1, the slot count latched for its region (0 when no slot start had been latched at the region's first beat), the list size code of the active settings and ``REJECT_COUNT``. Every other field is 0.
 
 Duplicate rule
 ~~~~~~~~~~~~~~
