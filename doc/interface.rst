@@ -99,7 +99,7 @@ A CCE is 108 LLRs and arrives as seven consecutive beats with the same ``llr_tus
 
 Each carrier owns a window of whole quarters of 32 CCEs in each of the two banks, given by ``WINDOW.BASE`` and ``WINDOW.COUNT`` of its active settings. The CCE index addresses the window, so a carrier with ``COUNT`` = 2 accepts CCE indices 0 to 63. CCE ``c`` of a carrier lies in quarter ``BASE + c / 32``, words ``7 (c mod 32)`` to ``7 (c mod 32) + 6``. Windows of enabled carriers never overlap. A register write that would enable a carrier with a window sharing a quarter with the window of another enabled carrier is refused (see `Registers`_).
 
-The window that the LLR sink uses for a carrier (its effective window) follows the active ``WINDOW`` only at a region boundary. It is taken over when the carrier's write bank is not in WRITE and no quarter that the change moves (a quarter in the old or the new window but not in both) belongs to a bank in WRITE or SEARCH of any carrier. A bank's quarters are those of the effective window in force at its first beat. Until then the old window stays in effect, for input checks and for the trigger. Each trigger copies the effective window into the list context, and the list's validity checks and soft-bit reads use that copy.
+The window that the LLR sink uses for a carrier (its effective window) follows the active ``WINDOW`` only at a region boundary. It is taken over when the carrier's write bank is not in WRITE and no quarter that the change moves (a quarter in the old or the new window but not in both) belongs to a bank in WRITE or SEARCH of any carrier. A bank's quarters are those of the effective window in force at its first beat. In addition, a carrier takes over no quarter that is still in another carrier's effective window, and a disabled carrier gives up its effective window (it becomes empty, and its open region no longer holds its swap). Until then the old window stays in effect, for input checks and for the trigger. Each trigger copies the effective window into the list context, and the list's validity checks and soft-bit reads use that copy.
 
 A beat position counter counts the beats of the current CCE. It advances on every accepted beat and returns to 0 after the seventh beat or when ``llr_tuser`` changes. A beat whose tag differs from the previous beat's while the counter is not 0 ends the earlier CCE early. That CCE keeps the beats that were written, an input error is counted for the carrier of the earlier CCE, and the new beat is beat 0 of its own CCE.
 
@@ -115,7 +115,7 @@ Each carrier has two banks, each FREE, WRITE or SEARCH, and a write bank pointer
 
 A bank returns to FREE at the list-done event of the list that it triggered.
 
-Each bank keeps a complete flag for each of its 128 CCE slots (quarter ``q``, CCE ``c mod 32``). A written beat with beat position 0 clears the flag of its CCE, and a written seventh beat sets it. Every flag of a bank is cleared when the bank returns to FREE and by the soft reset. A CCE that lost beats to an overrun, a tag change or a later partial rewrite in the same region therefore has its flag clear when the list is searched.
+Each bank keeps a complete flag for each of its 128 CCE slots (quarter ``q``, CCE ``c mod 32``). A written beat with beat position 0 clears the flag of its CCE, and a written seventh beat sets it when all seven beats of that CCE were written. Every flag of a bank is cleared when the bank returns to FREE and by the soft reset. A CCE that lost beats to an overrun, a tag change or a later partial rewrite in the same region therefore has its flag clear when the list is searched.
 
 The first written beat of a region (the beat that moves the write bank from FREE to WRITE) fixes the slot that the region belongs to. The block latches for the carrier, in that cycle, whether a slot start has been seen, the latched slot start and the slot count. The trigger checks and the list context use these values, not the ones current at ``llr_tlast``. From that beat until the list's expansion has ended, or its trigger has been rejected, the carrier's table swap is held (see `Registers`_).
 
