@@ -102,9 +102,9 @@ The channel buffer is stage ``n``. Stages 0 to ``n - 1`` of the LLR memory have 
 Leaf timing
 ~~~~~~~~~~~
 
-``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` computes the candidate metrics in ``PH_CAND``, the pairwise comparisons in ``PH_CMP``, and the ranks, survivors and slot assignment in ``PH_SEL``. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) combinationally in ``PH_SEL``. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass. At a CRC leaf (``crc`` set) the select is the identity (``parent[l] = l``, ``live`` unchanged, metrics unchanged), ``bit_value[l]`` is the hard decision of slot ``l`` and ``erase[l]`` is set when its LLR is 0. ``erase`` is 0 everywhere else.
+``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` forms the candidate sums and their pairwise comparisons in ``PH_CAND`` (on the sums before saturation, with a saturation flag beside them), registers the survivors, the free and second-survivor orders and the new live set in ``PH_CMP``, and matches them into the slot assignment in ``PH_SEL``. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) in ``PH_SEL`` from those registers through a shallow match. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass. At a CRC leaf (``crc`` set) the select is the identity (``parent[l] = l``, ``live`` unchanged, metrics unchanged), ``bit_value[l]`` is the hard decision of slot ``l`` and ``erase[l]`` is set when its LLR is 0. ``erase`` is 0 everywhere else.
 
-``tk_crc`` registers the select at that edge, copies each path's syndrome, mask and decided bits in the next cycle, and drives ``crc_sort_fail`` in the cycle after, from registers. ``tk_sort`` writes the new path metrics in the cycle after every selection, from registered candidates and a registered slot assignment, and clears the failed live bits and normalizes the metrics of the paths that remain live when the fail arrives. Because every leaf and fast node is followed by at least one other operation before the next candidates are formed, a pruned path never reaches them. ``sort_core_select.valid`` is high in exactly the ``PH_SEL`` cycles while the core is not halted, and the other units apply the select on that condition.
+``tk_crc`` moves each path's syndrome, mask and decided bits at the select edge, folds the new bits and drives ``crc_sort_fail`` in the next cycle, from registers. ``tk_sort`` writes the new path metrics at the end of ``PH_SEL``. After a step of a fast node, which cannot fail a path, it normalizes in the same write. After a leaf, a ``REP``, a ``RATE0`` or the commit of a node it clears the failed live bits and normalizes the metrics of the paths that remain live in the next cycle, when the fail arrives. Because every leaf and fast node is followed by at least one other operation before the next candidates are formed, a pruned path never reaches them. ``sort_core_select.valid`` is high in exactly the ``PH_SEL`` cycles while the core is not halted, and the other units apply the select on that condition.
 
 Fast-node operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -133,7 +133,7 @@ The node operands are per-path state. ``tk_llrpe`` forms them from the node's LL
 Winner and done
 ~~~~~~~~~~~~~~~
 
-After ``walk_core_end``, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``, forms the result and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum``, ``tk_sort`` and ``tk_crc``, including the node operands, and holds the selection idle.
+One cycle after ``walk_core_end``, when the last prune has been applied, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``. It keeps the decided bits in decoding order and converts the winner's bits to message order in the next cycle, and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum``, ``tk_sort`` and ``tk_crc``, including the node operands, and holds the selection idle.
 
 Shared units
 ------------
@@ -149,7 +149,7 @@ Shared units
    * - ``tk_llrbuf``
      - LLR sink, lane saturation, windows, bank ownership, input errors, overruns, trigger, read port for ``tk_rrec``, list-done handling.
    * - ``tk_sched``
-     - Cycle counter and slot start, trigger checks, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, window table, release timing, list-done.
+     - Cycle counter, slot start and region latches, and the list-done merge (in ``tk_sched_base``, which the formal proof instantiates too), trigger checks, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, window table, release timing, list-done.
    * - ``tk_fset``
      - Code length and rate-matching mode, reliability walk, marks, cycle prediction, four-set cache with pinning, set loads into the cores.
    * - ``tk_rrec``
@@ -183,7 +183,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``regs_all_flush``
      - One-cycle flush, issued while ``regs_all_hold`` is high and ``out_regs_idle`` is high.
    * - ``llrbuf_sched_trigger_valid``, ``llrbuf_sched_trigger_carrier``, ``llrbuf_sched_trigger_bank``
-     - Trigger of a carrier's list on the bank that went to SEARCH. The scheduler queues triggers, so at most one per cycle arrives.
+     - Trigger of a carrier's list on the bank that went to SEARCH, two cycles after its ``llr_tlast`` beat. The scheduler queues triggers, so at most one per cycle arrives.
    * - ``llrbuf_sched_trigger_window_base``, ``llrbuf_sched_trigger_window_count``
      - Effective window of the carrier at its trigger, copied into the list context.
    * - ``llrbuf_sched_region_valid``, ``llrbuf_sched_region_carrier``
