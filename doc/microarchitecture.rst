@@ -187,7 +187,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``llrbuf_sched_trigger_window_base``, ``llrbuf_sched_trigger_window_count``
      - Effective window of the carrier at its trigger, copied into the list context.
    * - ``llrbuf_sched_region_valid``, ``llrbuf_sched_region_carrier``
-     - First written beat of a region. The scheduler latches the slot start, slot count and slot-seen flag for the carrier (a slot start in the same cycle counts).
+     - One cycle after the first written beat of a region, in step with the scheduler's own slot-start pulse for a strobe in the same port cycle. The scheduler latches the slot start, slot count and slot-seen flag for the carrier (a slot start pulse in the same cycle counts).
    * - ``llrbuf_regs_region_open[c]``
      - From the cycle after a region's first beat up to the cycle in which its trigger is presented. With ``sched_regs_expanding[c]``, which is high from the trigger's arrival at the scheduler to the end of its expansion or its rejection, it holds carrier ``c``'s swap without a gap.
    * - ``llrbuf_sched_complete[b]``
