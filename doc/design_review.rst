@@ -63,10 +63,10 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - The gap search starts at the later of ``D`` and the current cycle plus ``RELEASE_LEAD``, or at the current cycle plus ``RELEASE_LEAD`` without a slot start. A trigger after ``D - RELEASE_LEAD`` is rejected with reason ``LATE_TRIGGER``.
      - ``top_errors`` (``late_trigger``, ``trigger_before_slot``), ``top_review_reject`` (``commit_before_slot``) and ``sched`` (``test_rejections``).
 
-Open findings
--------------
+Findings after the design work
+------------------------------
 
-One fault was found by the top-level tests after the design work and has no fix yet.
+The top-level tests found one fault after the design work (T row).
 
 .. list-table::
    :header-rows: 1
@@ -78,14 +78,78 @@ One fault was found by the top-level tests after the design work and has no fix 
      - Fix
      - Covered by
    * - T-1
-     - The decoding rules let a CRC bit split a path like an information bit and then prune the child that fails. With two or more paths, one child of every path always passes, so the CRC can no longer reject a block: noise on a candidate with enabled RNTIs is reported as a detection (20 of 20 noise-only inputs at AL 4 in the model). Only the reliability-metric threshold screens such false alarms.
+     - A CRC bit split a path like a payload bit and the child that failed was pruned. With two or more paths one child of every path always passed, so noise on a candidate with enabled RNTIs was reported as a detection (20 of 20 noise-only inputs at AL 4 in the model). Found by the top-level tests after the design work.
      - High
-     - None yet. Deciding CRC bits from the hard decision without a split, and pruning a path whose decision fails, keeps the CRC's detection power at some cost in block error rate. The choice needs the accuracy run and a review of the specification's rules.
-     - ``top_banks`` and ``top`` show detections on noise, as the model predicts.
+     - A CRC bit never splits a path. Every live path takes the hard decision of its own LLR with no penalty and is checked at once, and a failing path is pruned. An LLR of exactly 0 at a CRC leaf is an erasure.
+     - ``core`` (``noise_only``, ``early_termination``), ``top_corner`` (``pruned_midway``) and the false-detection figures of ``make accuracy``.
+
+A review of the CRC-bit rule, the complete flags and the latched tables added five rows (CR rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - A 2-bit Rate-1 node holds payload bit ``p`` and then CRC bit ``c`` with root LLRs (+5, -2) at ``L`` = 8. Leaf by leaf the ``p`` = 0 child costs 2 and its CRC bit follows its own LLR, but inside the node that codeword is a flip of ``x_1``, which changes ``c``. Node and leaf rules then give different paths and metrics.
+     - High
+     - A node holding both CRC and payload bits is never a fast node and is split. A REP or Rate-1 node whose information bits are all CRC bits stays fast with no split step, decided from its hard decisions, and ties at an LLR of 0 decide 0 with no erasure.
+     - ``core`` (``crc_nodes``), ``fset`` (every image word and the four decode lengths against the model) and ``top_corner`` (``crc_fast_nodes``).
+   * - CR-2
+     - Carrier 2's swap is held behind carrier 0's expansion, and firmware writes carrier 2's shadow tables for the next slot right after the strobe. The held swap then makes a half-old, half-new table active with no error.
+     - High
+     - ``COMMIT`` stays set until the swap is taken, and a shadow write to a carrier whose ``COMMIT`` is set gets ``SLVERR`` and is not applied.
+     - ``top_held_swap`` (``held_swap``).
+   * - CR-3
+     - At ``A`` = 40 and ``L`` = 8 a CRC bit decided early at a weak position has an LLR of -1 on the correct path, which dies although a CA-SCL that splits CRC bits would keep it. An LLR of exactly 0 kills a correct path with no evidence against it.
+     - Medium
+     - An LLR of exactly 0 at a CRC leaf is an erasure. The cost of the rule is measured against a floating CA-SCL of the same list size and reported with the false-detection rate. The 0.25 dB target is unchanged.
+     - ``make accuracy`` (README, section "Measured figures").
+   * - CR-4
+     - A region that ends in the last symbols of slot ``n`` has its ``TLAST`` after the slot ``n+1`` strobe, so slot ``n``'s soft bits are searched with slot ``n+1``'s candidates and the deadline moves by a slot. A trigger waiting behind another carrier's expansion across the strobe does the same.
+     - Medium
+     - A region belongs to the slot of its first beat. The slot start and count are latched per carrier at that beat, and the carrier's swap is held from that beat to the end of its expansion.
+     - ``top_slot_edge`` (``trigger_behind_expansion``, ``region_across_strobe``) and ``sched`` (``test_region_slot``, ``test_swap_hold``).
+   * - CR-5
+     - CCE 9 arrives complete, and later in the region tag 9 comes again for three beats, then tag 10. Words 0 to 2 hold the second copy while the CCE still looks complete, and an attempt decodes mixed soft bits. A CCE lost to a bad tag or an overrun leaves an older slot's soft bits that decode as a new detection.
+     - Low
+     - Each bank keeps a complete flag per CCE, cleared by the CCE's first beat, when the bank is freed and by the soft reset, and set by its seventh beat when all seven were written. An attempt over an incomplete CCE is ``INVALID`` with reason ``INCOMPLETE``.
+     - ``top_lost_cce`` (``lost_cces``) and ``sched`` (``test_incomplete_and_window``).
+
+Three weaknesses found in the design after that (T-2 to T-4) have fixes and tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-2
+     - Firmware moves quarters between carriers while one carrier's list still reads its bank. Another carrier then writes into that bank, and the running list reads the new window.
+     - High
+     - Each trigger copies the carrier's window into its list context. A window change takes effect only at a region boundary, when no quarter it moves belongs to a bank in WRITE or SEARCH and no other carrier still holds it. A write that makes two enabled windows overlap gets ``SLVERR``.
+     - ``top_window_move`` (``window_move_during_list``).
+   * - T-3
+     - A rejection window opened within about 13 cycles of the carrier's previous release command took over its table entry, so the old window left the table before its end and a later admission could overlap it.
+     - Medium
+     - A carrier's next rejection waits, before its gap search, until its previous rejection window has ended.
+     - ``sched`` (``test_reject_window_kept``, and a window-table check in every scheduler test).
+   * - T-4
+     - The list-done merge relied on rate-recovery dones never coming on consecutive cycles. A release read of the result store had no check that the attempt had written its entry.
+     - Medium
+     - The merge keeps one pending request per bank. The output unit's checker asserts that every release read finds its entry written since the list was admitted, and a test admits a list at the smallest planning margin.
+     - ``sched`` (``test_done_merge``) and ``top_margin`` (``smallest_margin``).
 
 Readings not taken
 ------------------
 
 The budget reviewer read the 32,000-cycle figure as holding for each of four carriers at once, which would need about 313 cycles per attempt. The requirement sets 1,200 cycles per attempt on two cores, and 48 attempts at 1,200 cycles on two cores is 28,800 cycles, which fits 32,000 only for one carrier on otherwise idle cores. The figure is therefore read as a single worst-case carrier on idle cores, and overlapping carriers are handled by admission against each list's own deadline.
 
-Two reviewers counted the ``N`` = 512, ``K`` = 164, ``L`` = 8 attempt at about 420 to 460 cycles with the plan's fast-node costs, and found the per-stage pointer scheme safe because all paths work on the same node in the same cycles. The node-by-node walk of the present core takes 2,410 cycles for that attempt, so the 1,200-cycle target waits for the fast nodes.
+Two reviewers counted the ``N`` = 512, ``K`` = 164, ``L`` = 8 attempt at about 420 to 460 cycles with the plan's fast-node costs, and found the per-stage pointer scheme safe because all paths work on the same node in the same cycles. With the fast nodes and the CRC-bit rule that attempt takes 809 cycles at ``E`` = 432 and 821 at 864 and 1,728 (``make timing-study``).
