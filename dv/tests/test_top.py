@@ -58,10 +58,86 @@ def settings_addresses(carriers=range(4)):
     return [carrier_base(c) + offset for c in carriers for offset in sorted(CARRIER_MASKS)]
 
 
-def draw_settings(rng, addresses, earlier):
-    """A word per register whose field value is new and differs from every other register's."""
+def quarters(window):
+    base, count = window & 3, window >> 2 & 7
+    return set(range(base, base + count))
+
+
+def overlap_refused(shadow, active, address, value):
+    """True when a MODE or WINDOW value leaves its carrier's shadow enabled on a quarter
+    of another carrier enabled in the shadow or the active copy ({address: value} maps
+    keyed by shadow address)."""
+    carrier = (address - 0x1000) // 0x400
+    own = {offset: shadow.get(carrier_base(carrier) + offset, 0)
+           for offset in (MODE_OFF, WINDOW_OFF)}
+    own[settings_offset(address)] = value
+    if not own[MODE_OFF] & 1:
+        return False
+    mine = quarters(own[WINDOW_OFF])
+    for other in range(4):
+        if other == carrier:
+            continue
+        base = carrier_base(other)
+        for copy in (shadow, active):
+            if copy.get(base + MODE_OFF, 0) & 1 and mine & quarters(copy.get(base + WINDOW_OFF, 0)):
+                return True
+    return False
+
+
+def settings_response(shadow, active, address, word):
+    """Response of a shadow settings write while no commit is pending."""
+    offset = settings_offset(address)
+    if offset == WINDOW_OFF and not window_fits(word):
+        return AxiResp.SLVERR
+    if offset in (MODE_OFF, WINDOW_OFF) and overlap_refused(
+            shadow, active, address, word & CARRIER_MASKS[offset]):
+        return AxiResp.SLVERR
+    return AxiResp.OKAY
+
+
+class Copies:
+    """Shadow and active settings as written and committed, keyed by shadow address."""
+
+    def __init__(self):
+        self.shadow = {address: 0 for address in settings_addresses()}
+        self.active = dict(self.shadow)
+
+    def write(self, address, word):
+        resp = settings_response(self.shadow, self.active, address, word)
+        if resp == AxiResp.OKAY:
+            self.shadow[address] = word & CARRIER_MASKS[settings_offset(address)]
+        return resp
+
+    def commit(self, carriers):
+        for address, value in self.shadow.items():
+            if (address - 0x1000) // 0x400 in carriers:
+                self.active[address] = value
+
+    def windows(self, carriers=range(4)):
+        """MODE and WINDOW of both copies of the carriers, read addresses to values."""
+        want = {}
+        for c in carriers:
+            for offset in (MODE_OFF, WINDOW_OFF):
+                address = carrier_base(c) + offset
+                want[address] = self.shadow[address]
+                want[address + ACTIVE] = self.active[address]
+        return want
+
+
+async def write_setting(env, copies, address, word, what):
+    """Write a shadow register and check the response against the copies."""
+    want = copies.write(address, word)
+    resp = await env.write(address, word)
+    env.check(resp == want, f"{what}: write of {word:#x} to 0x{address:04x}: {resp}, want {want}")
+    return want
+
+
+def draw_settings(rng, order, earlier, copies):
+    """A word per register, in write order, whose field value is new and differs from every
+    other register's; MODE and WINDOW words that the block would refuse are drawn again."""
     words, used = {}, set()
-    for address in addresses:
+    shadow = dict(copies.shadow)
+    for address in order:
         offset = settings_offset(address)
         mask = CARRIER_MASKS[offset]
         while True:
@@ -69,9 +145,11 @@ def draw_settings(rng, addresses, earlier):
             if offset == WINDOW_OFF:
                 word = word & ~0x1F | rng.choice(WINDOWS)
             value = word & mask
-            if value not in used and value != earlier.get(address, -1) & mask:
+            if value not in used and value != earlier.get(address, -1) & mask and \
+                    settings_response(shadow, copies.active, address, word) == AxiResp.OKAY:
                 break
         used.add(value)
+        shadow[address] = value
         words[address] = word
     return words
 
@@ -166,15 +244,16 @@ async def reset_while_busy(env):
     env.axil.write_if.b_channel.pause = False
 
 
-async def raise_counters(env, rng):
+async def raise_counters(env, rng, copies):
     """Input errors and NO_SLOT rejections that leave a different count per carrier."""
     dut = env.dut
 
     # Disable every carrier, one quarter each
     for c in range(4):
-        await env.write_ok(carrier_base(c) + MODE_OFF, 3 << 4)
-        await env.write_ok(carrier_base(c) + WINDOW_OFF, c | 1 << 2)
+        await write_setting(env, copies, carrier_base(c) + MODE_OFF, 3 << 4, "disable")
+        await write_setting(env, copies, carrier_base(c) + WINDOW_OFF, c | 1 << 2, "disable")
     await env.write_ok(CTRL, 0xF0)
+    copies.commit(range(4))
     ctrl = await env.read_ok(CTRL)
     env.check(ctrl == 0, f"CTRL {ctrl:#x} after a commit before the first slot start")
 
@@ -191,8 +270,9 @@ async def raise_counters(env, rng):
 
     # Enable every carrier, then c + 1 triggers on carrier c, each rejected for NO_SLOT
     for c in range(4):
-        await env.write_ok(carrier_base(c) + MODE_OFF, 1 | 3 << 4)
+        await write_setting(env, copies, carrier_base(c) + MODE_OFF, 1 | 3 << 4, "enable")
     await env.write_ok(CTRL, 0xF0)
+    copies.commit(range(4))
     for c in range(4):
         for n in range(c + 1):
             start = len(env.records)
@@ -217,16 +297,16 @@ async def raise_counters(env, rng):
     return counts, irq
 
 
-async def walk_registers(env, rng, counts):
+async def walk_registers(env, rng, counts, copies):
     """Distinct values in every settings register, read back from shadow and active copy."""
     dut = env.dut
     addresses = settings_addresses()
     carrier_of = {address: (address - 0x1000) // 0x400 for address in addresses}
 
     dut._log.info("every settings register, ascending")
-    first = draw_settings(rng, addresses, {})
+    first = draw_settings(rng, addresses, {}, copies)
     for address in addresses:
-        await env.write_ok(address, first[address])
+        await write_setting(env, copies, address, first[address], "ascending")
     enable = rng.getrandbits(32)
     await env.write_ok(IRQ_ENABLE, enable)
     older = {address: word & CARRIER_MASKS[settings_offset(address)]
@@ -236,11 +316,12 @@ async def walk_registers(env, rng, counts):
 
     # Commit every carrier, read back after the next writes, which reach only the shadow
     await env.write_ok(CTRL, 0xF0)
+    copies.commit(range(4))
 
     dut._log.info("every settings register, descending")
-    second = draw_settings(rng, addresses, first)
+    second = draw_settings(rng, list(reversed(addresses)), first, copies)
     for address in reversed(addresses):
-        await env.write_ok(address, second[address])
+        await write_setting(env, copies, address, second[address], "descending")
     newer = {address: word & CARRIER_MASKS[settings_offset(address)]
              for address, word in second.items()}
     await expect_registers(env, {**newer, **{a + ACTIVE: v for a, v in older.items()},
@@ -250,12 +331,74 @@ async def walk_registers(env, rng, counts):
     # Commit one carrier at a time and read it with the next one
     for c in range(4):
         await env.write_ok(CTRL, 1 << (4 + c))
+        copies.commit([c])
         want = {address + ACTIVE: (newer if carrier_of[address] <= c else older)[address]
                 for address in addresses if carrier_of[address] in (c, (c + 1) % 4)}
         await expect_registers(env, want, f"active copies after committing carrier {c}")
     ctrl = await env.read_ok(CTRL)
     env.check(ctrl == 0, f"CTRL {ctrl:#x} after the commits")
     return newer
+
+
+def window_word(base, count):
+    return base | count << 2
+
+
+# Carrier, offset, word and whether the block takes it; "commit" steps name carriers
+OVERLAP_STEPS = [
+    *[(c, MODE_OFF, 0, True) for c in range(4)],
+    ("commit", range(4)),
+    (0, WINDOW_OFF, window_word(0, 2), True),
+    (0, MODE_OFF, 1, True),
+    (2, WINDOW_OFF, window_word(2, 1), True),
+    (2, MODE_OFF, 1 | 2 << 4, True),
+    (2, WINDOW_OFF, window_word(1, 1), False),
+    (1, WINDOW_OFF, window_word(1, 2), True),
+    (1, MODE_OFF, 1 | 1 << 6, False),
+    (3, WINDOW_OFF, window_word(3, 1), True),
+    (3, MODE_OFF, 1 | 1 << 4, True),
+    (3, WINDOW_OFF, window_word(2, 2), False),
+    (1, WINDOW_OFF, window_word(1, 0), True),
+    (1, MODE_OFF, 1 | 3 << 4, True),
+    (1, WINDOW_OFF, window_word(0, 1), False),
+    (1, WINDOW_OFF, window_word(2, 0), True),
+    ("commit", [0, 2]),
+    (0, MODE_OFF, 3 << 4, True),
+    (1, WINDOW_OFF, window_word(0, 1), False),
+    (3, WINDOW_OFF, window_word(1, 3), False),
+    ("commit", [0]),
+    (1, WINDOW_OFF, window_word(0, 1), True),
+    (3, WINDOW_OFF, window_word(1, 3), False),
+    (3, WINDOW_OFF, window_word(2, 2), False),
+    (2, MODE_OFF, 0, True),
+    (3, WINDOW_OFF, window_word(2, 2), False),
+    ("commit", [2]),
+    (3, WINDOW_OFF, window_word(2, 2), True),
+    (0, MODE_OFF, 1, False),
+]
+
+
+async def refuse_overlaps(env, copies):
+    """WINDOW and MODE writes that would make enabled windows share a quarter, refused."""
+    refused = 0
+    for n, step in enumerate(OVERLAP_STEPS):
+        if step[0] == "commit":
+            bits = sum(1 << (4 + c) for c in step[1])
+            await env.write_ok(CTRL, bits)
+            copies.commit(step[1])
+            ctrl = await env.read_ok(CTRL)
+            env.check(ctrl == 0, f"overlap step {n}: CTRL {ctrl:#x} after commit {bits:#x}")
+            continue
+        carrier, offset, word, taken = step
+        address = carrier_base(carrier) + offset
+        what = f"overlap step {n}, carrier {carrier} {'MODE' if offset == MODE_OFF else 'WINDOW'}"
+        want = AxiResp.OKAY if taken else AxiResp.SLVERR
+        assert copies.write(address, word) == want, f"{what}: the step contradicts the rule"
+        resp = await env.write(address, word)
+        env.check(resp == want, f"{what} {word:#x}: {resp}, want {want}")
+        refused += not taken
+        await expect_registers(env, copies.windows(), what)
+    env.log.info("%d overlapping writes refused", refused)
 
 
 async def walk_global(env, rng, counts, irq_status):
@@ -328,22 +471,25 @@ async def smoke(dut):
     env.check(resp == AxiResp.SLVERR, f"write to the active MODE copy: {resp}")
 
     dut._log.info("field masks and window limits")
-    await env.write_ok(mode, 0xFFFFFFFF)
+    copies = Copies()
+    await write_setting(env, copies, mode, 0xFFFFFFFF, "MODE all ones")
     value = await env.read_ok(mode)
     env.check(value == 0x77, f"MODE reads {value:#x} after writing all ones, want 0x77")
     value = await env.read_ok(mode + ACTIVE)
     env.check(value == 0, f"active MODE {value:#x} without a commit")
     window = carrier_base(1) + WINDOW_OFF
-    await env.write_ok(window, 1 | 2 << 2)
+    await write_setting(env, copies, window, 1 | 2 << 2, "WINDOW")
     for bad in (5 << 2, 3 | 2 << 2):
-        resp = await env.write(window, bad)
-        env.check(resp == AxiResp.SLVERR, f"WINDOW write {bad:#x}: {resp}")
+        await write_setting(env, copies, window, bad, "WINDOW past the fourth quarter")
     value = await env.read_ok(window)
     env.check(value == 1 | 2 << 2, f"WINDOW {value:#x} after refused writes")
 
     dut._log.info("counters of every carrier")
-    counts, irq_status = await raise_counters(env, rng)
-    await walk_registers(env, rng, counts)
+    counts, irq_status = await raise_counters(env, rng, copies)
+    await walk_registers(env, rng, counts, copies)
+
+    dut._log.info("overlapping windows of enabled carriers")
+    await refuse_overlaps(env, copies)
     await walk_global(env, rng, counts, irq_status)
 
     dut._log.info("rst_n with irq high and a write response waiting")
@@ -565,8 +711,8 @@ class RegisterModel:
     """Values and responses of the registers that the concurrent accesses use."""
 
     def __init__(self, active):
-        self.values = {}
         self.active = active
+        self.refused_overlaps = 0
 
     def read(self, values, address):
         """(value, resp) of a read with the given register values."""
@@ -580,15 +726,16 @@ class RegisterModel:
             return 0, AxiResp.OKAY
         return 0, AxiResp.SLVERR
 
-    @staticmethod
-    def write(values, address, word):
+    def write(self, values, address, word):
         """Apply a write to values; return its resp."""
         offset = settings_offset(address)
         if offset is not None:
-            if offset == WINDOW_OFF and not window_fits(word):
-                return AxiResp.SLVERR
-            values[address] = word & CARRIER_MASKS[offset]
-            return AxiResp.OKAY
+            resp = settings_response(values, self.active, address, word)
+            if resp == AxiResp.OKAY:
+                values[address] = word & CARRIER_MASKS[offset]
+            elif offset != WINDOW_OFF or window_fits(word):
+                self.refused_overlaps += 1
+            return resp
         if address == IRQ_ENABLE:
             values[address] = word & IRQ_MASK
             return AxiResp.OKAY
@@ -654,16 +801,43 @@ async def axil_outstanding(dut):
         rnti_offset(7), cand_offset(0), cand_offset(47))] + [carrier_base(1) + cand_offset(20)]
     start_values = {}
     for address in pool:
-        word = rng.choice(WINDOWS) if settings_offset(address) == WINDOW_OFF \
-            else rng.getrandbits(32)
+        offset = settings_offset(address)
+        while True:
+            word = rng.getrandbits(32)
+            if offset == MODE_OFF:
+                word |= 1
+            elif offset == WINDOW_OFF:
+                word = rng.choice([w for w in WINDOWS if w >> 2])
+            if settings_response(start_values, {}, address, word) == AxiResp.OKAY:
+                break
         await env.write_ok(address, word)
-        start_values[address] = word & CARRIER_MASKS[settings_offset(address)]
+        start_values[address] = word & CARRIER_MASKS[offset]
     await env.write_ok(IRQ_ENABLE, 0x15)
     start_values[IRQ_ENABLE] = 0x15
     await env.write_ok(CTRL, 0xF0)
     active = {address: value for address, value in start_values.items() if address != IRQ_ENABLE}
     await expect_registers(env, {a + ACTIVE: v for a, v in active.items()}, "committed pool")
     model = RegisterModel(active)
+    issued_values = dict(start_values)
+
+    def draw_word(address):
+        """A random word; MODE and WINDOW words overlap another enabled window on purpose
+        about one time in four and are drawn so that they do not otherwise."""
+        offset = settings_offset(address)
+        word = rng.getrandbits(32)
+        if offset in (MODE_OFF, WINDOW_OFF) and rng.random() < 0.8:
+            overlap = rng.random() < 0.25
+            for _ in range(64):
+                if offset == WINDOW_OFF:
+                    word = word & ~0x1F | rng.choice(WINDOWS)
+                value = word & CARRIER_MASKS[offset]
+                if overlap_refused(issued_values, active, address, value) == overlap:
+                    break
+                word = rng.getrandbits(32)
+        if offset is not None and settings_response(issued_values, active, address,
+                                                    word) == AxiResp.OKAY:
+            issued_values[address] = word & CARRIER_MASKS[offset]
+        return word
     targets = pool + [IRQ_ENABLE, ID, RECORD_COUNT, reject_count(2), 0x0030, 0x0FFC, 0x1014,
                       0x5000, carrier_base(0) + ACTIVE + DEADLINE_OFF,
                       carrier_base(3) + ACTIVE + cand_offset(47)]
@@ -689,11 +863,7 @@ async def axil_outstanding(dut):
         tasks = []
         for _ in range(rng.randint(1, 12)):
             address = rng.choice(targets)
-            word = None
-            if rng.random() < 0.5:
-                word = rng.getrandbits(32)
-                if settings_offset(address) == WINDOW_OFF and rng.random() < 0.7:
-                    word = word & ~0x1F | rng.choice(WINDOWS)
+            word = draw_word(address) if rng.random() < 0.5 else None
             tasks.append(cocotb.start_soon(access(address, word)))
         for task in tasks:
             await task
@@ -708,8 +878,7 @@ async def axil_outstanding(dut):
         address = pool[n]
         for channel in env.axil_channels():
             channel.pause = True
-        word = rng.choice(WINDOWS) if settings_offset(address) == WINDOW_OFF \
-            else rng.getrandbits(32)
+        word = draw_word(address)
         tasks = [cocotb.start_soon(access(address, word)), cocotb.start_soon(access(address, None))]
         await env.hold_axil_until(env.cycle + 4)
         for task in tasks:
@@ -730,6 +899,9 @@ async def axil_outstanding(dut):
                   "and write pairs of one register accepted in the same cycle",
                   watch.read_behind, watch.write_behind, same_cycle)
     env.check(same_cycle, "no read and write of one register were accepted in the same cycle")
+    dut._log.info("%d MODE or WINDOW writes refused for overlapping windows",
+                  model.refused_overlaps)
+    env.check(model.refused_overlaps, "no write was refused for an overlapping window")
     env.assert_clean()
 
 
