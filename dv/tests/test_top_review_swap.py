@@ -16,14 +16,12 @@ from tkmodel.records import STATUS
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def table_swap_during_list(dut):
     """RNTIs and threshold swapped at a slot start while a list runs: the list keeps its own."""
-    env = TopEnv(dut, symbol_cycles=300, seed=42)
+    env = TopEnv(dut, seed=42)
     rng = random.Random(42)
     noise = np.random.default_rng(42)
     await env.reset()
-    env.timebase.start()
     env.start_watchdog(60000, "table swap during a list")
     carrier = 2
-    slot_cycles = 14 * env.timebase.symbol_cycles
 
     rntis = rng.sample(range(1, 1 << 16), 8)
     old = Settings(deadline=0, sizes=[140, 31, 60, 40], rntis=rntis,
@@ -43,7 +41,12 @@ async def table_swap_during_list(dut):
     old.threshold = metrics[len(metrics) // 2] - 1
     planner = Planner()
     old.deadline = planner.admit(100 + 32 * CCE_BEATS + PLAN_LEAD, old, slack=300)
-    assert old.deadline > slot_cycles + 500, "the list ends before the next slot start"
+
+    # Size the slot so that the next slot start falls while the list still decodes
+    env.timebase.symbol_cycles = (old.deadline - 600) // 14
+    slot_cycles = 14 * env.timebase.symbol_cycles
+    assert slot_cycles > 100 + 32 * CCE_BEATS + PLAN_LEAD, "the slot ends before the list starts"
+    env.timebase.start()
 
     # New table: the same RNTIs rotated by three places, nothing screened
     new = Settings(**{**old.__dict__, "rntis": rntis[3:] + rntis[:3], "threshold": 0xFFFF})
