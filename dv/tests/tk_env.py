@@ -159,8 +159,7 @@ class Attempt:
 
 def decode_length(code, list_log):
     """Predicted decode cycles C of a code set at list size 2^list_log."""
-    cycles = getattr(code, "cycles", None)
-    return int(code.predicted if cycles is None else cycles(list_log))
+    return int(code.cycles(list_log))
 
 
 def expand(settings, complete=None):
@@ -300,7 +299,7 @@ def expect_list(settings, region, carrier, timestamp, label, complete=None):
         result = scl_decode(channel, code, settings.list_log, mode, att.rnti_mask,
                             settings.rntis)
         cycles = decode_length(code, settings.list_log)
-        assert result.cycles in (cycles, code.predicted), (
+        assert result.cycles == cycles, (
             f"{label}: model cycle counts disagree ({cycles}, {result.cycles})")
         rec.predicted = rec.measured = cycles
         if result.found:
