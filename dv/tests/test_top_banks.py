@@ -17,17 +17,18 @@ from tkmodel import timing
 from tkmodel.records import STATUS, STATUS_NAME
 
 CARRIER = 1
-SYMBOL_CYCLES = 50
+SYMBOL_CYCLES = 30
 TRIGGER_LEAD = 400
 PLAN_CYCLES = 64
 CHECK_CYCLES = 40
 
-# Eight attempts at N = 512, all with K = 36, so every decode takes the same time
+# Eight attempts at N = 512 and K = 164, so the decodes are long and about equal
 CANDIDATES = [Candidate(0, 3, 0b0001), Candidate(8, 2, 0b0010), Candidate(12, 2, 0b0001),
               Candidate(0, 4, 0b0100), Candidate(16, 2, 0b0001), Candidate(20, 2, 0b0010),
               Candidate(24, 2, 0b0100), Candidate(28, 2, 0b0001)]
-SIZES = [12, 8, 4, 0]
+SIZES = [140, 140, 140, 0]
 LATE = range(4, 8)
+LATE_CCES = range(16, 32)
 EARLY_BLOCKS = ((0, (0, 3, 0, 1)), (1, (8, 2, 1, 2)))
 LATE_BLOCKS = ((4, (16, 2, 0, 3)), (5, (20, 2, 1, 4)), (6, (24, 2, 2, 5)), (7, (28, 2, 0, 6)))
 
@@ -66,21 +67,22 @@ async def search_bank_overrun(dut):
 
     settings = Settings(deadline=0, sizes=SIZES, rntis=rntis, candidates=CANDIDATES)
     work = list_work(settings)
-    decode = work[0][0]
     assert len(work) == len(CANDIDATES), work
-    assert all(c == decode and n == 512 for c, _, n in work), work
+    assert all(n == 512 for _, _, n in work), work
+    planned, *_ = timing.Plan(keep_core_started=True).plan(0, None, [w + (False,) for w in work])
+    assert [p.core for p in planned] == [j % 2 for j in range(len(work))], planned
     settings.deadline = plan_span(settings, TRIGGER_LEAD) + 200
 
     # Draw the four regions, each with its own blocks
     first, first_sent = blocks_region(rng, noise, settings, EARLY_BLOCKS + LATE_BLOCKS, range(32))
     second, _ = blocks_region(rng, noise, settings, EARLY_BLOCKS + LATE_BLOCKS, range(32))
-    third, _ = blocks_region(rng, noise, settings, LATE_BLOCKS, range(32))
+    third, _ = blocks_region(rng, noise, settings, LATE_BLOCKS, LATE_CCES)
     fourth, fourth_sent = blocks_region(rng, noise, settings, EARLY_BLOCKS + LATE_BLOCKS,
                                         range(32))
     check_overwrite_visible(settings, first, third, LATE, "slot 3 region")
     check_overwrite_visible(settings, first, second, LATE, "slot 2 region")
-    dut._log.info("%d attempts of %d cycles, DEADLINE %d, late attempts %s", len(work), decode,
-                  settings.deadline, list(LATE))
+    dut._log.info("attempts of %s cycles, DEADLINE %d, late attempts %s",
+                  [c for c, _, _ in work], settings.deadline, list(LATE))
 
     # Slot 1 list on bank 0
     slot1 = await env.commit(CARRIER, settings)
@@ -119,11 +121,11 @@ async def search_bank_overrun(dut):
     dut._log.info("slot 3 region of %d beats ended on cycle %d", dropped, trigger3)
     assert dropped == CCE_BEATS * len(third)
 
-    # Check that every late attempt had yet to read its CCEs. With equal decode
-    # lengths the attempts alternate between the cores, and attempt j fills its
-    # channel buffer only after attempt j - 2 has started on the same core.
+    # Check that every late attempt had yet to read its CCEs. The attempts alternate
+    # between the cores, attempt j fills its channel buffer only after attempt j - 2
+    # has started, and a core starts no sooner than C + TURNAROUND after its last start.
     for j in LATE:
-        earliest = trigger1 + (j // 2 - 1) * (decode + timing.TURNAROUND)
+        earliest = trigger1 + sum(work[k][0] + timing.TURNAROUND for k in range(j % 2, j - 2, 2))
         assert trigger3 < earliest, (
             f"slot 3 region ended on cycle {trigger3}, attempt {j} may read from {earliest}")
     await ClockCycles(dut.clk, CHECK_CYCLES)
