@@ -43,21 +43,23 @@ async def rejection_gaps(dut):
     assert all(a.reason for a in expand(invalid))
 
     # Region starts and the triggers they give, from the slot start
-    starts = {0: 100, 1: 400, 2: 450, 3: 1300}
+    starts = {0: 100, 1: 400, 3: 1300}
     cces = {0: 32, 1: 1, 2: 16, 3: 2}
     triggers = {c: starts[c] + CCE_BEATS * cces[c] for c in starts}
 
-    # Carrier 0 admitted with slack that carrier 2 cannot use and carrier 3 can
+    # Carrier 0 admitted with slack that carrier 3 can use
     count0 = len(expand(admitted))
-    planner, early = Planner(), Planner()
+    planner = Planner()
     deadline0 = planner.admit(triggers[0] + PLAN_LEAD, admitted, slack=900)
-    early.plan.admit(triggers[0], deadline0,
-                     [(c, al, n, True) for c, al, n in list_work(admitted)],
-                     count0)
     reject1, reject2 = deadline0 + 5 * count0, deadline0 + 5 * count0 + 5
     invalid.deadline, too_long.deadline = deadline0 + 5, deadline0 + 10
-    soonest = early.end(triggers[2], too_long, cached=True)
-    assert soonest + 16 > too_long.deadline, "carrier 2's list could meet its deadline"
+
+    # Carrier 2 triggers so late that its one decode alone ends past its deadline
+    triggers[2] = deadline0 - 200
+    starts[2] = triggers[2] - CCE_BEATS * cces[2]
+    (decode, _, _), = list_work(too_long)
+    assert triggers[2] + decode + 16 > too_long.deadline, "carrier 2's list could meet its deadline"
+    assert triggers[2] + 20 + RELEASE_LEAD <= too_long.deadline, "carrier 2 triggers too late"
     planner.block(reject1)
     planner.block(reject2)
     behind.deadline = planner.admit(triggers[3] + PLAN_LEAD, behind, slack=50, earliest=reject2 + 5)
@@ -83,7 +85,7 @@ async def rejection_gaps(dut):
     start = len(env.records)
     regions = {0: region0, 1: env.noise_region(range(1)), 2: env.noise_region(range(16)),
                3: region3}
-    for carrier in range(4):
+    for carrier in sorted(starts, key=starts.get):
         await env.wait_until(slot.cycle + starts[carrier])
         trigger = await env.write_region(carrier, regions[carrier])
         dut._log.info("carrier %d trigger on cycle %d", carrier, trigger)
