@@ -13,7 +13,7 @@ from tk_env import (ACTIVE, CCE_BEATS, CTRL, MODE_OFF, PLAN_LEAD, RECORD_BEATS, 
                     expect_list, saturate)
 from tkmodel.records import STATUS_NAME
 
-SYMBOL_CYCLES = 50
+SYMBOL_CYCLES = 40
 SLOT_CYCLES = SYMBOLS * SYMBOL_CYCLES
 REGION_AT = 250
 LATE = (4, 5)
@@ -52,8 +52,8 @@ async def window_move_during_list(dut):
     env.start_watchdog(60000, "window move")
     rntis = rng.sample(range(1, 1 << 16), 8)
 
-    # Carrier 0: six decodes at N = 512 in quarter 0, the last two read late
-    first = Settings(deadline=0, sizes=[12, 8, 4, 0], rntis=rntis, base=0,
+    # Carrier 0: six long decodes at N = 512 in quarter 0, the last two read late
+    first = Settings(deadline=0, sizes=[140, 140, 140, 0], rntis=rntis, base=0,
                      candidates=[Candidate(0, 3, 0b0001), Candidate(8, 2, 0b0010),
                                  Candidate(12, 2, 0b0001), Candidate(16, 2, 0b0001),
                                  Candidate(20, 2, 0b0010), Candidate(24, 2, 0b0100)])
