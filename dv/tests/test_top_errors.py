@@ -116,7 +116,7 @@ async def late_trigger(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def trigger_before_slot(dut):
-    """A region before the first slot start, then the first slot decodes."""
+    """A region before the first slot start, one across it, then a slot decodes."""
     env = TopEnv(dut, symbol_cycles=100, seed=23)
     rng = random.Random(23)
     noise = np.random.default_rng(23)
@@ -147,9 +147,31 @@ async def trigger_before_slot(dut):
     env.check(not value & 4, f"STATUS {value:#x} shows a slot start")
     env.assert_clean()
 
+    # Start the first slot ten beats into a region: the region keeps the slot of its first beat
+    start = len(env.records)
+    begin = env.cycle + 10
+    frame = env.region_frame(carrier, {c: region[c] for c in range(4)})
+    sender = cocotb.start_soon(env.send_at(frame, begin))
+    await env.wait_until(begin + 8)
     env.timebase.start()
+    first = await sender
+    trigger = env.llr_lasts[-1][0]
+    strobe = env.timebase.slots[0].cycle
+    dut._log.info("region on cycles %d to %d, first slot start on cycle %d", first, trigger,
+                  strobe)
+    assert first < strobe < trigger, "the region does not span the first slot start"
+    await env.wait_records(start + 1, 400, "NO_SLOT rejection across the slot start")
+    env.compare(env.records[start:], [Expected(want, None, "rejection across the slot start")])
+    presented = env.records[start].presented
+    env.check(presented >= trigger + LEAD,
+              f"rejection across the slot start presented on cycle {presented}, "
+              f"trigger on {trigger}")
+    value = await env.read_ok(reject_count(carrier))
+    env.check(value == 2, f"REJECT_COUNT[{carrier}] {value}, want 2")
+    env.assert_clean()
+
     slot = await env.wait_slot()
-    await env.decode_slot(carrier, settings, region, slot, "first slot", sent)
+    await env.decode_slot(carrier, settings, region, slot, "first whole slot", sent)
     env.assert_clean()
 
 
