@@ -1,5 +1,6 @@
 """tk_top window moves while a list reads its bank"""
 
+import dataclasses
 import random
 
 import numpy as np
@@ -159,4 +160,50 @@ async def window_move_during_list(dut):
     dut._log.info("moved list read bank and quarter %s", places)
     env.check(places == [(1, 0)], f"moved list read bank and quarter {places}, want (1, 0)")
     env.check(len(expand(second)) == len(records2), "record count")
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def disabled_carrier_window(dut):
+    """A disabled carrier gives up its quarter, so another carrier's region is written there."""
+    env = TopEnv(dut, symbol_cycles=100, seed=94)
+    rng = random.Random(94)
+    noise = np.random.default_rng(94)
+    await env.reset()
+    probe = Probe(env)
+    env.timebase.start()
+    env.start_watchdog(60000, "disabled carrier's window")
+    rntis = rng.sample(range(1, 1 << 16), 8)
+
+    owner = Settings(deadline=0, sizes=[20, 0, 0, 0], rntis=rntis, base=0, list_log=1,
+                     candidates=[Candidate(0, 0, 0b0001)])
+    mover = Settings(deadline=0, sizes=[20, 0, 0, 0], rntis=rntis, base=1, list_log=1,
+                     candidates=[Candidate(0, 0, 0b0001), Candidate(2, 1, 0b0001)])
+    region0, sent0 = blocks_region(rng, noise, owner, [(0, (0, 0, 0, 2))], range(1))
+    region1, sent1 = blocks_region(rng, noise, mover, [(0, (0, 0, 0, 3)), (1, (2, 1, 0, 6))],
+                                   range(4))
+    owner.deadline = env.deadline_for(owner)
+    mover.deadline = env.deadline_for(mover)
+
+    # Carrier 0 decodes from quarter 0, carrier 1 owns quarter 1
+    await env.commit_many({0: owner, 1: mover})
+    slot = await env.wait_slot()
+    trigger = env.cycle
+    await env.decode_slot(0, owner, region0, slot, "carrier 0 in quarter 0", sent0)
+    places = sorted({r[1:3] for r in probe.reads_between(trigger, env.cycle)})
+    env.check(places == [(0, 0)], f"carrier 0 read bank and quarter {places}, want (0, 0)")
+
+    # Disable carrier 0, then move carrier 1 onto its quarter
+    await refused(env, carrier_base(1) + WINDOW_OFF, window_word(0, 1),
+                  "carrier 1 onto enabled carrier 0's quarter")
+    await env.commit(0, dataclasses.replace(owner, enable=0))
+    moved = dataclasses.replace(mover, base=0)
+    slot = await env.commit(1, moved)
+    await window_is(env, 1, ACTIVE, 0, 1, "after the move")
+
+    # Carrier 1's first region goes to quarter 0 of its bank 0
+    trigger = env.cycle
+    await env.decode_slot(1, moved, region1, slot, "carrier 1 in quarter 0", sent1)
+    places = sorted({r[1:3] for r in probe.reads_between(trigger, env.cycle)})
+    env.check(places == [(0, 0)], f"carrier 1 read bank and quarter {places}, want (0, 0)")
     env.assert_clean()
