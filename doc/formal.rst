@@ -41,7 +41,7 @@ The inputs are free except for these assumptions:
 Conservation in the scheduler
 -----------------------------
 
-``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in two tasks. The task ``list`` takes ``tk_sched_list`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, with the list-done merge, the cycle counter and the slot-start latch of ``tk_sched`` rebuilt in the wrapper ``formal/tk_sched_conserve_props.sv``. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller does but without its latency, so that the bound covers more windows and commands. The first three properties below are checked in the task ``list`` only, and the others in both tasks.
+``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in two tasks. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller does but without its latency, so that the bound covers more windows and commands. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``. The first three properties below are checked in the task ``list`` only, and the others in both tasks.
 
 .. list-table::
    :header-rows: 1
@@ -52,11 +52,11 @@ Conservation in the scheduler
    * - List-done once
      - Every list-done names a bank that a trigger moved to SEARCH and that has had no list-done since.
    * - List-done kept
-     - A list-done request of a rejected or empty list is never replaced by the next one before the merge takes it.
+     - A list-done request of a rejected or empty list never lands on a request of the same bank still waiting for the merge.
    * - Trigger queue
      - The trigger queue never holds more than 8 entries.
    * - Window insertion
-     - A window is inserted only into a slot with no release command left, and never as a list and a rejection at once.
+     - A window is inserted only into a slot with no release command left and whose window has ended, and never as a list and a rejection at once.
    * - One command per attempt
      - The release commands of an admitted list of ``n`` attempts carry attempts 0 to ``n - 1`` in order, with ``last`` on attempt ``n - 1`` only. A rejection window gives one command, attempt 0 with ``last``. No command comes for a slot without a window.
    * - Release cycle
@@ -69,9 +69,9 @@ The inputs are free except for these assumptions:
 * Deadline offsets are below 2^24 cycles, and the counter starts at 0 at reset.
 * A bank is triggered again only after its list-done.
 * The planner answers once per start, no sooner than its fastest plan (four cycles), and admits only a deadline at least ``RELEASE_LEAD`` cycles ahead.
-* Dispatch reports list-done once for each admitted list with a valid attempt, never on two consecutive cycles (a rate recovery takes at least ``RREC(1, 32)`` = 13 cycles).
-* The output unit ends a list only after its last release command.
-* In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, and with a deadline at least ``RELEASE_LEAD`` cycles ahead. A rejection window is inserted only after its gap search, and only for a carrier without a waiting rejection record.
+* Dispatch reports list-done once for each admitted list with a valid attempt, in any cycle.
+* The output unit ends a list only after its last release command, and no earlier than the cycle before the list's window ends.
+* In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, and with a deadline at least ``RELEASE_LEAD`` cycles ahead. A rejection window is inserted only after its gap search, only for a carrier without a waiting rejection record, and only once the carrier's previous rejection window has ended.
 
 Results
 -------
@@ -142,15 +142,15 @@ Each formal property has a concurrent assertion that simulation runs.
    * - List-done once
      - ``a_trigger_once`` and ``a_done_once`` in ``tk_sched_check``
    * - List-done kept
-     - ``a_done_request_kept`` in ``tk_sched_list_mirror_check``
+     - ``a_done_request_kept`` in ``tk_sched_base_mirror_check``
    * - Trigger queue
      - ``a_trigger_queue_bound`` in ``tk_sched_check``
    * - Window insertion, one command per attempt
-     - ``a_list_admit_closed``, ``a_release_of_open_list`` and ``a_reject_last`` in ``tk_sched_check``
+     - ``a_list_admit_closed``, ``a_window_insert_free``, ``a_release_of_open_list`` and ``a_reject_last`` in ``tk_sched_check``
    * - Release cycle
      - ``a_release_cycle`` in ``tk_sched_release_mirror_check``, ``a_release_not_early`` and ``a_release_order`` in ``tk_sched_check``
    * - Windows disjoint
-     - ``a_window_disjoint`` in ``tk_sched_check``
+     - ``a_window_disjoint`` in ``tk_sched_check``, on every window held in the table
 
 The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and are bound like the other checkers. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 
