@@ -64,13 +64,13 @@ COCOTB_TESTS = [
     # Lost and partial CCEs give INCOMPLETE records.
     dict(name="top_lost_cce", toplevel="tk_top", filelist=SIM, module="test_top_lost_cce",
          seed=91, timeout=600),
-    # Window moves between carriers while a list reads its bank.
+    # Window moves between carriers while a list reads its bank, and a disabled carrier's quarter.
     dict(name="top_window_move", toplevel="tk_top", filelist=SIM, module="test_top_window_move",
          seed=92, timeout=600),
     # Regions at a slot start keep the slot and table of their first beat.
     dict(name="top_slot_edge", toplevel="tk_top", filelist=SIM, module="test_top_slot_edge",
          seed=93, timeout=600),
-    # Held table swap and shadow writes refused while COMMIT is set.
+    # Held table swap and shadow writes refused while COMMIT is set, up to the copy.
     dict(name="top_held_swap", toplevel="tk_top", filelist=SIM, module="test_top_held_swap",
          seed=95, timeout=600),
     # A list planned to the last cycle of its deadline.
