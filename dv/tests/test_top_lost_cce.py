@@ -132,3 +132,78 @@ async def lost_cces(dut):
     env.check(irq & want == want, f"IRQ_STATUS {irq:#x}, want {want:#x} set")
     env.check(not status >> (4 + CARRIER) & 1, f"STATUS {status:#x}: list still in flight")
     env.assert_clean()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def cce_split_by_overrun(dut):
+    """A CCE whose first beats meet the bank in search keeps its flag clear after its seventh."""
+    env = TopEnv(dut, symbol_cycles=100, seed=94)
+    rng = random.Random(94)
+    noise = np.random.default_rng(94)
+    await env.reset()
+    env.timebase.start()
+    env.start_watchdog(40000, "CCE split by an overrun")
+    rntis = rng.sample(range(1, 1 << 16), 8)
+    split, dropped = 6, 3
+    settings = Settings(deadline=0, sizes=[20, 0, 0, 0], rntis=rntis, list_log=2,
+                        candidates=[Candidate(0, 1, 0b0001), Candidate(4, 1, 0b0001),
+                                    Candidate(split, 0, 0b0001), Candidate(split - 1, 1, 0b0001),
+                                    Candidate(12, 2, 0b0001), Candidate(20, 0, 0b0001)])
+    settings.deadline = env.deadline_for(settings)
+    old, old_sent = blocks_region(rng, noise, settings, [(2, (split, 0, 0, 1)),
+                                                         (5, (20, 0, 0, 2))], range(32))
+    new, new_sent = blocks_region(rng, noise, settings, [(2, (split, 0, 0, 3)),
+                                                         (5, (20, 0, 0, 4))], range(32))
+    new_view = {c: saturate(v) for c, v in new.items()}
+
+    # Slot A decodes from bank 0, and a one-CCE region into bank 1 is rejected in flight
+    slot_a = await env.commit(CARRIER, settings)
+    records_a = expect_list(settings, {c: saturate(v) for c, v in old.items()}, CARRIER,
+                            slot_a.count, "slot A")
+    check_sent(settings, records_a, old_sent, "slot A")
+    start = len(env.records)
+    trigger_a = await env.write_region(CARRIER, old)
+    deadline_a = slot_a.cycle + settings.deadline
+    dut._log.info("slot A trigger on cycle %d, D = %d", trigger_a, deadline_a)
+    await env.write_region(CARRIER, {0: new[0]})
+
+    # The split CCE's first beats meet bank 0 in search and are dropped
+    beats = cce_beats(CARRIER, split, new[split])
+    for cce in range(32):
+        if cce != split:
+            beats += cce_beats(CARRIER, cce, new[cce])
+    first = await env.send_at(env.beats_frame(beats), env.cycle + 4, pause_after=dropped)
+    await ClockCycles(dut.clk, 4)
+    overruns = await env.read_ok(overrun_count(CARRIER))
+    dut._log.info("first %d beats of CCE %d sent from cycle %d", dropped, split, first)
+    assert overruns == dropped, f"OVERRUN_COUNT {overruns}: the bank was free before the beats"
+
+    # Check slot A, then write the split CCE's last beats and the rest in slot B
+    expected = [Expected(r, deadline_a + RECORD_BEATS * j, f"slot A record {j}")
+                for j, r in enumerate(records_a)]
+    expected.append(Expected(rejection(CARRIER, "IN_FLIGHT", slot_a.count, settings.list_log),
+                             deadline_a + RECORD_BEATS * len(records_a), "slot A rejection"))
+    await env.check_stream(start, expected, deadline_a - env.cycle + 600, "slot A")
+    slot_b = await env.wait_slot()
+    records_b = expect_list(settings, new_view, CARRIER, slot_b.count, "slot B",
+                            complete=set(range(32)) - {split})
+    for j in (2, 3):
+        assert records_b[j].reason == REASON["INCOMPLETE"], describe(records_b[j])
+    check_sent(settings, records_b, [s for s in new_sent if s[0] != 2], "slot B")
+    dut._log.info("slot B model: %s", " ".join(STATUS_NAME[r.status] for r in records_b))
+    start = len(env.records)
+    env.llr.pause = False
+    await env.llr.wait()
+    await ClockCycles(dut.clk, 4)
+    trigger_b = env.llr_lasts[-1][0]
+    deadline_b = slot_b.cycle + settings.deadline
+    dut._log.info("slot B trigger on cycle %d, D = %d", trigger_b, deadline_b)
+    expected = [Expected(r, deadline_b + RECORD_BEATS * j, f"slot B record {j}")
+                for j, r in enumerate(records_b)]
+    await env.check_stream(start, expected, deadline_b - env.cycle + 600, "slot B")
+
+    errors = await env.read_ok(input_error_count(CARRIER))
+    overruns = await env.read_ok(overrun_count(CARRIER))
+    env.check(errors == 0, f"INPUT_ERROR_COUNT {errors}, want 0")
+    env.check(overruns == dropped, f"OVERRUN_COUNT {overruns}, want {dropped}")
+    env.assert_clean()
