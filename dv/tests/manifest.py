@@ -61,7 +61,7 @@ COCOTB_TESTS = [
     # Blind search with every flop and memory of tk_top drawn at random before reset.
     dict(name="top_random_state", toplevel="tk_top", filelist=SIM, module="test_top_random",
          seed=72, random_state=72, timeout=600),
-    # Lost and partial CCEs give INCOMPLETE records.
+    # Lost, partial and split CCEs give INCOMPLETE records.
     dict(name="top_lost_cce", toplevel="tk_top", filelist=SIM, module="test_top_lost_cce",
          seed=91, timeout=600),
     # Window moves between carriers while a list reads its bank, and a disabled carrier's quarter.
