@@ -6,11 +6,12 @@ import sys
 
 import numpy as np
 import pytest
+from py3gpp.nrPolarDecode import nrPolarDecode
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from tkmodel.ca_scl import ca_scl_decode, syndromes  # noqa: E402
+from tkmodel.ca_scl import ListDecoder, ca_scl_decode, syndromes  # noqa: E402
 from tkmodel.construction import construct  # noqa: E402
 from tkmodel.encoder import bpsk_llrs, build_dci, encode_own  # noqa: E402
 from tkmodel.rrec import rate_recover_float  # noqa: E402
@@ -75,6 +76,24 @@ def test_ca_scl_respects_rnti_mask():
     result = ca_scl_decode(ch, code, 3, [0x08, 0xF7, 0xFF], RNTIS)
     assert list(result.found) == [True, False, True]
     assert list(result.rnti_index) == [3, 0, 3]
+
+
+@pytest.mark.parametrize("snr", [-8.0, -12.0])
+def test_single_path_matches_py3gpp(snr):
+    # One path is plain SC decoding, so every decision must match py3gpp's decoder
+    rng = np.random.default_rng(17)
+    wrong = 0
+    for _ in range(12):
+        c, e = build_dci(rng.integers(0, 2, 40), RNTIS[0], 864)
+        code = construct(len(c), 864)
+        assert code.N == 512 and code.rm == "repeat"
+        ch = channel(e, code, rng, snr)
+        reference = nrPolarDecode(ch, code.K, code.E, 1, nmax=9, iil=True)
+        _, bits = ListDecoder(ch[None], code, 0).run()
+        assert (bits[0, 0] == reference).all()
+        wrong += int((reference != c).any())
+    print(f"SNR {snr}: 12 blocks agree, {wrong} of them decoded wrongly")
+    assert snr > -10 or wrong > 0
 
 
 def test_ca_scl_noisy_blocks():
