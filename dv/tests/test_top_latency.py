@@ -109,11 +109,12 @@ async def attempt_budget(dut):
     carrier = 2
     rntis = rng.sample(range(1, 1 << 16), 8)
 
-    for al_code in WORST_LEVELS:
+    # Walk lengths that the cost table gives for these sets
+    for al_code, spec in zip(WORST_LEVELS, (809, 821, 821)):
         code = construct(message_length(WORST_SIZE), CCE_LLRS << al_code)
         assert (code.N, code.K) == (512, 164), f"AL {1 << al_code}: N={code.N} K={code.K}"
-        dut._log.info("E=%d: the model walks %d cycles at L = 8", code.E,
-                      model_cycles(WORST_SIZE, al_code, 3))
+        want = model_cycles(WORST_SIZE, al_code, 3)
+        assert want == spec, f"E={code.E}: the model walks {want} cycles, the table gives {spec}"
 
     # Core 0 runs AL 4 then AL 16, core 1 AL 8 then AL 4 on noise
     settings = Settings(deadline=0, sizes=[WORST_SIZE, 0, 0, 0], rntis=rntis, list_log=3,
