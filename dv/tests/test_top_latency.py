@@ -10,11 +10,11 @@ from cocotb.triggers import RisingEdge
 from tk_env import (CCE_BEATS, CCE_LLRS, DECODE_COUNT, MODE_BCAST, MODE_BLIND, MODE_KNOWN,
                     QUARTER_CCES, RECORD_BEATS, Candidate, Expected, Settings, TopEnv,
                     blocks_region, expand, expect_list, message_length, place_dci,
-                    plan_span, saturate)
+                    plan_span, reject_count, saturate)
 from tkmodel import timing
 from tkmodel.construction import construct
 from tkmodel.encoder import bpsk_llrs, build_dci
-from tkmodel.records import STATUS, STATUS_NAME, Record
+from tkmodel.records import REASON_NAME, STATUS_NAME, Record
 
 ATTEMPT_BUDGET = 1200
 CARRIER_BUDGET = 32_000
@@ -212,6 +212,14 @@ async def worst_case_carrier(dut):
     dut._log.info("TLAST on cycle %d, D = %d, %d cycles after TLAST", tlast, deadline, lead)
     assert CARRIER_BUDGET - 10 <= lead <= CARRIER_BUDGET, f"region sent off time: D - TLAST {lead}"
 
+    # A rejection shows in its count long before its record at D gives the reason
+    await env.wait_until(tlast + 2000)
+    rejected = await env.read_ok(reject_count(carrier))
+    if rejected:
+        await env.wait_records(start + 1, deadline - env.cycle + 400, "rejection record")
+        record = Record.unpack(env.records[start].beats)
+        raise AssertionError(f"list rejected: {STATUS_NAME[record.status]}/"
+                             f"{REASON_NAME.get(record.reason, record.reason)}")
     await env.check_stream(start, expected, expected[-1].release - env.cycle + 400, "worst case")
     check_cycles(env, env.records[start:], settings, "worst case")
 
