@@ -95,9 +95,9 @@ COCOTB_TESTS = [
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
-    dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=91,
+    dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=111,
          timeout=1500),
     # Paths pruned midway, wide repetition, the puncturing boundary and CRC-only fast nodes.
-    dict(name="top_corner", toplevel="tk_top", filelist=SIM, module="test_top_corner", seed=92,
+    dict(name="top_corner", toplevel="tk_top", filelist=SIM, module="test_top_corner", seed=112,
          timeout=1200),
 ]
