@@ -9,11 +9,10 @@ from cocotb.triggers import RisingEdge
 
 from tk_env import (CCE_BEATS, CCE_LLRS, DECODE_COUNT, MODE_BCAST, MODE_BLIND, MODE_KNOWN,
                     QUARTER_CCES, RECORD_BEATS, Candidate, Expected, Settings, TopEnv,
-                    blocks_region, expand, expect_list, message_length, place_dci,
+                    blocks_region, expand, expect_list, make_block, message_length, place_dci,
                     plan_span, reject_count, saturate)
 from tkmodel import timing
 from tkmodel.construction import construct
-from tkmodel.encoder import bpsk_llrs, build_dci
 from tkmodel.records import REASON_NAME, STATUS_NAME, Record
 
 ATTEMPT_BUDGET = 1200
@@ -85,16 +84,6 @@ def check_cycles(env, seen, settings, label):
                   f"{record.measured}, model {want}")
         figures.append((att, record.measured))
     return figures
-
-
-def bcast_block(rng, noise, size, al, snr_db=None, scale=2.0):
-    """A broadcast block's LLRs, noiseless at full scale or BPSK over AWGN."""
-    payload = [rng.getrandbits(1) for _ in range(size)]
-    _, e_bits = build_dci(payload, 0, CCE_LLRS * al, bcast=True)
-    if snr_db is None:
-        return payload, 31 * (1 - 2 * np.asarray(e_bits))
-    _, natural = bpsk_llrs(e_bits, snr_db, noise, scale, soft=True)
-    return payload, np.clip(np.rint(scale * natural), -31, 31).astype(int)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -270,18 +259,9 @@ def random_list(rng, noise, rntis, carrier, mode, list_log, early_term, attempts
             continue
         used |= cces
         snr = None if rng.random() < 0.4 else 1.0 - 3.0 * att.al_code
-        if bcast:
-            _, llrs = bcast_block(rng, noise, att.size, al, snr)
-        else:
-            mask = att.rnti_mask or 1
-            index = rng.choice([r for r in range(8) if mask >> r & 1])
-            payload = [rng.getrandbits(1) for _ in range(att.size)]
-            _, e_bits = build_dci(payload, rntis[index], CCE_LLRS * al)
-            if snr is None:
-                llrs = 31 * (1 - 2 * np.asarray(e_bits))
-            else:
-                _, natural = bpsk_llrs(e_bits, snr, noise, 2.0, soft=True)
-                llrs = np.clip(np.rint(2.0 * natural), -31, 31).astype(int)
+        mask = att.rnti_mask or 1
+        index = rng.choice([r for r in range(8) if mask >> r & 1])
+        _, llrs = make_block(rng, noise, att.size, rntis[index], al, snr, bcast=bcast)
         place_dci(region, att.first_cce, llrs)
     return settings, region
 
