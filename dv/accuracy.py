@@ -102,17 +102,8 @@ def figure(value):
     return "-" if value is None else f"{value:.2f}"
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Decoder accuracy at 1% block error")
-    parser.add_argument("--blocks", type=int, default=5000)
-    parser.add_argument("--noise-blocks", type=int, default=None,
-                        help="noise-only blocks per false-detection point (default --blocks)")
-    parser.add_argument("--smoke", action="store_true")
-    parser.add_argument("--al", type=int, nargs="+", default=[1, 4, 16])
-    args = parser.parse_args()
-    blocks = 200 if args.smoke else args.blocks
-    noise_blocks = blocks if args.noise_blocks is None else args.noise_blocks
-
+def block_errors(args, blocks):
+    """Block error curves and the 1% crossings; returns (sane, failed)."""
     print(f"A={PAYLOAD} L={1 << LIST_LOG} {blocks} blocks per point, "
           f"received RMS at {RMS_STEPS:g} LLR steps")
     summary = []
@@ -155,15 +146,34 @@ def main():
             failed = failed or not args.smoke
         print(f"{al:>3} {figure(fixed_at):>7} {figure(float_at):>7} {figure(ca_at):>7} "
               f"{figure(loss):>11} {figure(rule):>18}{note}")
+    return sane, failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Decoder accuracy at 1% block error")
+    parser.add_argument("--blocks", type=int, default=5000)
+    parser.add_argument("--noise-blocks", type=int, default=None,
+                        help="noise-only blocks per false-detection point (default --blocks)")
+    parser.add_argument("--smoke", action="store_true")
+    parser.add_argument("--noise-only", action="store_true",
+                        help="measure false detections only")
+    parser.add_argument("--al", type=int, nargs="+", default=[1, 4, 16])
+    args = parser.parse_args()
+    blocks = 200 if args.smoke else args.blocks
+    noise_blocks = blocks if args.noise_blocks is None else args.noise_blocks
+
+    sane, failed = True, False
+    if not args.noise_only:
+        sane, failed = block_errors(args, blocks)
 
     # False detections on noise alone
     print()
     print(f"False detections of the fixed-point model on noise alone, L={1 << LIST_LOG}, blind")
-    print(f"{'AL':>3} {'RNTIs':>6} {'blocks':>7} {'detections':>11} {'rate':>9}")
+    print(f"{'AL':>3} {'RNTIs':>6} {'blocks':>8} {'detections':>11} {'rate':>9}")
     for al in args.al:
         for point, mask in enumerate((0x01, 0xFF)):
             hits = false_detections(al, mask, noise_blocks, seed=7000 + 10 * al + point)
-            print(f"{al:>3} {bin(mask).count('1'):>6} {noise_blocks:>7} {hits:>11} "
+            print(f"{al:>3} {bin(mask).count('1'):>6} {noise_blocks:>8} {hits:>11} "
                   f"{hits / noise_blocks:>9.2e}", flush=True)
 
     if not sane:
