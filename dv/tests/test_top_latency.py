@@ -227,8 +227,8 @@ async def worst_case_carrier(dut):
     env.assert_clean()
 
 
-def random_list(rng, noise, rntis, carrier, mode, list_log, early_term, attempts):
-    """Settings and region of a short list with blocks on some of its candidates."""
+def random_list(rng, noise, rntis, carrier, mode, list_log, early_term, levels):
+    """Settings and region of a short list, one candidate per AL code in levels."""
     bcast = mode == MODE_BCAST
     sizes = []
     while len(sizes) < 4:
@@ -236,14 +236,14 @@ def random_list(rng, noise, rntis, carrier, mode, list_log, early_term, attempts
         if size not in sizes:
             sizes.append(size)
     candidates = []
-    while len(candidates) < attempts:
-        al_code = rng.randint(0, 4)
+    for al_code in levels:
         al = 1 << al_code
-        size_index = rng.randrange(4)
-        if message_length(sizes[size_index], bcast) > CCE_LLRS * al:
-            continue
+        fits = [s for s in range(4) if message_length(sizes[s], bcast) <= CCE_LLRS * al]
+        if not fits:
+            fits = [rng.randrange(4)]
+            sizes[fits[0]] = rng.randint(1, CCE_LLRS * al - message_length(0, bcast))
         first = rng.randrange(QUARTER_CCES // al) * al
-        candidates.append(Candidate(first, al_code, 1 << size_index,
+        candidates.append(Candidate(first, al_code, 1 << rng.choice(fits),
                                     rng.choice([0xFF, 0x0F, 0xF0, 0x81])))
     settings = Settings(deadline=0, sizes=sizes, rntis=rntis, candidates=candidates, mode=mode,
                         list_log=list_log, early_term=early_term, base=carrier)
@@ -276,26 +276,36 @@ async def exact_timing(dut):
     env.timebase.start()
     rntis = rng.sample(range(1, 1 << 16), 8)
 
-    # (mode, list size code, early termination, attempts)
-    plans = [(MODE_BLIND, 3, 0, 3), (MODE_BLIND, 2, 1, 3), (MODE_KNOWN, 1, 1, 1),
-             (MODE_BCAST, 0, 0, 1), (MODE_BCAST, 3, 1, 1), (MODE_BLIND, 0, 1, 2),
-             (MODE_KNOWN, 3, 0, 1), (MODE_BLIND, 1, 0, 2)]
+    # (mode, list size code, early termination, AL codes of the candidates)
+    plans = [(MODE_BLIND, 3, 0, (0, 2, 4)), (MODE_BLIND, 2, 1, (1, 3)), (MODE_KNOWN, 1, 1, (0,)),
+             (MODE_BCAST, 0, 0, (0,)), (MODE_BCAST, 3, 1, (4,)), (MODE_BLIND, 0, 1, (2, 0)),
+             (MODE_KNOWN, 3, 0, (3,)), (MODE_BLIND, 1, 0, (1, 4))]
+    lists = []
     codes = set()
-    for number, (mode, list_log, early_term, attempts) in enumerate(plans):
+    for number, (mode, list_log, early_term, levels) in enumerate(plans):
         carrier = number % 4
-        settings, region = random_list(rng, noise, rntis, carrier, mode, list_log,
-                                       early_term, attempts)
+        settings, region = random_list(rng, noise, rntis, carrier, mode, list_log, early_term,
+                                       levels)
+        lists.append((carrier, settings, region))
+        for att in expand(settings):
+            bcast = mode == MODE_BCAST
+            code = construct(message_length(att.size, bcast), CCE_LLRS << att.al_code, bcast)
+            codes.add((code.N, code.K, code.E, code.rm))
+    dut._log.info("%d codes over N in %s and %s", len(codes), sorted({c[0] for c in codes}),
+                  sorted({c[3] for c in codes}))
+    assert {c[0] for c in codes} == {128, 256, 512}, "code lengths not all covered"
+    assert {c[3] for c in codes} == {"repeat", "puncture", "shorten"}, "rate matching not covered"
+
+    for number, (carrier, settings, region) in enumerate(lists):
         settings.deadline = env.deadline_for(settings, margin=150)
-        label = f"list {number} mode {mode} L={1 << list_log} ET={early_term}"
+        label = (f"list {number} mode {settings.mode} L={1 << settings.list_log} "
+                 f"ET={settings.early_term}")
         slot = await env.commit(carrier, settings)
         start = len(env.records)
         await env.decode_slot(carrier, settings, region, slot, label)
         for att, measured in check_cycles(env, env.records[start:], settings, label):
-            code = construct(message_length(att.size, mode == MODE_BCAST), CCE_LLRS << att.al_code,
-                             mode == MODE_BCAST)
-            codes.add((code.N, code.K, code.E, code.rm))
+            bcast = settings.mode == MODE_BCAST
+            code = construct(message_length(att.size, bcast), CCE_LLRS << att.al_code, bcast)
             dut._log.info("%s: N=%d K=%d E=%d %s, %d cycles", label, code.N, code.K, code.E,
                           code.rm, measured)
-    dut._log.info("%d codes over N in %s and %s", len(codes), sorted({c[0] for c in codes}),
-                  sorted({c[3] for c in codes}))
     env.assert_clean()
