@@ -3,49 +3,73 @@
 module tk_walk
   import tk_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   flush,
-  input  logic                   core_walk_start,
-  input  logic                   fset_core_wr_valid,
-  input  logic [4:0]             fset_core_wr_addr,
-  input  logic [RECORD_W-1:0]    fset_core_wr_data,
-  output tk_op_t                 walk_core_op_s0,
-  output tk_op_t                 walk_core_step_s0,
-  output tk_op_t                 walk_core_op_s1,
-  output logic [3:0]             walk_core_code_log,
-  output logic                   walk_core_end,
-  output logic                   walk_core_busy
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic                  flush,
+  input  logic                  core_walk_start,
+  input  logic [1:0]            core_walk_list_log,
+  input  logic                  fset_core_wr_valid,
+  input  logic [SET_ADDR_W-1:0] fset_core_wr_addr,
+  input  logic [RECORD_W-1:0]   fset_core_wr_data,
+  output tk_op_t                walk_core_op_s0,
+  output tk_op_t                walk_core_step_s0,
+  output tk_op_t                walk_core_op_s1,
+  output logic [3:0]            walk_core_code_log,
+  output logic                  walk_core_end,
+  output logic                  walk_core_busy
 );
 
   localparam int SLOTS = 2;
   localparam int MAP_WORD_BITS = 64;
-  localparam int MAP_FIRST_WORD = 1;
   localparam int LEAF_W = CODE_LOG_MAX;
+  localparam int STAGES = CODE_LOG_MAX;
   localparam int FG_SHORT_MAX = 6;
-  localparam int LEAF_INFO_LAST = COST_LEAF_INFO - 1;
+  localparam int STEP_COUNT_W = STEP_W + 1;
 
   // Set slots
-  logic                fill_sel_q;
-  logic                run_sel_q;
-  logic [3:0]          slot_code_log_q [SLOTS];
-  logic [CODE_MAX-1:0] slot_frozen_q   [SLOTS];
+  logic                              fill_sel_q;
+  logic                              run_sel_q;
+  logic [3:0]                        slot_code_log_q [SLOTS];
+  logic [CODE_MAX-1:0]               slot_frozen_q   [SLOTS];
+  logic [CODE_MAX-1:0]               slot_crc_q      [SLOTS];
+  logic [CODE_MAX-1:0]               slot_rate0_q    [SLOTS];
+  logic [CODE_MAX-1:0][1:0]          slot_class_q    [SLOTS];
+
+  // Node column at the next first leaf, one entry per stage
+  logic                              column_sel;
+  logic [LEAF_W-1:0]                 column_leaf;
+  logic [STAGES-1:0]                 column_whole;
+  tk_op_e [STAGES-1:0]               column_kind;
+  logic [STAGES-1:0]                 column_crc;
+  logic [STAGES-1:0]                 column_whole_q;
+  tk_op_e [STAGES-1:0]               column_kind_q;
+  logic [STAGES-1:0]                 column_crc_q;
 
   // Walk state
-  tk_op_t              op_q;
-  tk_op_t              op_d;
-  tk_op_t              op_step;
-  logic                step_done;
-  logic [3:0]          code_log_q;
-  logic [LEAF_W-1:0]   leaf_q;
-  logic [LEAF_W-1:0]   leaf_next_q;
-  logic [K_W-1:0]      info_q;
-  logic                frozen_next_q;
-  logic                end_q;
-  logic                walk_done;
-  logic [3:0]          start_code_log;
-  tk_set_header_t      header;
-  logic                unused_header;
+  tk_op_t                            op_q;
+  tk_op_t                            op_d;
+  tk_op_t                            op_step;
+  logic                              step_done;
+  logic [3:0]                        code_log_q;
+  logic [1:0]                        list_log_q;
+  logic [STEP_W-1:0]                 step_last_q;
+  logic                              step_none_q;
+  logic [STEP_COUNT_W-1:0]           steps_d;
+  logic [LEAF_W-1:0]                 leaf_q;
+  logic [LEAF_W-1:0]                 leaf_next_q;
+  logic [K_W-1:0]                    info_q;
+  logic [STAGES:0][K_W-1:0]          node_info_q;
+  logic                              end_q;
+  logic                              walk_done;
+  logic                              taken_d;
+  logic [3:0]                        start_code_log;
+  tk_set_header_t                    header;
+  logic                              unused_header;
+
+  // Offset of stage s in the Rate-0 map and the class fields
+  function automatic int node_offset(input int stage);
+    return CODE_MAX - ((2 * CODE_MAX) >> stage);
+  endfunction
 
   // Bit of a leaf index at a stage, 0 above the index width
   function automatic logic stage_bit(input logic [LEAF_W-1:0] index, input logic [3:0] stage);
@@ -57,18 +81,71 @@ module tk_walk
     return result;
   endfunction
 
-  // Last chunk index of an F or G operation
-  function automatic logic [2:0] fg_last_chunk(input logic [3:0] stage);
-    logic [2:0] result;
-    result = 3'd0;
-    for (int s = FG_SHORT_MAX + 1; s <= CODE_LOG_MAX; s++) begin
-      if (stage == 4'(s)) result = 3'((1 << (s - FG_SHORT_MAX)) - 1);
+  // First leaf of the node at a stage that holds a leaf
+  function automatic logic [LEAF_W-1:0] node_leaf(input logic [LEAF_W-1:0] index,
+                                                  input logic [3:0] stage);
+    logic [LEAF_W-1:0] result;
+    result = index;
+    for (int s = 0; s < LEAF_W; s++) begin
+      if (stage > 4'(s)) result[s] = 1'b0;
     end
     return result;
   endfunction
 
+  // Last chunk index of an F or G operation
+  function automatic logic [CHUNK_W-1:0] fg_last_chunk(input logic [3:0] stage);
+    logic [CHUNK_W-1:0] result;
+    result = '0;
+    for (int s = FG_SHORT_MAX + 1; s <= CODE_LOG_MAX; s++) begin
+      if (stage == 4'(s)) result = CHUNK_W'((1 << (s - FG_SHORT_MAX)) - 1);
+    end
+    return result;
+  endfunction
+
+  // Last read chunk of a Rate-0 node
+  function automatic logic [CHUNK_W-1:0] rate0_last_read(input logic [3:0] stage);
+    logic [CHUNK_W-1:0] result;
+    result = '0;
+    for (int s = FAST_STAGE_MAX + 1; s <= CODE_LOG_MAX; s++) begin
+      if (stage == 4'(s)) result = CHUNK_W'((1 << (s - FAST_STAGE_MAX)) - 1);
+    end
+    return result;
+  endfunction
+
+  // Step count of a Rate-1 or SPC node
+  function automatic logic [STEP_COUNT_W-1:0] node_steps(input tk_op_e kind,
+                                                         input logic [3:0] stage,
+                                                         input logic crc,
+                                                         input logic [1:0] list_log);
+    logic [STEP_COUNT_W-1:0] steps;
+    logic [STEP_COUNT_W-1:0] list_size;
+    logic [STEP_COUNT_W-1:0] size;
+    list_size = STEP_COUNT_W'(1) << list_log;
+    size = (stage > 4'(STEP_W)) ? STEP_COUNT_W'(LIST_MAX) : STEP_COUNT_W'(1) << stage;
+    steps = '0;
+    if (kind == OP_RATE1 && !crc) begin
+      steps = (list_size - STEP_COUNT_W'(1) < size) ? list_size - STEP_COUNT_W'(1) : size;
+    end
+    if (kind == OP_SPC) steps = (list_size < size) ? list_size : size;
+    return steps;
+  endfunction
+
+  // Information bits of a node taken whole
+  function automatic logic [K_W-1:0] node_info_bits(input tk_op_e kind, input logic [3:0] stage);
+    logic [K_W-1:0] size;
+    size = K_W'(1) << stage;
+    case (kind)
+      OP_LEAF_INFO, OP_REP: return K_W'(1);
+      OP_RATE1: return size;
+      OP_SPC: return size - K_W'(1);
+      default: return '0;
+    endcase
+  endfunction
+
   // First chunk of a new operation
-  function automatic tk_op_t new_op(input tk_op_e kind, input logic [3:0] stage, input logic right);
+  function automatic tk_op_t new_op(input tk_op_e kind, input logic [3:0] stage,
+                                    input logic right, input logic crc,
+                                    input logic [LEAF_W-1:0] leaf, input logic [K_W-1:0] info);
     tk_op_t op;
     op = '0;
     op.valid = 1'b1;
@@ -76,10 +153,20 @@ module tk_walk
     op.stage = stage;
     op.first = 1'b1;
     op.right = right;
+    op.crc = crc;
+    op.leaf = leaf;
+    op.info = info;
     case (kind)
-      OP_F, OP_G: op.last = (fg_last_chunk(stage) == 3'd0);
-      OP_LEAF_INFO: op.last = (LEAF_INFO_LAST == 0);
-      default: op.last = 1'b1;
+      OP_F, OP_G: begin
+        op.phase = PH_PLAIN;
+        op.last = (fg_last_chunk(stage) == '0);
+      end
+      OP_COMBINE, OP_LEAF_FROZEN: begin
+        op.phase = PH_PLAIN;
+        op.last = 1'b1;
+      end
+      OP_LEAF_INFO: op.phase = PH_CAND;
+      default: op.phase = PH_READ;
     endcase
     return op;
   endfunction
@@ -110,7 +197,7 @@ module tk_walk
     end
   end
 
-  // Store set header and frozen map
+  // Store the header and the four maps of the set image
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic slot_wr;
 
@@ -119,80 +206,179 @@ module tk_walk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_code_log_q[slot] <= 4'(CODE_LOG_MIN);
-      end else if (slot_wr && (fset_core_wr_addr == 5'd0)) begin
-        slot_code_log_q[slot] <= header.code_log;
-      end
-    end
-
-    for (genvar i = 0; i < CODE_MAX; i++) begin : g_bit
-      localparam int WORD = MAP_FIRST_WORD + i / MAP_WORD_BITS;
-      localparam int BIT = i % MAP_WORD_BITS;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_frozen_q[slot][i] <= 1'b1;
-        end else if (slot_wr && (fset_core_wr_addr == 5'(WORD))) begin
-          slot_frozen_q[slot][i] <= fset_core_wr_data[BIT];
+        slot_frozen_q[slot] <= '1;
+        slot_crc_q[slot] <= '0;
+        slot_rate0_q[slot] <= '0;
+        slot_class_q[slot] <= '0;
+      end else if (slot_wr) begin
+        if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_HEADER)) begin
+          slot_code_log_q[slot] <= header.code_log;
+        end
+        for (int i = 0; i < CODE_MAX; i++) begin
+          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_FROZEN + i / MAP_WORD_BITS)) begin
+            slot_frozen_q[slot][i] <= fset_core_wr_data[i%MAP_WORD_BITS];
+          end
+          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_CRC + i / MAP_WORD_BITS)) begin
+            slot_crc_q[slot][i] <= fset_core_wr_data[i%MAP_WORD_BITS];
+          end
+          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_RATE0 + i / MAP_WORD_BITS)) begin
+            slot_rate0_q[slot][i] <= fset_core_wr_data[i%MAP_WORD_BITS];
+          end
+          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_CLASS + i / SET_CLASS_PER_WORD)) begin
+            slot_class_q[slot][i] <= fset_core_wr_data[2*(i%SET_CLASS_PER_WORD)+:2];
+          end
         end
       end
+    end
+  end
+
+  // Classify every node whose first leaf is the next one
+  // At the start the column comes from the slot being started, because a
+  // one-chunk F at the root enters its left child in the next cycle.
+  assign column_sel = core_walk_start ? fill_sel_q : run_sel_q;
+  assign column_leaf = core_walk_start ? '0 : leaf_next_q;
+
+  always_comb begin
+    logic [LEAF_W-1:0] last_leaf;
+    logic              rate0;
+    tk_fast_e          kind;
+    int                field;
+
+    column_whole = '0;
+    column_crc = '0;
+    for (int s = 0; s < STAGES; s++) begin
+      column_kind[s] = OP_LEAF_FROZEN;
+    end
+
+    column_whole[0] = 1'b1;
+    column_kind[0] = slot_frozen_q[column_sel][column_leaf] ? OP_LEAF_FROZEN : OP_LEAF_INFO;
+    column_crc[0] = slot_crc_q[column_sel][column_leaf];
+
+    for (int s = 1; s < STAGES; s++) begin
+      last_leaf = column_leaf | LEAF_W'((1 << s) - 1);
+      field = node_offset(s) + (int'(column_leaf) >> s);
+      rate0 = slot_rate0_q[column_sel][field];
+      kind = FAST_NONE;
+      if (s <= FAST_STAGE_MAX) begin
+        kind = tk_fast_e'(slot_class_q[column_sel][field]);
+      end
+      column_whole[s] = rate0 || (kind != FAST_NONE);
+      case (kind)
+        FAST_REP: column_kind[s] = OP_REP;
+        FAST_RATE1: column_kind[s] = OP_RATE1;
+        FAST_SPC: column_kind[s] = OP_SPC;
+        default: column_kind[s] = OP_RATE0;
+      endcase
+      if (rate0) column_kind[s] = OP_RATE0;
+      column_crc[s] = !rate0 && (kind inside {FAST_REP, FAST_RATE1})
+                      && slot_crc_q[column_sel][last_leaf];
+    end
+  end
+
+  // Register the column one cycle ahead of its use
+  // A node taken whole lasts at least one cycle before the G that enters the
+  // next column, so the column registered from leaf_next_q is always current.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_whole_q <= '0;
+      column_crc_q <= '0;
+      for (int s = 0; s < STAGES; s++) begin
+        column_kind_q[s] <= OP_LEAF_FROZEN;
+      end
+    end else begin
+      column_whole_q <= column_whole;
+      column_kind_q <= column_kind;
+      column_crc_q <= column_crc;
     end
   end
 
   // Choose the next operation of a running walk
   always_comb begin
+    logic [3:0] child;
+    logic [3:0] parent;
+    logic       ascend;
+
     op_step = op_q;
     step_done = 1'b0;
+    child = op_q.stage - 4'd1;
+    parent = op_q.stage + 4'd1;
+    ascend = 1'b0;
 
     if (op_q.valid && !op_q.last) begin
-      op_step.chunk = op_q.chunk + 3'd1;
+      op_step.chunk = op_q.chunk + CHUNK_W'(1);
       op_step.first = 1'b0;
       case (op_q.op)
         OP_F, OP_G: op_step.last = (op_step.chunk == fg_last_chunk(op_q.stage));
-        OP_LEAF_INFO: op_step.last = (op_step.chunk == 3'(LEAF_INFO_LAST));
-        default: op_step.last = 1'b1;
+        OP_RATE0: begin
+          if (op_q.chunk == rate0_last_read(op_q.stage)) begin
+            op_step.phase = PH_COMMIT;
+            op_step.last = 1'b1;
+          end
+        end
+        OP_LEAF_INFO, OP_REP: begin
+          case (op_q.phase)
+            PH_READ: op_step.phase = PH_CAND;
+            PH_CAND: op_step.phase = PH_CMP;
+            default: begin
+              op_step.phase = PH_SEL;
+              op_step.last = 1'b1;
+            end
+          endcase
+        end
+        default: begin
+          case (op_q.phase)
+            PH_READ: op_step.phase = PH_WAIT;
+            PH_CAND: op_step.phase = PH_CMP;
+            PH_CMP: op_step.phase = PH_SEL;
+            default: begin
+              if ((op_q.phase == PH_WAIT) ? step_none_q : (op_q.step == step_last_q)) begin
+                op_step.phase = PH_COMMIT;
+                op_step.step = '0;
+                op_step.last = 1'b1;
+              end else begin
+                op_step.phase = PH_CAND;
+                op_step.step = (op_q.phase == PH_WAIT) ? '0 : op_q.step + STEP_W'(1);
+              end
+            end
+          endcase
+        end
       endcase
     end else if (op_q.valid) begin
       case (op_q.op)
         OP_F, OP_G: begin
-          if (op_q.stage == 4'd1) begin
-            op_step = new_op(frozen_next_q ? OP_LEAF_FROZEN : OP_LEAF_INFO, 4'd0, leaf_next_q[0]);
-            op_step.leaf = leaf_next_q;
-            op_step.info = frozen_next_q ? K_W'(0) : info_q;
+          if (column_whole_q[child]) begin
+            op_step = new_op(column_kind_q[child], child, stage_bit(leaf_next_q, child),
+                             column_crc_q[child], leaf_next_q, info_q);
           end else begin
-            op_step = new_op(OP_F, op_q.stage - 4'd1, stage_bit(leaf_next_q, op_q.stage - 4'd1));
+            op_step = new_op(OP_F, child, stage_bit(leaf_next_q, child), 1'b0, leaf_next_q,
+                             info_q);
           end
         end
-        OP_LEAF_FROZEN, OP_LEAF_INFO: begin
-          if (!op_q.leaf[0]) begin
-            op_step = new_op(OP_G, 4'd1, stage_bit(leaf_q, 4'd1));
-          end else if (code_log_q > 4'd1) begin
-            op_step = new_op(OP_COMBINE, 4'd1, stage_bit(leaf_q, 4'd1));
-          end else begin
-            op_step = '0;
-            step_done = 1'b1;
-          end
-        end
-        OP_COMBINE: begin
-          if (!stage_bit(leaf_q, op_q.stage)) begin
-            op_step = new_op(OP_G, op_q.stage + 4'd1, stage_bit(leaf_q, op_q.stage + 4'd1));
-          end else if (op_q.stage + 4'd1 < code_log_q) begin
-            op_step = new_op(OP_COMBINE, op_q.stage + 4'd1, stage_bit(leaf_q, op_q.stage + 4'd1));
-          end else begin
-            op_step = '0;
-            step_done = 1'b1;
-          end
-        end
-        default: begin
-          op_step = '0;
-          step_done = 1'b1;
-        end
+        default: ascend = 1'b1;
       endcase
+    end
+
+    // Leave a node taken whole or combined
+    if (ascend) begin
+      if (!stage_bit(leaf_q, op_q.stage)) begin
+        op_step = new_op(OP_G, parent, stage_bit(leaf_q, parent), 1'b0,
+                         node_leaf(leaf_q, parent), node_info_q[parent]);
+      end else if (parent < code_log_q) begin
+        op_step = new_op(OP_COMBINE, parent, stage_bit(leaf_q, parent), 1'b0,
+                         node_leaf(leaf_q, parent), node_info_q[parent]);
+      end else begin
+        op_step = '0;
+        step_done = 1'b1;
+      end
     end
   end
 
   // Start a walk
-  assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0) : op_step;
+  assign op_d = core_walk_start
+      ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0)
+      : op_step;
   assign walk_done = step_done && !core_walk_start;
+  assign taken_d = op_d.valid && op_d.first && !(op_d.op inside {OP_F, OP_G, OP_COMBINE});
 
   // Register the operation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,39 +394,61 @@ module tk_walk
     end
   end
 
-  // Track code length, leaves and information count
+  // Keep the job's code length and list size
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_log_q <= 4'(CODE_LOG_MIN);
-      leaf_q <= '0;
-      leaf_next_q <= '0;
-      info_q <= '0;
+      list_log_q <= '0;
     end else if (flush) begin
       code_log_q <= 4'(CODE_LOG_MIN);
-      leaf_q <= '0;
-      leaf_next_q <= '0;
-      info_q <= '0;
+      list_log_q <= '0;
     end else if (core_walk_start) begin
       code_log_q <= start_code_log;
-      leaf_q <= '0;
-      leaf_next_q <= '0;
-      info_q <= '0;
-    end else if (op_d.valid && op_d.first && (op_d.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO})) begin
-      leaf_q <= leaf_next_q;
-      leaf_next_q <= leaf_next_q + LEAF_W'(1);
-      if (op_d.op == OP_LEAF_INFO) info_q <= info_q + K_W'(1);
+      list_log_q <= core_walk_list_log;
     end
   end
 
-  // Look up the next leaf one cycle ahead. At least one operation separates
-  // two leaves, so the registered bit is current when the leaf is issued.
+  // Count the steps of each node as it is issued
+  assign steps_d = node_steps(op_d.op, op_d.stage, op_d.crc, list_log_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frozen_next_q <= 1'b1;
+      step_last_q <= '0;
+      step_none_q <= 1'b1;
     end else if (flush) begin
-      frozen_next_q <= 1'b1;
-    end else begin
-      frozen_next_q <= slot_frozen_q[run_sel_q][leaf_next_q];
+      step_last_q <= '0;
+      step_none_q <= 1'b1;
+    end else if (taken_d) begin
+      step_last_q <= STEP_W'(steps_d - STEP_COUNT_W'(1));
+      step_none_q <= (steps_d == '0);
+    end
+  end
+
+  // Track leaves and information bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_q <= '0;
+      leaf_next_q <= '0;
+      info_q <= '0;
+    end else if (flush || core_walk_start) begin
+      leaf_q <= '0;
+      leaf_next_q <= '0;
+      info_q <= '0;
+    end else if (taken_d) begin
+      leaf_q <= leaf_next_q;
+      leaf_next_q <= leaf_next_q + (LEAF_W'(1) << op_d.stage);
+      info_q <= info_q + node_info_bits(op_d.op, op_d.stage);
+    end
+  end
+
+  // Note the first information bit of every split node
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_info_q <= '0;
+    end else if (flush) begin
+      node_info_q <= '0;
+    end else if (op_d.valid && op_d.first && (op_d.op == OP_F)) begin
+      node_info_q[op_d.stage] <= op_d.info;
     end
   end
 
