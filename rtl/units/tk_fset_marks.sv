@@ -15,7 +15,8 @@ module tk_fset_marks
     input  logic                              bcast,
     input  logic [       K_W-1:0]             k,
     output logic                              done,
-    output logic [MARK_WORDS-1:0][WORD_W-1:0] marks
+    output logic [MARK_WORDS-1:0][WORD_W-1:0] marks,
+    output logic [         K_MAX-1:0]         crc_order
 );
 
   localparam int unsigned STEP_LANES = 8;
@@ -28,6 +29,9 @@ module tk_fset_marks
   localparam int unsigned WORD_INDEX_W = $clog2(MARK_WORDS);
   localparam int unsigned STAGE_W = 2 * WORD_W;
   localparam logic [K_W-1:0] PATTERN_SIZE = K_W'(TK_IL_PATTERN_N);
+  localparam logic [MARK_W-1:0] FIRST_CRC_MARK = MARK_W'(TK_IL_PATTERN_N - CRC_W);
+  localparam int unsigned ORDER_W = K_MAX + STEP_LANES;
+  localparam int unsigned POSITION_W = WORD_INDEX_W + LANE_W;
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
 
   // Row issue
@@ -42,23 +46,29 @@ module tk_fset_marks
   logic                                valid_m1;
   logic [  STEP_LANES-1:0]             keep_m1;
   logic [  STEP_LANES-1:0][MARK_W-1:0] value_m1;
+  logic [  STEP_LANES-1:0]             crc_m1;
 
   // Compaction, stage m2
   logic                                valid_m2;
   logic [     COUNT_W-1:0]             count_m2;
   logic [  STEP_LANES-1:0][MARK_W-1:0] packed_m2;
+  logic [  STEP_LANES-1:0]             crc_packed_m2;
 
   // Word assembly, stage m3
   logic [     STAGE_W-1:0]             staging_q;
   logic [      LANE_W-1:0]             fill_q;
   logic [WORD_INDEX_W-1:0]             word_q;
   logic                                done_q;
+  logic [     ORDER_W-1:0]             crc_order_q;
 
   logic [  STEP_LANES-1:0]             keep_s0;
   logic [  STEP_LANES-1:0][MARK_W-1:0] value_s0;
+  logic [  STEP_LANES-1:0]             crc_s0;
   logic [  STEP_LANES-1:0][LANE_W-1:0] prefix_s1;
   logic [     COUNT_W-1:0]             count_s1;
   logic [  STEP_LANES-1:0][MARK_W-1:0] packed_s1;
+  logic [  STEP_LANES-1:0]             crc_packed_s1;
+  logic [  POSITION_W-1:0]             position;
   logic [     STAGE_W-1:0]             appended_s2;
   logic [       COUNT_W:0]             total_s2;
   logic                                finish;
@@ -75,9 +85,11 @@ module tk_fset_marks
       if (bcast_q) begin
         keep_s0[lane]  = index < k_q;
         value_s0[lane] = index;
+        crc_s0[lane]   = index >= k_q - K_W'(CRC_W);
       end else begin
         keep_s0[lane]  = in_table && (pattern >= offset_q);
         value_s0[lane] = pattern - offset_q;
+        crc_s0[lane]   = pattern >= FIRST_CRC_MARK;
       end
     end
   end
@@ -93,9 +105,11 @@ module tk_fset_marks
     count_s1 = running;
     for (int unsigned slot = 0; slot < STEP_LANES; slot++) begin
       packed_s1[slot] = '0;
+      crc_packed_s1[slot] = 1'b0;
       for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
         if (keep_m1[lane] && prefix_s1[lane] == LANE_W'(slot)) begin
           packed_s1[slot] = packed_s1[slot] | value_m1[lane];
+          crc_packed_s1[slot] = crc_packed_s1[slot] | crc_m1[lane];
         end
       end
     end
@@ -160,16 +174,20 @@ module tk_fset_marks
     if (!rst_n) begin
       keep_m1   <= '0;
       value_m1  <= '0;
+      crc_m1    <= '0;
       count_m2  <= '0;
       packed_m2 <= '0;
+      crc_packed_m2 <= '0;
     end else begin
       if (issue_q) begin
         keep_m1  <= keep_s0;
         value_m1 <= value_s0;
+        crc_m1   <= crc_s0;
       end
       if (valid_m1) begin
         count_m2  <= count_s1;
         packed_m2 <= packed_s1;
+        crc_packed_m2 <= crc_packed_s1;
       end
     end
   end
@@ -204,6 +222,19 @@ module tk_fset_marks
     end
   end
 
+  // Place the CRC flags of each row behind the earlier ones
+  assign position = {word_q, fill_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_order_q <= '0;
+    end else if (start) begin
+      crc_order_q <= '0;
+    end else if (valid_m2) begin
+      crc_order_q <= crc_order_q | (ORDER_W'(crc_packed_m2) << position);
+    end
+  end
+
   // Flag the marks complete
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,5 +247,6 @@ module tk_fset_marks
   end
 
   assign done = done_q;
+  assign crc_order = crc_order_q[K_MAX-1:0];
 
 endmodule : tk_fset_marks
