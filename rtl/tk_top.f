@@ -19,6 +19,7 @@ rtl/core/tk_core.sv
 rtl/units/tk_llrbuf.sv
 rtl/units/tk_rrec.sv
 rtl/units/tk_fset_marks.sv
+rtl/units/tk_fset_nodes.sv
 rtl/units/tk_fset_walk.sv
 rtl/units/tk_fset.sv
 rtl/units/tk_out_dup.sv
