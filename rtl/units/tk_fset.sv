@@ -12,7 +12,7 @@ module tk_fset
     output logic                     fset_sched_pred_valid,
     output logic        [       3:0] fset_sched_pred_code_log,
     output tk_rm_e                   fset_sched_pred_rm,
-    output logic        [COST_W-1:0] fset_sched_pred_cycles,
+    output logic        [LIST_LOGS-1:0][COST_W-1:0] fset_sched_pred_cycles,
     output logic        [       1:0] fset_sched_pred_entry,
     output logic                     fset_sched_pred_pinned,
     input  logic                     sched_fset_unpin_valid,
@@ -24,7 +24,7 @@ module tk_fset
     input  logic        [       1:0] sched_fset_load_entry,
     input  logic                     sched_fset_load_pinned,
     output logic        [       1:0] fset_core_wr_valid,
-    output logic        [       4:0] fset_core_wr_addr,
+    output logic        [SET_ADDR_W-1:0] fset_core_wr_addr,
     output logic        [      63:0] fset_core_wr_data,
     output logic                     fset_sched_load_done
 );
@@ -33,7 +33,7 @@ module tk_fset
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned PIN_W = 8;
   localparam int unsigned WORD_W = 64;
-  localparam int unsigned WORD_INDEX_W = 5;
+  localparam int unsigned WORD_INDEX_W = SET_ADDR_W;
   localparam int unsigned RAM_DEPTH = ENTRIES << WORD_INDEX_W;
   localparam int unsigned CORES = 2;
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD = WORD_INDEX_W'(SET_WORDS - 1);
@@ -59,7 +59,7 @@ module tk_fset
   tk_set_key_t [             ENTRIES-1:0]              entry_key_q;
   logic        [             ENTRIES-1:0][        3:0] entry_code_log_q;
   tk_rm_e      [             ENTRIES-1:0]              entry_rm_q;
-  logic        [             ENTRIES-1:0][ COST_W-1:0] entry_cycles_q;
+  logic        [             ENTRIES-1:0][LIST_LOGS-1:0][COST_W-1:0] entry_cycles_q;
   logic        [             ENTRIES-1:0][  PIN_W-1:0] pin_count_q;
   logic        [             ENTRIES-1:0][ENTRY_W-1:0] age_q;
 
@@ -74,7 +74,7 @@ module tk_fset
   logic                                                answer_valid_q;
   logic        [                     3:0]              answer_code_log_q;
   tk_rm_e                                              answer_rm_q;
-  logic        [              COST_W-1:0]              answer_cycles_q;
+  logic        [           LIST_LOGS-1:0][COST_W-1:0]  answer_cycles_q;
   logic        [             ENTRY_W-1:0]              answer_entry_q;
   logic                                                answer_pinned_q;
 
@@ -125,7 +125,7 @@ module tk_fset
   logic                                                engine_header_valid;
   logic        [                     3:0]              engine_code_log;
   tk_rm_e                                              engine_rm;
-  logic        [              COST_W-1:0]              engine_cycles;
+  logic        [           LIST_LOGS-1:0][COST_W-1:0]  engine_cycles;
   logic                                                engine_image_valid;
   logic        [        WORD_INDEX_W-1:0]              engine_word_index;
   logic        [              WORD_W-1:0]              engine_word;

@@ -5,7 +5,7 @@ module tk_fset_walk
   import tk_tables_pkg::*;
 #(
     parameter int unsigned WORD_W       = 64,
-    parameter int unsigned WORD_INDEX_W = 5,
+    parameter int unsigned WORD_INDEX_W = SET_ADDR_W,
     parameter int unsigned LOG_W        = 4
 ) (
     input  logic                           clk,
@@ -17,7 +17,7 @@ module tk_fset_walk
     output logic                           header_valid,
     output logic        [       LOG_W-1:0] header_code_log,
     output tk_rm_e                         header_rm,
-    output logic        [      COST_W-1:0] header_cycles,
+    output logic        [   LIST_LOGS-1:0][COST_W-1:0] header_cycles,
     output logic                           image_valid,
     input  logic        [WORD_INDEX_W-1:0] word_index,
     output logic        [      WORD_W-1:0] word
@@ -35,15 +35,14 @@ module tk_fset_walk
   localparam int unsigned SHIFT_W = $clog2(LOW_W + 1);
   localparam int unsigned CUT_W = N_W;
   localparam int unsigned WIDE_W = 16;
-  localparam int unsigned MAP_WORDS = CODE_MAX / WORD_W;
-  localparam int unsigned MARK_WORDS = SET_WORDS - 1 - MAP_WORDS;
-  localparam int unsigned FIRST_MARK_WORD = 1 + MAP_WORDS;
+  localparam int unsigned MAP_WORDS = SET_MAP_WORDS;
+  localparam int unsigned MARK_WORDS = SET_WORD_CRC - SET_WORD_MARKS;
+  localparam int unsigned CLASS_WORDS = SET_WORDS - SET_WORD_CLASS;
   localparam int unsigned CRC_BITS = CRC_W;
-  localparam int unsigned LEAF_EXTRA = COST_LEAF_INFO - COST_LEAF_FROZEN;
+  localparam int unsigned LIST_LOG_MAX = LIST_LOGS - 1;
 
   // Walk tables
   typedef logic [TK_SUBBLOCK_PATTERN_N-1:0][BLOCK_W-1:0] inverse_t;
-  typedef logic [(1 << LOG_W)-1:0][COST_W-1:0] cost_table_t;
 
   function automatic inverse_t invert_subblock();
     inverse_t inverse;
@@ -52,20 +51,6 @@ module tk_fset_walk
       inverse[TK_SUBBLOCK_PATTERN[block]] = BLOCK_W'(block);
     end
     return inverse;
-  endfunction
-
-  function automatic cost_table_t decode_costs();
-    cost_table_t costs;
-    costs = '0;
-    for (int unsigned stages = CODE_LOG_MIN; stages <= CODE_LOG_MAX; stages++) begin
-      int unsigned total;
-      total = COST_OVERHEAD + COST_COMBINE * ((1 << stages) - 2) + COST_LEAF_FROZEN * (1 << stages);
-      for (int unsigned stage = 1; stage <= stages; stage++) begin
-        total = total + 2 * (1 << (stages - stage)) * cost_fg(stage);
-      end
-      costs[stages] = COST_W'(total);
-    end
-    return costs;
   endfunction
 
   function automatic logic [LOG_W-1:0] bit_length(input logic [E_W-1:0] value);
@@ -80,12 +65,12 @@ module tk_fset_walk
   endfunction
 
   localparam inverse_t SUBBLOCK_INVERSE = invert_subblock();
-  localparam cost_table_t DECODE_COSTS = decode_costs();
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_SETUP,
     WALK_RUN,
+    WALK_NODES,
     WALK_DONE
   } walk_state_e;
 
@@ -105,7 +90,6 @@ module tk_fset_walk
   logic           [     CUT_W-1:0]              low_cut_q;
   logic           [     CUT_W-1:0]              high_cut_q;
   logic           [     CUT_W-1:0]              prefreeze_q;
-  logic           [    COST_W-1:0]              cycles_q;
 
   // Row issue
   logic                                         issue_q;
@@ -136,6 +120,15 @@ module tk_fset_walk
 
   logic                                         marks_done;
   logic           [MARK_WORDS-1:0][ WORD_W-1:0] marks;
+  logic           [     K_MAX-1:0]              crc_order;
+
+  // Node pass
+  logic                                         nodes_start;
+  logic                                         nodes_done;
+  logic           [  CODE_MAX-1:0]              crc_map;
+  logic           [  CODE_MAX-1:0]              rate0_map;
+  logic           [  CODE_MAX-1:0][        1:0] class_map;
+  logic           [ LIST_LOGS-1:0][ COST_W-1:0] cycles;
 
   logic           [     LOG_W-1:0]              n1_s1;
   logic           [     LOG_W-1:0]              n2_s1;
@@ -231,7 +224,12 @@ module tk_fset_walk
           end
         end
         WALK_RUN: begin
-          if (walk_end && marks_done) begin
+          if (nodes_start) begin
+            state_q <= WALK_NODES;
+          end
+        end
+        WALK_NODES: begin
+          if (nodes_done) begin
             state_q <= WALK_DONE;
           end
         end
@@ -258,7 +256,6 @@ module tk_fset_walk
       low_cut_q <= '0;
       high_cut_q <= '0;
       prefreeze_q <= '0;
-      cycles_q <= '0;
     end else if (start) begin
       key_q <= key;
     end else if (state_q == WALK_SETUP) begin
@@ -279,7 +276,6 @@ module tk_fset_walk
           low_cut_q <= low_cut_s2;
           high_cut_q <= high_cut_s2;
           prefreeze_q <= prefreeze_s2;
-          cycles_q <= DECODE_COSTS[code_log_q] + COST_W'(key_q.k) * COST_W'(LEAF_EXTRA);
         end
       endcase
     end
@@ -471,13 +467,33 @@ module tk_fset_walk
       .bcast(key_q.bcast),
       .k(key_q.k),
       .done(marks_done),
-      .marks(marks)
+      .marks(marks),
+      .crc_order(crc_order)
+  );
+
+  // Classify the nodes once the frozen map and the CRC order are final
+  assign nodes_start = state_q == WALK_RUN && walk_end && marks_done;
+
+  tk_fset_nodes u_nodes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(nodes_start),
+      .stop(stop || start),
+      .code_log(code_log_q),
+      .frozen(frozen_q),
+      .crc_order(crc_order),
+      .done(nodes_done),
+      .crc_map(crc_map),
+      .rate0_map(rate0_map),
+      .class_map(class_map),
+      .cycles(cycles)
   );
 
   // Assemble the header
   always_comb begin
     header = '0;
-    header.predicted = cycles_q;
+    header.predicted = cycles[LIST_LOG_MAX];
     header.bcast = key_q.bcast;
     header.rm_mode = rm_q;
     header.code_log = code_log_q;
@@ -489,19 +505,28 @@ module tk_fset_walk
   // Select one image word
   always_comb begin
     word_s0 = '0;
-    if (word_index == '0) begin
+    if (word_index == WORD_INDEX_W'(SET_WORD_HEADER)) begin
       word_s0 = WORD_W'(header);
-    end else if (word_index < WORD_INDEX_W'(FIRST_MARK_WORD)) begin
-      for (int unsigned index = 0; index < MAP_WORDS; index++) begin
-        if (word_index == WORD_INDEX_W'(1 + index)) begin
-          word_s0 = frozen_q[index*WORD_W+:WORD_W];
-        end
+    end
+    for (int unsigned index = 0; index < MAP_WORDS; index++) begin
+      if (word_index == WORD_INDEX_W'(SET_WORD_FROZEN + index)) begin
+        word_s0 = frozen_q[index*WORD_W+:WORD_W];
       end
-    end else begin
-      for (int unsigned index = 0; index < MARK_WORDS; index++) begin
-        if (word_index == WORD_INDEX_W'(FIRST_MARK_WORD + index)) begin
-          word_s0 = marks[index];
-        end
+      if (word_index == WORD_INDEX_W'(SET_WORD_CRC + index)) begin
+        word_s0 = crc_map[index*WORD_W+:WORD_W];
+      end
+      if (word_index == WORD_INDEX_W'(SET_WORD_RATE0 + index)) begin
+        word_s0 = rate0_map[index*WORD_W+:WORD_W];
+      end
+    end
+    for (int unsigned index = 0; index < MARK_WORDS; index++) begin
+      if (word_index == WORD_INDEX_W'(SET_WORD_MARKS + index)) begin
+        word_s0 = marks[index];
+      end
+    end
+    for (int unsigned index = 0; index < CLASS_WORDS; index++) begin
+      if (word_index == WORD_INDEX_W'(SET_WORD_CLASS + index)) begin
+        word_s0 = class_map[index*SET_CLASS_PER_WORD+:SET_CLASS_PER_WORD];
       end
     end
   end
@@ -515,10 +540,10 @@ module tk_fset_walk
     end
   end
 
-  assign header_valid = state_q == WALK_RUN || state_q == WALK_DONE;
+  assign header_valid = state_q == WALK_DONE;
   assign header_code_log = code_log_q;
   assign header_rm = rm_q;
-  assign header_cycles = cycles_q;
+  assign header_cycles = cycles;
   assign image_valid = state_q == WALK_DONE;
 
 endmodule : tk_fset_walk
