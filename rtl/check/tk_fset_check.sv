@@ -21,8 +21,10 @@ module tk_fset_check
     input logic        [1:0]      sched_fset_load_entry,
     input logic                   sched_fset_load_pinned,
     input logic        [1:0]      fset_core_wr_valid,
-    input logic        [4:0]      fset_core_wr_addr,
+    input logic        [SET_ADDR_W-1:0] fset_core_wr_addr,
     input logic                   fset_sched_load_done,
+    input logic                   set_generated,
+    input logic        [3:0]      set_code_log,
     input logic        [3:0]      entry_valid,
     input logic        [3:0][7:0] pin_count
 );
@@ -32,6 +34,7 @@ module tk_fset_check
   localparam int unsigned AGE_W = 10;
   localparam logic [AGE_W-1:0] PINNED_BOUND = AGE_W'(SET_LOAD_CYCLES);
   localparam logic [AGE_W-1:0] BUILD_BOUND = AGE_W'(SET_GEN_CYCLES + SET_LOAD_CYCLES);
+  localparam logic [AGE_W-1:0] GEN_BOUND = AGE_W'(SET_GEN_CYCLES);
 
   logic             active_q;
   logic             pred_accept;
@@ -40,7 +43,9 @@ module tk_fset_check
   logic             load_running_q;
   logic [AGE_W-1:0] load_age_q;
   logic [AGE_W-1:0] load_bound_q;
-  logic [      4:0] word_count_q;
+  logic [SET_ADDR_W-1:0] word_count_q;
+  logic             gen_running_q;
+  logic [AGE_W-1:0] gen_age_q;
 
   assign pred_accept = sched_fset_pred_valid && fset_sched_pred_ready;
   assign load_accept = sched_fset_load_valid && fset_sched_load_ready;
@@ -89,6 +94,24 @@ module tk_fset_check
           word_count_q <= word_count_q + 1'b1;
         end
       end
+    end
+  end
+
+  // Time each set that a load generates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_running_q <= 1'b0;
+      gen_age_q <= '0;
+    end else if (flush) begin
+      gen_running_q <= 1'b0;
+      gen_age_q <= '0;
+    end else if (load_accept && !sched_fset_load_pinned) begin
+      gen_running_q <= 1'b1;
+      gen_age_q <= AGE_W'(1);
+    end else if (set_generated) begin
+      gen_running_q <= 1'b0;
+    end else if (gen_running_q && gen_age_q != '1) begin
+      gen_age_q <= gen_age_q + 1'b1;
     end
   end
 
@@ -162,6 +185,19 @@ module tk_fset_check
   assert property (@(posedge clk) disable iff (!active_q || flush)
     load_running_q |-> load_age_q <= load_bound_q);
 
+  // A generated set is complete within SET_GEN_CYCLES of its load, N = 512 included
+  a_gen_bound :
+  assert property (@(posedge clk) disable iff (!active_q || flush)
+    gen_running_q |-> gen_age_q <= GEN_BOUND);
+
+  a_gen_running :
+  assert property (@(posedge clk) disable iff (!active_q || flush)
+    set_generated |-> gen_running_q);
+
+  c_gen_largest :
+  cover property (@(posedge clk) disable iff (!active_q || flush)
+    set_generated && set_code_log == 4'(CODE_LOG_MAX));
+
   a_done_running :
   assert property (@(posedge clk) disable iff (!active_q || flush)
     fset_sched_load_done |-> load_running_q);
@@ -177,7 +213,7 @@ module tk_fset_check
   a_done_last_word :
   assert property (@(posedge clk) disable iff (!active_q || flush)
     fset_sched_load_done
-    |-> |fset_core_wr_valid && fset_core_wr_addr == 5'(SET_WORDS - 1));
+    |-> |fset_core_wr_valid && fset_core_wr_addr == SET_ADDR_W'(SET_WORDS - 1));
 
 endmodule : tk_fset_check
 
@@ -202,6 +238,8 @@ bind tk_fset tk_fset_check u_fset_check (
     .fset_core_wr_valid(fset_core_wr_valid),
     .fset_core_wr_addr(fset_core_wr_addr),
     .fset_sched_load_done(fset_sched_load_done),
+    .set_generated(load_state_q == LOAD_BUILD && engine_image_valid),
+    .set_code_log(engine_code_log),
     .entry_valid(entry_valid_q),
     .pin_count(pin_count_q)
 );
