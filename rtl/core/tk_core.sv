@@ -13,7 +13,7 @@ module tk_core
     input  logic            [      4:0]            rrec_core_wr_row,
     input  logic            [LANES-1:0][LLR_W-1:0] rrec_core_wr_data,
     input  logic                                   fset_core_wr_valid,
-    input  logic            [      4:0]            fset_core_wr_addr,
+    input  logic            [SET_ADDR_W-1:0]       fset_core_wr_addr,
     input  logic            [     63:0]            fset_core_wr_data,
     output logic                                   core_out_done_valid,
     output tk_core_result_t                        core_out_result,
@@ -32,9 +32,17 @@ module tk_core
 
   logic [LIST_MAX-1:0][LLR_W-1:0] llrpe_sort_alpha;
   logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] llrpe_core_node_hard;
+  logic [LIST_MAX-1:0][PM_W-1:0] llrpe_sort_node_pen0;
+  logic [LIST_MAX-1:0][PM_W-1:0] llrpe_sort_node_pen1;
+  logic [LIST_MAX-1:0][FAST_REL_W-1:0] llrpe_sort_rel_mag;
+  logic [LIST_MAX-1:0][FAST_REL_W-1:0] llrpe_sort_rel0_mag;
+  logic [LIST_MAX-1:0][FAST_POS_W-1:0] llrpe_sort_rel_pos;
+  logic [LIST_MAX-1:0][FAST_POS_W-1:0] llrpe_sort_rel0_pos;
 
   tk_select_t sort_core_select;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x;
   logic [LIST_MAX-1:0] sort_crc_live;
   logic [LIST_MAX-1:0][PM_W-1:0] sort_crc_metric;
   logic [NORM_W-1:0] sort_crc_norm;
@@ -73,6 +81,7 @@ module tk_core
       .rst_n             (rst_n),
       .flush             (flush),
       .core_walk_start   (core_start),
+      .core_walk_list_log(sched_core_job.list_log),
       .fset_core_wr_valid(fset_core_wr_valid),
       .fset_core_wr_addr (fset_core_wr_addr),
       .fset_core_wr_data (fset_core_wr_data),
@@ -99,7 +108,14 @@ module tk_core
       .sort_core_select   (sort_core_select),
       .sort_core_parent_hot(sort_core_parent_hot),
       .psum_llrpe_beta    (psum_llrpe_beta),
-      .llrpe_sort_alpha   (llrpe_sort_alpha)
+      .llrpe_sort_alpha   (llrpe_sort_alpha),
+      .llrpe_core_node_hard(llrpe_core_node_hard),
+      .llrpe_sort_node_pen0(llrpe_sort_node_pen0),
+      .llrpe_sort_node_pen1(llrpe_sort_node_pen1),
+      .llrpe_sort_rel_mag (llrpe_sort_rel_mag),
+      .llrpe_sort_rel0_mag(llrpe_sort_rel0_mag),
+      .llrpe_sort_rel_pos (llrpe_sort_rel_pos),
+      .llrpe_sort_rel0_pos(llrpe_sort_rel0_pos)
   );
 
   tk_psum u_psum (
@@ -112,6 +128,7 @@ module tk_core
       .crc_psum_halt   (crc_core_halt),
       .sort_core_select(sort_core_select),
       .sort_core_parent_hot(sort_core_parent_hot),
+      .sort_core_node_x(sort_core_node_x),
       .psum_llrpe_beta (psum_llrpe_beta)
   );
 
@@ -124,9 +141,16 @@ module tk_core
       .walk_sort_op_s1   (walk_core_op_s1),
       .crc_sort_halt     (crc_core_halt),
       .llrpe_sort_alpha  (llrpe_sort_alpha),
+      .llrpe_sort_node_pen0(llrpe_sort_node_pen0),
+      .llrpe_sort_node_pen1(llrpe_sort_node_pen1),
+      .llrpe_sort_rel_mag(llrpe_sort_rel_mag),
+      .llrpe_sort_rel0_mag(llrpe_sort_rel0_mag),
+      .llrpe_sort_rel_pos(llrpe_sort_rel_pos),
+      .llrpe_sort_rel0_pos(llrpe_sort_rel0_pos),
       .crc_sort_fail     (crc_sort_fail),
       .sort_core_select  (sort_core_select),
       .sort_core_parent_hot(sort_core_parent_hot),
+      .sort_core_node_x  (sort_core_node_x),
       .sort_crc_live     (sort_crc_live),
       .sort_crc_metric   (sort_crc_metric),
       .sort_crc_norm     (sort_crc_norm)
@@ -144,6 +168,7 @@ module tk_core
       .walk_crc_op_s1    (walk_core_op_s1),
       .walk_crc_end      (walk_core_end),
       .sort_core_select  (sort_core_select),
+      .sort_core_node_x  (sort_core_node_x),
       .sort_crc_live     (sort_crc_live),
       .sort_crc_metric   (sort_crc_metric),
       .sort_crc_norm     (sort_crc_norm),
