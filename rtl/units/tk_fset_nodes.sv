@@ -3,19 +3,19 @@
 module tk_fset_nodes
   import tk_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     flush,
-    input  logic                                     start,
-    input  logic                                     stop,
-    input  logic        [                     3:0]   code_log,
-    input  logic        [            CODE_MAX-1:0]   frozen,
-    input  logic        [               K_MAX-1:0]   crc_order,
-    output logic                                     done,
-    output logic        [            CODE_MAX-1:0]   crc_map,
-    output logic        [            CODE_MAX-1:0]   rate0_map,
-    output logic        [            CODE_MAX-1:0][1:0] class_map,
-    output logic        [LIST_LOGS-1:0][COST_W-1:0]  cycles
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             flush,
+    input  logic                             start,
+    input  logic                             stop,
+    input  logic [          3:0]             code_log,
+    input  logic [ CODE_MAX-1:0]             frozen,
+    input  logic [    K_MAX-1:0]             crc_order,
+    output logic                             done,
+    output logic [ CODE_MAX-1:0]             crc_map,
+    output logic [ CODE_MAX-1:0]             rate0_map,
+    output logic [ CODE_MAX-1:0][       1:0] class_map,
+    output logic [LIST_LOGS-1:0][COST_W-1:0] cycles
 );
 
   localparam int unsigned SLICE = FAST_SIZE_MAX;
@@ -52,8 +52,7 @@ module tk_fset_nodes
   endfunction
 
   // Length of a fast-node operation at a stage of at most 5
-  function automatic logic [NODE_COST_W-1:0] fast_cost(input node_e kind,
-                                                       input int unsigned stage,
+  function automatic logic [NODE_COST_W-1:0] fast_cost(input node_e kind, input int unsigned stage,
                                                        input int unsigned list_log);
     int unsigned list_size;
     int unsigned size;
@@ -72,63 +71,69 @@ module tk_fset_nodes
   endfunction
 
   // Issue
-  logic                                             issue_q;
-  logic [SLICE_W-1:0]                               slice_q;
-  logic [SLICE_W-1:0]                               last_slice_q;
-  logic [3:0]                                       code_log_q;
+  logic                                                      issue_q;
+  logic  [    SLICE_W-1:0]                                   slice_q;
+  logic  [    SLICE_W-1:0]                                   last_slice_q;
+  logic  [            3:0]                                   code_log_q;
 
   // Prefix count, stage b
-  logic                                             valid_b;
-  logic [SLICE_W-1:0]                               slice_b;
-  logic [SLICE-1:0]                                 info_b;
+  logic                                                      valid_b;
+  logic  [    SLICE_W-1:0]                                   slice_b;
+  logic  [      SLICE-1:0]                                   info_b;
 
   // CRC expansion, stage c
-  logic                                             valid_c;
-  logic [SLICE_W-1:0]                               slice_c;
-  logic [SLICE-1:0]                                 info_c;
-  logic [SLICE-1:0][PREFIX_W-1:0]                   prefix_c;
-  logic [COUNT_W-1:0]                               count_c;
-  logic [SHIFT_W-1:0]                               crc_shift_q;
-  logic [SLICE-1:0]                                 crc_window;
+  logic                                                      valid_c;
+  logic  [    SLICE_W-1:0]                                   slice_c;
+  logic  [      SLICE-1:0]                                   info_c;
+  logic  [      SLICE-1:0][   PREFIX_W-1:0]                  prefix_c;
+  logic  [    COUNT_W-1:0]                                   count_c;
+  logic  [    SHIFT_W-1:0]                                   crc_shift_q;
+  logic  [      SLICE-1:0]                                   crc_window;
 
   // Classification, stage d
-  logic                                             valid_d;
-  logic [SLICE_W-1:0]                               slice_d;
-  logic [SLICE-1:0]                                 info_d;
-  logic [SLICE-1:0]                                 crc_d;
+  logic                                                      valid_d;
+  logic  [    SLICE_W-1:0]                                   slice_d;
+  logic  [      SLICE-1:0]                                   info_d;
+  logic  [      SLICE-1:0]                                   crc_d;
 
   // Lower costs, stage e
-  logic                                             valid_e;
-  logic [SLICE_W-1:0]                               slice_e;
-  logic [SLICE-1:0]                                 info_e;
-  node_e [NODES-1:0]                                kind_e;
+  logic                                                      valid_e;
+  logic  [    SLICE_W-1:0]                                   slice_e;
+  logic  [      SLICE-1:0]                                   info_e;
+  node_e [      NODES-1:0]                                   kind_e;
 
   // Upper costs of the slice, stage f
-  logic                                             valid_f;
-  logic [SLICE_W-1:0]                               slice_f;
-  node_e [NODES-1:0]                                kind_f;
-  logic [MID_NODES-1:0][LIST_LOGS-1:0][NODE_COST_W-1:0] cost_f;
+  logic                                                      valid_f;
+  logic  [    SLICE_W-1:0]                                   slice_f;
+  node_e [      NODES-1:0]                                   kind_f;
+  logic  [  MID_NODES-1:0][  LIST_LOGS-1:0][NODE_COST_W-1:0] cost_f;
 
   // Stages above a slice
-  logic                                             upper_q;
-  logic [3:0]                                       level_q;
-  logic                                             total_q;
-  logic                                             done_q;
-  logic [SLICES-1:0]                                slice_frozen_q;
-  logic [SLICES-1:0][LIST_LOGS-1:0][COST_W-1:0]     slice_cost_q;
+  logic                                                      upper_q;
+  logic  [            3:0]                                   level_q;
+  logic  [            3:0]                                   level_next;
+  logic  [     COST_W-1:0]                                   level_split_cost_d;
+  logic  [     COST_W-1:0]                                   level_rate0_cost_d;
+  logic  [     COST_W-1:0]                                   level_split_cost_q;
+  logic  [     COST_W-1:0]                                   level_rate0_cost_q;
+  logic                                                      level_below_root_q;
+  logic                                                      total_q;
+  logic                                                      done_q;
+  logic  [     SLICES-1:0]                                   slice_frozen_q;
+  logic  [     SLICES-1:0][  LIST_LOGS-1:0][     COST_W-1:0] slice_cost_q;
 
-  logic [SLICE-1:0]                                 info_s0;
-  logic [SLICE-1:0][PREFIX_W-1:0]                   prefix_s1;
-  logic [COUNT_W-1:0]                               count_s1;
-  logic [SLICE-1:0]                                 crc_s2;
-  node_e [NODES-1:0]                                kind_s3;
-  logic [NODES-1:0]                                 rate0_s3;
-  logic [NODES-1:0][1:0]                            class_s3;
-  logic [MID_NODES-1:0][LIST_LOGS-1:0][NODE_COST_W-1:0] cost_s4;
-  logic [LIST_LOGS-1:0][NODE_COST_W-1:0]            cost_s5;
-  logic [HALF_SLICES-1:0]                           upper_frozen_s6;
-  logic [HALF_SLICES-1:0][LIST_LOGS-1:0][COST_W-1:0] upper_cost_s6;
-  logic                                             last_issue;
+  logic  [      SLICE-1:0]                                   info_s0;
+  logic  [      SLICE-1:0][   PREFIX_W-1:0]                  prefix_s1;
+  logic  [    COUNT_W-1:0]                                   count_s1;
+  logic  [      SLICE-1:0]                                   crc_s2;
+  node_e [      NODES-1:0]                                   kind_s3;
+  logic  [      NODES-1:0]                                   rate0_s3;
+  logic  [      NODES-1:0][            1:0]                  class_s3;
+  logic  [  MID_NODES-1:0][  LIST_LOGS-1:0][NODE_COST_W-1:0] cost_s4;
+  logic  [  LIST_LOGS-1:0][NODE_COST_W-1:0]                  cost_s5;
+  logic  [HALF_SLICES-1:0]                                   upper_frozen_s6;
+  logic  [HALF_SLICES-1:0][  LIST_LOGS-1:0][     COST_W-1:0] upper_cost_s6;
+  logic                                                      last_issue;
 
   // Issue one slice of 32 leaves per cycle
   assign last_issue = issue_q && slice_q == last_slice_q;
@@ -189,14 +194,14 @@ module tk_fset_nodes
 
   // Classify every node of the slice from its leaves up
   always_comb begin
-    logic [2*SLICE-2:0] all_frozen;
-    logic [2*SLICE-2:0] all_info;
-    logic [2*SLICE-2:0] last_only;
-    logic [2*SLICE-2:0] first_frozen;
-    logic [2*SLICE-2:0] has_crc;
-    logic [2*SLICE-2:0] has_payload;
-    int unsigned        stage_base;
-    int unsigned        child_base;
+    logic        [2*SLICE-2:0] all_frozen;
+    logic        [2*SLICE-2:0] all_info;
+    logic        [2*SLICE-2:0] last_only;
+    logic        [2*SLICE-2:0] first_frozen;
+    logic        [2*SLICE-2:0] has_crc;
+    logic        [2*SLICE-2:0] has_payload;
+    int unsigned               stage_base;
+    int unsigned               child_base;
 
     // Leaves sit above the 31 nodes
     for (int unsigned leaf = 0; leaf < SLICE; leaf++) begin
@@ -209,7 +214,7 @@ module tk_fset_nodes
     end
 
     for (int unsigned node = 0; node < NODES; node++) begin
-      kind_s3[node] = NODE_SPLIT;
+      kind_s3[node]  = NODE_SPLIT;
       rate0_s3[node] = 1'b0;
       class_s3[node] = FAST_NONE;
     end
@@ -218,9 +223,9 @@ module tk_fset_nodes
       stage_base = node_index(stage, 0);
       child_base = node_index(stage - 1, 0);
       for (int unsigned node = 0; node < (SLICE >> stage); node++) begin
-        logic       left_frozen;
-        logic       mixed;
-        logic       fast;
+        logic        left_frozen;
+        logic        mixed;
+        logic        fast;
         int unsigned here;
         int unsigned left;
         here = stage_base + node;
@@ -237,16 +242,16 @@ module tk_fset_nodes
 
         // Take the first class that applies
         if (fast && all_frozen[here]) begin
-          kind_s3[here] = NODE_RATE0;
+          kind_s3[here]  = NODE_RATE0;
           rate0_s3[here] = 1'b1;
         end else if (fast && !mixed && last_only[here]) begin
-          kind_s3[here] = NODE_REP;
+          kind_s3[here]  = NODE_REP;
           class_s3[here] = FAST_REP;
         end else if (fast && !mixed && all_info[here]) begin
-          kind_s3[here] = has_crc[here] ? NODE_RATE1_CRC : NODE_RATE1;
+          kind_s3[here]  = has_crc[here] ? NODE_RATE1_CRC : NODE_RATE1;
           class_s3[here] = FAST_RATE1;
         end else if (fast && stage >= 2 && first_frozen[here] && !has_crc[here]) begin
-          kind_s3[here] = NODE_SPC;
+          kind_s3[here]  = NODE_SPC;
           class_s3[here] = FAST_SPC;
         end
       end
@@ -275,8 +280,8 @@ module tk_fset_nodes
         left = node_index(stage - 1, 2 * node);
         for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
           if (kind_e[here] == NODE_SPLIT) begin
-            cost[here][list_log] = NODE_COST_W'(2 * cost_fg(stage) + COST_COMBINE)
-                                   + cost[left][list_log] + cost[left+1][list_log];
+            cost[here][list_log] = NODE_COST_W'(2 * cost_fg(stage) + COST_COMBINE) +
+                cost[left][list_log] + cost[left+1][list_log];
           end else begin
             cost[here][list_log] = fast_cost(kind_e[here], stage, list_log);
           end
@@ -304,9 +309,9 @@ module tk_fset_nodes
         left = node_index(stage - 1, 2 * node);
         for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
           if (kind_f[here] == NODE_SPLIT) begin
-            cost[here][list_log] = NODE_COST_W'(2 * cost_fg(stage))
-                                   + NODE_COST_W'((stage == SLICE_LOG && root) ? 0 : COST_COMBINE)
-                                   + cost[left][list_log] + cost[left+1][list_log];
+            cost[here][list_log] = NODE_COST_W'(2 * cost_fg(stage)) +
+                NODE_COST_W'((stage == SLICE_LOG && root) ? 0 : COST_COMBINE) +
+                cost[left][list_log] + cost[left+1][list_log];
           end else begin
             cost[here][list_log] = fast_cost(kind_f[here], stage, list_log);
           end
@@ -362,28 +367,28 @@ module tk_fset_nodes
     end else begin
       if (issue_q) begin
         slice_b <= slice_q;
-        info_b <= info_s0;
+        info_b  <= info_s0;
       end
       if (valid_b) begin
-        slice_c <= slice_b;
-        info_c <= info_b;
+        slice_c  <= slice_b;
+        info_c   <= info_b;
         prefix_c <= prefix_s1;
-        count_c <= count_s1;
+        count_c  <= count_s1;
       end
       if (valid_c) begin
         slice_d <= slice_c;
-        info_d <= info_c;
-        crc_d <= crc_s2;
+        info_d  <= info_c;
+        crc_d   <= crc_s2;
       end
       if (valid_d) begin
         slice_e <= slice_d;
-        info_e <= info_d;
-        kind_e <= kind_s3;
+        info_e  <= info_d;
+        kind_e  <= kind_s3;
       end
       if (valid_e) begin
         slice_f <= slice_e;
-        kind_f <= kind_e;
-        cost_f <= cost_s4;
+        kind_f  <= kind_e;
+        cost_f  <= cost_s4;
       end
     end
   end
@@ -403,11 +408,11 @@ module tk_fset_nodes
   // The maps are cleared at the start, so that nodes beyond N read as 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_map <= '0;
+      crc_map   <= '0;
       rate0_map <= '0;
       class_map <= '0;
     end else if (start) begin
-      crc_map <= '0;
+      crc_map   <= '0;
       rate0_map <= '0;
       class_map <= '0;
     end else begin
@@ -443,32 +448,52 @@ module tk_fset_nodes
   always_comb begin
     for (int unsigned node = 0; node < HALF_SLICES; node++) begin
       int unsigned left;
-      logic        whole;
+      int unsigned right;
       left = (SLICES > 1) ? 2 * node : 0;
-      upper_frozen_s6[node] = slice_frozen_q[left] && slice_frozen_q[(SLICES>1)?left+1:left];
-      whole = upper_frozen_s6[node] && level_q < code_log_q;
+      right = (SLICES > 1) ? left + 1 : left;
+      upper_frozen_s6[node] = slice_frozen_q[left] && slice_frozen_q[right];
       for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
-        upper_cost_s6[node][list_log] = slice_cost_q[left][list_log]
-                                        + slice_cost_q[(SLICES>1)?left+1:left][list_log];
-        for (int unsigned stage = SLICE_LOG + 1; stage <= CODE_LOG_MAX; stage++) begin
-          if (level_q == 4'(stage)) begin
-            if (whole) begin
-              upper_cost_s6[node][list_log] = COST_W'((1 << (stage - SLICE_LOG)) + 1);
-            end else begin
-              upper_cost_s6[node][list_log] = upper_cost_s6[node][list_log]
-                  + COST_W'(2 * cost_fg(stage) + ((4'(stage) < code_log_q) ? COST_COMBINE : 0));
-            end
-          end
+        if (upper_frozen_s6[node] && level_below_root_q) begin
+          upper_cost_s6[node][list_log] = level_rate0_cost_q;
+        end else begin
+          upper_cost_s6[node][list_log] = slice_cost_q[left][list_log]
+                                          + slice_cost_q[right][list_log] + level_split_cost_q;
         end
       end
     end
   end
 
-  // Collect slice results and reduce them to the root
+  // Look up the costs of the next stage a cycle ahead
+  always_comb begin
+    level_next = (upper_q) ? level_q + 4'd1 : 4'(SLICE_LOG + 1);
+    level_split_cost_d = '0;
+    level_rate0_cost_d = '0;
+    for (int unsigned stage = SLICE_LOG + 1; stage <= CODE_LOG_MAX; stage++) begin
+      if (level_next == 4'(stage)) begin
+        level_rate0_cost_d = COST_W'((1 << (stage - SLICE_LOG)) + 1);
+        level_split_cost_d = COST_W'(2 * cost_fg(stage));
+        if (4'(stage) < code_log_q) begin
+          level_split_cost_d = level_split_cost_d + COST_W'(COST_COMBINE);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice_frozen_q <= '0;
-      slice_cost_q <= '0;
+      level_split_cost_q <= '0;
+      level_rate0_cost_q <= '0;
+      level_below_root_q <= 1'b0;
+    end else begin
+      level_split_cost_q <= level_split_cost_d;
+      level_rate0_cost_q <= level_rate0_cost_d;
+      level_below_root_q <= level_next < code_log_q;
+    end
+  end
+
+  // Reduce the slice results to the root
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       upper_q <= 1'b0;
       level_q <= 4'(SLICE_LOG);
       total_q <= 1'b0;
@@ -478,20 +503,12 @@ module tk_fset_nodes
       total_q <= 1'b0;
     end else begin
       total_q <= 1'b0;
-      if (valid_f) begin
-        slice_frozen_q[slice_f] <= kind_f[0] == NODE_RATE0;
-        for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
-          slice_cost_q[slice_f][list_log] <= COST_W'(cost_s5[list_log]);
-        end
-        if (slice_f == last_slice_q) begin
-          upper_q <= code_log_q > 4'(SLICE_LOG);
-          total_q <= code_log_q == 4'(SLICE_LOG);
-          level_q <= 4'(SLICE_LOG + 1);
-        end
+      if (valid_f && slice_f == last_slice_q) begin
+        upper_q <= code_log_q > 4'(SLICE_LOG);
+        total_q <= code_log_q == 4'(SLICE_LOG);
+        level_q <= 4'(SLICE_LOG + 1);
       end
       if (upper_q) begin
-        slice_frozen_q[HALF_SLICES-1:0] <= upper_frozen_s6;
-        slice_cost_q[HALF_SLICES-1:0] <= upper_cost_s6;
         level_q <= level_q + 4'd1;
         if (level_q == code_log_q) begin
           upper_q <= 1'b0;
@@ -501,18 +518,43 @@ module tk_fset_nodes
     end
   end
 
+  // Collect slice results, then combine them in place
+  // These data registers ignore flush and stop, so that the flush input
+  // does not reach their enables. A stopped pass leaves nothing that a new
+  // pass reads before it writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_frozen_q <= '0;
+      slice_cost_q   <= '0;
+    end else if (valid_f) begin
+      slice_frozen_q[slice_f] <= kind_f[0] == NODE_RATE0;
+      for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
+        slice_cost_q[slice_f][list_log] <= COST_W'(cost_s5[list_log]);
+      end
+    end else if (upper_q) begin
+      slice_frozen_q[HALF_SLICES-1:0] <= upper_frozen_s6;
+      slice_cost_q[HALF_SLICES-1:0]   <= upper_cost_s6;
+    end
+  end
+
   // Add the fixed overhead to the root
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycles <= '0;
       done_q <= 1'b0;
     end else if (flush || stop || start) begin
       done_q <= 1'b0;
     end else if (total_q) begin
+      done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles <= '0;
+    end else if (total_q) begin
       for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
         cycles[list_log] <= slice_cost_q[0][list_log] + COST_W'(COST_OVERHEAD);
       end
-      done_q <= 1'b1;
     end
   end
 
