@@ -3,30 +3,30 @@
 module tk_fset_check
   import tk_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   flush,
-    input logic                   sched_fset_pred_valid,
-    input logic                   fset_sched_pred_ready,
-    input tk_set_key_t            sched_fset_pred_key,
-    input logic                   fset_sched_pred_valid,
-    input logic                   fset_sched_pred_pinned,
-    input logic        [1:0]      fset_sched_pred_entry,
-    input logic                   sched_fset_unpin_valid,
-    input logic        [1:0]      sched_fset_unpin_entry,
-    input logic                   sched_fset_load_valid,
-    input logic                   fset_sched_load_ready,
-    input logic                   sched_fset_load_core,
-    input tk_set_key_t            sched_fset_load_key,
-    input logic        [1:0]      sched_fset_load_entry,
-    input logic                   sched_fset_load_pinned,
-    input logic        [1:0]      fset_core_wr_valid,
-    input logic        [SET_ADDR_W-1:0] fset_core_wr_addr,
-    input logic                   fset_sched_load_done,
-    input logic                   set_generated,
-    input logic        [3:0]      set_code_log,
-    input logic        [3:0]      entry_valid,
-    input logic        [3:0][7:0] pin_count
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              flush,
+    input logic                              sched_fset_pred_valid,
+    input logic                              fset_sched_pred_ready,
+    input tk_set_key_t                       sched_fset_pred_key,
+    input logic                              fset_sched_pred_valid,
+    input logic                              fset_sched_pred_pinned,
+    input logic        [           1:0]      fset_sched_pred_entry,
+    input logic                              sched_fset_unpin_valid,
+    input logic        [           1:0]      sched_fset_unpin_entry,
+    input logic                              sched_fset_load_valid,
+    input logic                              fset_sched_load_ready,
+    input logic                              sched_fset_load_core,
+    input tk_set_key_t                       sched_fset_load_key,
+    input logic        [           1:0]      sched_fset_load_entry,
+    input logic                              sched_fset_load_pinned,
+    input logic        [           1:0]      fset_core_wr_valid,
+    input logic        [SET_ADDR_W-1:0]      fset_core_wr_addr,
+    input logic                              fset_sched_load_done,
+    input logic                              set_generated,
+    input logic        [           3:0]      set_code_log,
+    input logic        [           3:0]      entry_valid,
+    input logic        [           3:0][7:0] pin_count
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -36,16 +36,16 @@ module tk_fset_check
   localparam logic [AGE_W-1:0] BUILD_BOUND = AGE_W'(SET_GEN_CYCLES + SET_LOAD_CYCLES);
   localparam logic [AGE_W-1:0] GEN_BOUND = AGE_W'(SET_GEN_CYCLES);
 
-  logic             active_q;
-  logic             pred_accept;
-  logic             load_accept;
-  logic             pred_waiting_q;
-  logic             load_running_q;
-  logic [AGE_W-1:0] load_age_q;
-  logic [AGE_W-1:0] load_bound_q;
+  logic                  active_q;
+  logic                  pred_accept;
+  logic                  load_accept;
+  logic                  pred_waiting_q;
+  logic                  load_running_q;
+  logic [     AGE_W-1:0] load_age_q;
+  logic [     AGE_W-1:0] load_bound_q;
   logic [SET_ADDR_W-1:0] word_count_q;
-  logic             gen_running_q;
-  logic [AGE_W-1:0] gen_age_q;
+  logic                  gen_running_q;
+  logic [     AGE_W-1:0] gen_age_q;
 
   assign pred_accept = sched_fset_pred_valid && fset_sched_pred_ready;
   assign load_accept = sched_fset_load_valid && fset_sched_load_ready;
@@ -191,8 +191,7 @@ module tk_fset_check
     gen_running_q |-> gen_age_q <= GEN_BOUND);
 
   a_gen_running :
-  assert property (@(posedge clk) disable iff (!active_q || flush)
-    set_generated |-> gen_running_q);
+  assert property (@(posedge clk) disable iff (!active_q || flush) set_generated |-> gen_running_q);
 
   c_gen_largest :
   cover property (@(posedge clk) disable iff (!active_q || flush)

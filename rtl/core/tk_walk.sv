@@ -3,20 +3,20 @@
 module tk_walk
   import tk_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  flush,
-  input  logic                  core_walk_start,
-  input  logic [1:0]            core_walk_list_log,
-  input  logic                  fset_core_wr_valid,
-  input  logic [SET_ADDR_W-1:0] fset_core_wr_addr,
-  input  logic [RECORD_W-1:0]   fset_core_wr_data,
-  output tk_op_t                walk_core_op_s0,
-  output tk_op_t                walk_core_step_s0,
-  output tk_op_t                walk_core_op_s1,
-  output logic [3:0]            walk_core_code_log,
-  output logic                  walk_core_end,
-  output logic                  walk_core_busy
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    flush,
+    input  logic                    core_walk_start,
+    input  logic   [           1:0] core_walk_list_log,
+    input  logic                    fset_core_wr_valid,
+    input  logic   [SET_ADDR_W-1:0] fset_core_wr_addr,
+    input  logic   [  RECORD_W-1:0] fset_core_wr_data,
+    output tk_op_t                  walk_core_op_s0,
+    output tk_op_t                  walk_core_step_s0,
+    output tk_op_t                  walk_core_op_s1,
+    output logic   [           3:0] walk_core_code_log,
+    output logic                    walk_core_end,
+    output logic                    walk_core_busy
 );
 
   localparam int SLOTS = 2;
@@ -27,44 +27,44 @@ module tk_walk
   localparam int STEP_COUNT_W = STEP_W + 1;
 
   // Set slots
-  logic                              fill_sel_q;
-  logic                              run_sel_q;
-  logic [3:0]                        slot_code_log_q [SLOTS];
-  logic [CODE_MAX-1:0]               slot_frozen_q   [SLOTS];
-  logic [CODE_MAX-1:0]               slot_crc_q      [SLOTS];
-  logic [CODE_MAX-1:0]               slot_rate0_q    [SLOTS];
-  logic [CODE_MAX-1:0][1:0]          slot_class_q    [SLOTS];
+  logic                                       fill_sel_q;
+  logic                                       run_sel_q;
+  logic           [             3:0]          slot_code_log_q[SLOTS];
+  logic           [    CODE_MAX-1:0]          slot_frozen_q  [SLOTS];
+  logic           [    CODE_MAX-1:0]          slot_crc_q     [SLOTS];
+  logic           [    CODE_MAX-1:0]          slot_rate0_q   [SLOTS];
+  logic           [    CODE_MAX-1:0][    1:0] slot_class_q   [SLOTS];
 
   // Node column at the next first leaf, one entry per stage
-  logic                              column_sel;
-  logic [LEAF_W-1:0]                 column_leaf;
-  logic [STAGES-1:0]                 column_whole;
-  tk_op_e [STAGES-1:0]               column_kind;
-  logic [STAGES-1:0]                 column_crc;
-  logic [STAGES-1:0]                 column_whole_q;
-  tk_op_e [STAGES-1:0]               column_kind_q;
-  logic [STAGES-1:0]                 column_crc_q;
+  logic                                       column_sel;
+  logic           [      LEAF_W-1:0]          column_leaf;
+  logic           [      STAGES-1:0]          column_whole;
+  tk_op_e         [      STAGES-1:0]          column_kind;
+  logic           [      STAGES-1:0]          column_crc;
+  logic           [      STAGES-1:0]          column_whole_q;
+  tk_op_e         [      STAGES-1:0]          column_kind_q;
+  logic           [      STAGES-1:0]          column_crc_q;
 
   // Walk state
-  tk_op_t                            op_q;
-  tk_op_t                            op_d;
-  tk_op_t                            op_step;
-  logic                              step_done;
-  logic [3:0]                        code_log_q;
-  logic [1:0]                        list_log_q;
-  logic [STEP_W-1:0]                 step_last_q;
-  logic                              step_none_q;
-  logic [STEP_COUNT_W-1:0]           steps_d;
-  logic [LEAF_W-1:0]                 leaf_q;
-  logic [LEAF_W-1:0]                 leaf_next_q;
-  logic [K_W-1:0]                    info_q;
-  logic [STAGES:0][K_W-1:0]          node_info_q;
-  logic                              end_q;
-  logic                              walk_done;
-  logic                              taken_d;
-  logic [3:0]                        start_code_log;
-  tk_set_header_t                    header;
-  logic                              unused_header;
+  tk_op_t                                     op_q;
+  tk_op_t                                     op_d;
+  tk_op_t                                     op_step;
+  logic                                       step_done;
+  logic           [             3:0]          code_log_q;
+  logic           [             1:0]          list_log_q;
+  logic           [      STEP_W-1:0]          step_last_q;
+  logic                                       step_none_q;
+  logic           [STEP_COUNT_W-1:0]          steps_d;
+  logic           [      LEAF_W-1:0]          leaf_q;
+  logic           [      LEAF_W-1:0]          leaf_next_q;
+  logic           [         K_W-1:0]          info_q;
+  logic           [        STAGES:0][K_W-1:0] node_info_q;
+  logic                                       end_q;
+  logic                                       walk_done;
+  logic                                       taken_d;
+  logic           [             3:0]          start_code_log;
+  tk_set_header_t                             header;
+  logic                                       unused_header;
 
   // Offset of stage s in the Rate-0 map and the class fields
   function automatic int node_offset(input int stage);
@@ -113,10 +113,8 @@ module tk_walk
   endfunction
 
   // Step count of a Rate-1 or SPC node
-  function automatic logic [STEP_COUNT_W-1:0] node_steps(input tk_op_e kind,
-                                                         input logic [3:0] stage,
-                                                         input logic crc,
-                                                         input logic [1:0] list_log);
+  function automatic logic [STEP_COUNT_W-1:0] node_steps(
+      input tk_op_e kind, input logic [3:0] stage, input logic crc, input logic [1:0] list_log);
     logic [STEP_COUNT_W-1:0] steps;
     logic [STEP_COUNT_W-1:0] list_size;
     logic [STEP_COUNT_W-1:0] size;
@@ -143,9 +141,9 @@ module tk_walk
   endfunction
 
   // First chunk of a new operation
-  function automatic tk_op_t new_op(input tk_op_e kind, input logic [3:0] stage,
-                                    input logic right, input logic crc,
-                                    input logic [LEAF_W-1:0] leaf, input logic [K_W-1:0] info);
+  function automatic tk_op_t new_op(input tk_op_e kind, input logic [3:0] stage, input logic right,
+                                    input logic crc, input logic [LEAF_W-1:0] leaf,
+                                    input logic [K_W-1:0] info);
     tk_op_t op;
     op = '0;
     op.valid = 1'b1;
@@ -159,11 +157,11 @@ module tk_walk
     case (kind)
       OP_F, OP_G: begin
         op.phase = PH_PLAIN;
-        op.last = (fg_last_chunk(stage) == '0);
+        op.last  = (fg_last_chunk(stage) == '0);
       end
       OP_COMBINE, OP_LEAF_FROZEN: begin
         op.phase = PH_PLAIN;
-        op.last = 1'b1;
+        op.last  = 1'b1;
       end
       OP_LEAF_INFO: op.phase = PH_CAND;
       default: op.phase = PH_READ;
@@ -187,13 +185,13 @@ module tk_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_sel_q <= 1'b0;
-      run_sel_q <= 1'b0;
+      run_sel_q  <= 1'b0;
     end else if (flush) begin
       fill_sel_q <= 1'b0;
-      run_sel_q <= 1'b0;
+      run_sel_q  <= 1'b0;
     end else if (core_walk_start) begin
       fill_sel_q <= ~fill_sel_q;
-      run_sel_q <= fill_sel_q;
+      run_sel_q  <= fill_sel_q;
     end
   end
 
@@ -235,24 +233,24 @@ module tk_walk
   // Classify every node whose first leaf is the next one
   // At the start the column comes from the slot being started, because a
   // one-chunk F at the root enters its left child in the next cycle.
-  assign column_sel = core_walk_start ? fill_sel_q : run_sel_q;
+  assign column_sel  = core_walk_start ? fill_sel_q : run_sel_q;
   assign column_leaf = core_walk_start ? '0 : leaf_next_q;
 
   always_comb begin
-    logic [LEAF_W-1:0] last_leaf;
-    logic              rate0;
-    tk_fast_e          kind;
-    int                field;
+    logic     [LEAF_W-1:0] last_leaf;
+    logic                  rate0;
+    tk_fast_e              kind;
+    int                    field;
 
     column_whole = '0;
-    column_crc = '0;
+    column_crc   = '0;
     for (int s = 0; s < STAGES; s++) begin
       column_kind[s] = OP_LEAF_FROZEN;
     end
 
     column_whole[0] = 1'b1;
-    column_kind[0] = slot_frozen_q[column_sel][column_leaf] ? OP_LEAF_FROZEN : OP_LEAF_INFO;
-    column_crc[0] = slot_crc_q[column_sel][column_leaf];
+    column_kind[0]  = slot_frozen_q[column_sel][column_leaf] ? OP_LEAF_FROZEN : OP_LEAF_INFO;
+    column_crc[0]   = slot_crc_q[column_sel][column_leaf];
 
     for (int s = 1; s < STAGES; s++) begin
       last_leaf = column_leaf | LEAF_W'((1 << s) - 1);
@@ -281,14 +279,14 @@ module tk_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       column_whole_q <= '0;
-      column_crc_q <= '0;
+      column_crc_q   <= '0;
       for (int s = 0; s < STAGES; s++) begin
         column_kind_q[s] <= OP_LEAF_FROZEN;
       end
     end else begin
       column_whole_q <= column_whole;
-      column_kind_q <= column_kind;
-      column_crc_q <= column_crc;
+      column_kind_q  <= column_kind;
+      column_crc_q   <= column_crc;
     end
   end
 
@@ -312,7 +310,7 @@ module tk_walk
         OP_RATE0: begin
           if (op_q.chunk == rate0_last_read(op_q.stage)) begin
             op_step.phase = PH_COMMIT;
-            op_step.last = 1'b1;
+            op_step.last  = 1'b1;
           end
         end
         OP_LEAF_INFO, OP_REP: begin
@@ -321,7 +319,7 @@ module tk_walk
             PH_CAND: op_step.phase = PH_CMP;
             default: begin
               op_step.phase = PH_SEL;
-              op_step.last = 1'b1;
+              op_step.last  = 1'b1;
             end
           endcase
         end
@@ -329,15 +327,15 @@ module tk_walk
           case (op_q.phase)
             PH_READ: op_step.phase = PH_WAIT;
             PH_CAND: op_step.phase = PH_CMP;
-            PH_CMP: op_step.phase = PH_SEL;
+            PH_CMP:  op_step.phase = PH_SEL;
             default: begin
               if ((op_q.phase == PH_WAIT) ? step_none_q : (op_q.step == step_last_q)) begin
                 op_step.phase = PH_COMMIT;
-                op_step.step = '0;
-                op_step.last = 1'b1;
+                op_step.step  = '0;
+                op_step.last  = 1'b1;
               end else begin
                 op_step.phase = PH_CAND;
-                op_step.step = (op_q.phase == PH_WAIT) ? '0 : op_q.step + STEP_W'(1);
+                op_step.step  = (op_q.phase == PH_WAIT) ? '0 : op_q.step + STEP_W'(1);
               end
             end
           endcase
@@ -347,11 +345,18 @@ module tk_walk
       case (op_q.op)
         OP_F, OP_G: begin
           if (column_whole_q[child]) begin
-            op_step = new_op(column_kind_q[child], child, stage_bit(leaf_next_q, child),
-                             column_crc_q[child], leaf_next_q, info_q);
+            op_step = new_op(
+              column_kind_q[child],
+              child,
+              stage_bit(
+                leaf_next_q, child
+              ),
+              column_crc_q[child],
+              leaf_next_q,
+              info_q
+            );
           end else begin
-            op_step = new_op(OP_F, child, stage_bit(leaf_next_q, child), 1'b0, leaf_next_q,
-                             info_q);
+            op_step = new_op(OP_F, child, stage_bit(leaf_next_q, child), 1'b0, leaf_next_q, info_q);
           end
         end
         default: ascend = 1'b1;
@@ -361,35 +366,53 @@ module tk_walk
     // Leave a node taken whole or combined
     if (ascend) begin
       if (!stage_bit(leaf_q, op_q.stage)) begin
-        op_step = new_op(OP_G, parent, stage_bit(leaf_q, parent), 1'b0,
-                         node_leaf(leaf_q, parent), node_info_q[parent]);
+        op_step = new_op(
+          OP_G,
+          parent,
+          stage_bit(
+            leaf_q, parent
+          ),
+          1'b0,
+          node_leaf(
+            leaf_q, parent
+          ),
+          node_info_q[parent]
+        );
       end else if (parent < code_log_q) begin
-        op_step = new_op(OP_COMBINE, parent, stage_bit(leaf_q, parent), 1'b0,
-                         node_leaf(leaf_q, parent), node_info_q[parent]);
+        op_step = new_op(
+          OP_COMBINE,
+          parent,
+          stage_bit(
+            leaf_q, parent
+          ),
+          1'b0,
+          node_leaf(
+            leaf_q, parent
+          ),
+          node_info_q[parent]
+        );
       end else begin
-        op_step = '0;
+        op_step   = '0;
         step_done = 1'b1;
       end
     end
   end
 
   // Start a walk
-  assign op_d = core_walk_start
-      ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0)
-      : op_step;
+  assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0) : op_step;
   assign walk_done = step_done && !core_walk_start;
   assign taken_d = op_d.valid && op_d.first && !(op_d.op inside {OP_F, OP_G, OP_COMBINE});
 
   // Register the operation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_q <= '0;
+      op_q  <= '0;
       end_q <= 1'b0;
     end else if (flush) begin
-      op_q <= '0;
+      op_q  <= '0;
       end_q <= 1'b0;
     end else begin
-      op_q <= op_d;
+      op_q  <= op_d;
       end_q <= walk_done;
     end
   end

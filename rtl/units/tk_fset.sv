@@ -3,30 +3,30 @@
 module tk_fset
   import tk_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     flush,
-    input  logic                     sched_fset_pred_valid,
-    output logic                     fset_sched_pred_ready,
-    input  tk_set_key_t              sched_fset_pred_key,
-    output logic                     fset_sched_pred_valid,
-    output logic        [       3:0] fset_sched_pred_code_log,
-    output tk_rm_e                   fset_sched_pred_rm,
-    output logic        [LIST_LOGS-1:0][COST_W-1:0] fset_sched_pred_cycles,
-    output logic        [       1:0] fset_sched_pred_entry,
-    output logic                     fset_sched_pred_pinned,
-    input  logic                     sched_fset_unpin_valid,
-    input  logic        [       1:0] sched_fset_unpin_entry,
-    input  logic                     sched_fset_load_valid,
-    output logic                     fset_sched_load_ready,
-    input  logic                     sched_fset_load_core,
-    input  tk_set_key_t              sched_fset_load_key,
-    input  logic        [       1:0] sched_fset_load_entry,
-    input  logic                     sched_fset_load_pinned,
-    output logic        [       1:0] fset_core_wr_valid,
-    output logic        [SET_ADDR_W-1:0] fset_core_wr_addr,
-    output logic        [      63:0] fset_core_wr_data,
-    output logic                     fset_sched_load_done
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     flush,
+    input  logic                                     sched_fset_pred_valid,
+    output logic                                     fset_sched_pred_ready,
+    input  tk_set_key_t                              sched_fset_pred_key,
+    output logic                                     fset_sched_pred_valid,
+    output logic        [           3:0]             fset_sched_pred_code_log,
+    output tk_rm_e                                   fset_sched_pred_rm,
+    output logic        [ LIST_LOGS-1:0][COST_W-1:0] fset_sched_pred_cycles,
+    output logic        [           1:0]             fset_sched_pred_entry,
+    output logic                                     fset_sched_pred_pinned,
+    input  logic                                     sched_fset_unpin_valid,
+    input  logic        [           1:0]             sched_fset_unpin_entry,
+    input  logic                                     sched_fset_load_valid,
+    output logic                                     fset_sched_load_ready,
+    input  logic                                     sched_fset_load_core,
+    input  tk_set_key_t                              sched_fset_load_key,
+    input  logic        [           1:0]             sched_fset_load_entry,
+    input  logic                                     sched_fset_load_pinned,
+    output logic        [           1:0]             fset_core_wr_valid,
+    output logic        [SET_ADDR_W-1:0]             fset_core_wr_addr,
+    output logic        [          63:0]             fset_core_wr_data,
+    output logic                                     fset_sched_load_done
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -55,85 +55,85 @@ module tk_fset
   } load_state_e;
 
   // Cache entries
-  logic        [             ENTRIES-1:0]              entry_valid_q;
-  tk_set_key_t [             ENTRIES-1:0]              entry_key_q;
-  logic        [             ENTRIES-1:0][        3:0] entry_code_log_q;
-  tk_rm_e      [             ENTRIES-1:0]              entry_rm_q;
+  logic        [             ENTRIES-1:0]                            entry_valid_q;
+  tk_set_key_t [             ENTRIES-1:0]                            entry_key_q;
+  logic        [             ENTRIES-1:0][          3:0]             entry_code_log_q;
+  tk_rm_e      [             ENTRIES-1:0]                            entry_rm_q;
   logic        [             ENTRIES-1:0][LIST_LOGS-1:0][COST_W-1:0] entry_cycles_q;
-  logic        [             ENTRIES-1:0][  PIN_W-1:0] pin_count_q;
-  logic        [             ENTRIES-1:0][ENTRY_W-1:0] age_q;
+  logic        [             ENTRIES-1:0][    PIN_W-1:0]             pin_count_q;
+  logic        [             ENTRIES-1:0][  ENTRY_W-1:0]             age_q;
 
   // Prediction requests
-  pred_state_e                                         pred_state_q;
-  tk_set_key_t                                         pred_key_q;
-  logic        [             ENTRY_W-1:0]              victim_q;
-  logic                                                store_q;
-  logic        [        WORD_INDEX_W-1:0]              store_word_q;
+  pred_state_e                                                       pred_state_q;
+  tk_set_key_t                                                       pred_key_q;
+  logic        [             ENTRY_W-1:0]                            victim_q;
+  logic                                                              store_q;
+  logic        [        WORD_INDEX_W-1:0]                            store_word_q;
 
   // Prediction answer
-  logic                                                answer_valid_q;
-  logic        [                     3:0]              answer_code_log_q;
-  tk_rm_e                                              answer_rm_q;
-  logic        [           LIST_LOGS-1:0][COST_W-1:0]  answer_cycles_q;
-  logic        [             ENTRY_W-1:0]              answer_entry_q;
-  logic                                                answer_pinned_q;
+  logic                                                              answer_valid_q;
+  logic        [                     3:0]                            answer_code_log_q;
+  tk_rm_e                                                            answer_rm_q;
+  logic        [           LIST_LOGS-1:0][   COST_W-1:0]             answer_cycles_q;
+  logic        [             ENTRY_W-1:0]                            answer_entry_q;
+  logic                                                              answer_pinned_q;
 
   // Loads
-  load_state_e                                         load_state_q;
-  logic                                                load_core_q;
-  tk_set_key_t                                         load_key_q;
-  logic        [             ENTRY_W-1:0]              load_entry_q;
-  logic                                                load_pinned_q;
-  logic        [        WORD_INDEX_W-1:0]              load_word_q;
+  load_state_e                                                       load_state_q;
+  logic                                                              load_core_q;
+  tk_set_key_t                                                       load_key_q;
+  logic        [             ENTRY_W-1:0]                            load_entry_q;
+  logic                                                              load_pinned_q;
+  logic        [        WORD_INDEX_W-1:0]                            load_word_q;
 
   // Copy pipeline
-  logic                                                copy_valid_c1;
-  logic                                                copy_last_c1;
-  logic                                                copy_ram_c1;
-  logic        [        WORD_INDEX_W-1:0]              copy_index_c1;
-  logic        [               CORES-1:0]              write_valid_c2;
-  logic        [        WORD_INDEX_W-1:0]              write_index_c2;
-  logic        [              WORD_W-1:0]              write_word_c2;
-  logic                                                load_done_c2;
+  logic                                                              copy_valid_c1;
+  logic                                                              copy_last_c1;
+  logic                                                              copy_ram_c1;
+  logic        [        WORD_INDEX_W-1:0]                            copy_index_c1;
+  logic        [               CORES-1:0]                            write_valid_c2;
+  logic        [        WORD_INDEX_W-1:0]                            write_index_c2;
+  logic        [              WORD_W-1:0]                            write_word_c2;
+  logic                                                              load_done_c2;
 
-  logic                                                pred_accept;
-  logic                                                load_accept;
-  logic                                                load_start;
-  logic                                                load_engine_busy;
-  logic                                                pred_start;
-  logic                                                pred_abort;
-  logic        [             ENTRIES-1:0]              hit_vector;
-  logic                                                hit;
-  logic        [             ENTRY_W-1:0]              hit_entry;
-  logic        [             ENTRIES-1:0]              free_vector;
-  logic                                                victim_found;
-  logic        [             ENTRY_W-1:0]              victim_entry;
-  logic                                                answer_hit;
-  logic                                                answer_uncached;
-  logic                                                store_write;
-  logic        [        WORD_INDEX_W-1:0]              store_select;
-  logic                                                store_finish;
-  logic                                                touch_valid;
-  logic        [             ENTRY_W-1:0]              touch_entry;
-  logic                                                copy_valid_c0;
-  logic                                                copy_ram_c0;
-  logic        [        WORD_INDEX_W-1:0]              copy_index_c0;
+  logic                                                              pred_accept;
+  logic                                                              load_accept;
+  logic                                                              load_start;
+  logic                                                              load_engine_busy;
+  logic                                                              pred_start;
+  logic                                                              pred_abort;
+  logic        [             ENTRIES-1:0]                            hit_vector;
+  logic                                                              hit;
+  logic        [             ENTRY_W-1:0]                            hit_entry;
+  logic        [             ENTRIES-1:0]                            free_vector;
+  logic                                                              victim_found;
+  logic        [             ENTRY_W-1:0]                            victim_entry;
+  logic                                                              answer_hit;
+  logic                                                              answer_uncached;
+  logic                                                              store_write;
+  logic        [        WORD_INDEX_W-1:0]                            store_select;
+  logic                                                              store_finish;
+  logic                                                              touch_valid;
+  logic        [             ENTRY_W-1:0]                            touch_entry;
+  logic                                                              copy_valid_c0;
+  logic                                                              copy_ram_c0;
+  logic        [        WORD_INDEX_W-1:0]                            copy_index_c0;
 
-  logic                                                engine_start;
-  logic                                                engine_stop;
-  tk_set_key_t                                         engine_key;
-  logic                                                engine_header_valid;
-  logic        [                     3:0]              engine_code_log;
-  tk_rm_e                                              engine_rm;
-  logic        [           LIST_LOGS-1:0][COST_W-1:0]  engine_cycles;
-  logic                                                engine_image_valid;
-  logic        [        WORD_INDEX_W-1:0]              engine_word_index;
-  logic        [              WORD_W-1:0]              engine_word;
+  logic                                                              engine_start;
+  logic                                                              engine_stop;
+  tk_set_key_t                                                       engine_key;
+  logic                                                              engine_header_valid;
+  logic        [                     3:0]                            engine_code_log;
+  tk_rm_e                                                            engine_rm;
+  logic        [           LIST_LOGS-1:0][   COST_W-1:0]             engine_cycles;
+  logic                                                              engine_image_valid;
+  logic        [        WORD_INDEX_W-1:0]                            engine_word_index;
+  logic        [              WORD_W-1:0]                            engine_word;
 
-  logic                                                ram_read;
-  logic                                                ram_enable;
-  logic        [ENTRY_W+WORD_INDEX_W-1:0]              ram_address;
-  logic        [              WORD_W-1:0]              ram_read_data;
+  logic                                                              ram_read;
+  logic                                                              ram_enable;
+  logic        [ENTRY_W+WORD_INDEX_W-1:0]                            ram_address;
+  logic        [              WORD_W-1:0]                            ram_read_data;
 
   assign fset_sched_pred_ready = pred_state_q == PRED_IDLE;
 

@@ -16,7 +16,7 @@ module tk_fset_marks
     input  logic [       K_W-1:0]             k,
     output logic                              done,
     output logic [MARK_WORDS-1:0][WORD_W-1:0] marks,
-    output logic [         K_MAX-1:0]         crc_order
+    output logic [     K_MAX-1:0]             crc_order
 );
 
   localparam int unsigned STEP_LANES = 8;
@@ -185,7 +185,7 @@ module tk_fset_marks
         crc_m1   <= crc_s0;
       end
       if (valid_m1) begin
-        count_m2  <= count_s1;
+        count_m2 <= count_s1;
         packed_m2 <= packed_s1;
         crc_packed_m2 <= crc_packed_s1;
       end

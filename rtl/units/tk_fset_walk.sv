@@ -8,19 +8,19 @@ module tk_fset_walk
     parameter int unsigned WORD_INDEX_W = SET_ADDR_W,
     parameter int unsigned LOG_W        = 4
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           flush,
-    input  logic                           start,
-    input  logic                           stop,
-    input  tk_set_key_t                    key,
-    output logic                           header_valid,
-    output logic        [       LOG_W-1:0] header_code_log,
-    output tk_rm_e                         header_rm,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       flush,
+    input  logic                                       start,
+    input  logic                                       stop,
+    input  tk_set_key_t                                key,
+    output logic                                       header_valid,
+    output logic        [       LOG_W-1:0]             header_code_log,
+    output tk_rm_e                                     header_rm,
     output logic        [   LIST_LOGS-1:0][COST_W-1:0] header_cycles,
-    output logic                           image_valid,
-    input  logic        [WORD_INDEX_W-1:0] word_index,
-    output logic        [      WORD_W-1:0] word
+    output logic                                       image_valid,
+    input  logic        [WORD_INDEX_W-1:0]             word_index,
+    output logic        [      WORD_W-1:0]             word
 );
 
   localparam int unsigned STEP_LANES = 8;
