@@ -10,6 +10,7 @@ rtl/common/tk_ram_1r1w.sv
 rtl/common/tk_ram_sp.sv
 // core
 rtl/core/tk_walk.sv
+rtl/core/tk_llrpe_node.sv
 rtl/core/tk_llrpe.sv
 rtl/core/tk_psum.sv
 rtl/core/tk_sort.sv

@@ -17,7 +17,14 @@ module tk_llrpe
   input  tk_select_t                             sort_core_select,
   input  logic [LIST_MAX-1:0][LIST_MAX-1:0]      sort_core_parent_hot,
   input  logic [LIST_MAX-1:0][PE_PER_PATH-1:0]   psum_llrpe_beta,
-  output logic [LIST_MAX-1:0][LLR_W-1:0]         llrpe_sort_alpha
+  output logic [LIST_MAX-1:0][LLR_W-1:0]         llrpe_sort_alpha,
+  output logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] llrpe_core_node_hard,
+  output logic [LIST_MAX-1:0][PM_W-1:0]          llrpe_sort_node_pen0,
+  output logic [LIST_MAX-1:0][PM_W-1:0]          llrpe_sort_node_pen1,
+  output logic [LIST_MAX-1:0][FAST_REL_W-1:0]    llrpe_sort_rel_mag,
+  output logic [LIST_MAX-1:0][FAST_REL_W-1:0]    llrpe_sort_rel0_mag,
+  output logic [LIST_MAX-1:0][FAST_POS_W-1:0]    llrpe_sort_rel_pos,
+  output logic [LIST_MAX-1:0][FAST_POS_W-1:0]    llrpe_sort_rel0_pos
 );
 
   localparam int BUFFERS = 2;
@@ -28,6 +35,7 @@ module tk_llrpe
   localparam int STAGES = CODE_LOG_MAX;
   localparam logic signed [LLR_W:0] SUM_HIGH = (LLR_W + 1)'(LLR_MAX);
   localparam logic signed [LLR_W:0] SUM_LOW = -SUM_HIGH;
+  localparam int NODE = FAST_SIZE_MAX;
 
   typedef logic [LLR_W-1:0] llr_t;
   typedef logic [LIST_W-1:0] slot_t;
@@ -35,6 +43,19 @@ module tk_llrpe
   // Chunks of an F or G operation at a stage
   function automatic int fg_chunks(input int stage);
     return (stage <= PE_LOG + 1) ? 1 : (1 << (stage - PE_LOG - 1));
+  endfunction
+
+  // Read chunks of a fast node at a stage
+  function automatic int node_chunks(input int stage);
+    return (stage <= FAST_STAGE_MAX) ? 1 : (1 << (stage - FAST_STAGE_MAX));
+  endfunction
+
+  // First of the consecutive node part indices of a stage, one part per read chunk
+  function automatic int node_base(input int stage);
+    int base;
+    base = 0;
+    for (int t = 1; t < stage; t++) base += node_chunks(t);
+    return base;
   endfunction
 
   // First of the consecutive part indices of a stage, one part per chunk
@@ -48,6 +69,7 @@ module tk_llrpe
   localparam int PARTS = part_base(STAGES + 1);
   localparam int CHAN_BASE = part_base(CODE_LOG_MIN);
   localparam int CHAN_PARTS = PARTS - CHAN_BASE;
+  localparam int NODE_PARTS = node_base(STAGES);
 
   // Min-sum f
   function automatic llr_t pe_f(input llr_t a, input llr_t b);
@@ -80,6 +102,7 @@ module tk_llrpe
 
   // Operation decode of the next cycle
   logic  fg_d;
+  logic  node_read_d;
   logic  from_chan_d;
   logic  step_chan;
   logic  buf_next;
@@ -88,10 +111,11 @@ module tk_llrpe
   logic [STAGES-2:0] step_hot;
   logic [CHUNKS_MAX-1:0] chunk_hot_d;
   logic [PARTS-1:0] part_hot_d;
+  logic [NODE_PARTS-1:0] node_part_d;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_d;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_d;
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] stage_one_hot;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] step_copy_hot;
   logic  unused_inputs;
 
   // Registered operation decode
@@ -103,6 +127,7 @@ module tk_llrpe
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
+  logic [NODE_PARTS-1:0] node_part_q;
   logic  wr_en;
   logic  ptr_select;
 
@@ -112,18 +137,24 @@ module tk_llrpe
   llr_t  copy_a [LIST_MAX][PE];
   llr_t  copy_b [LIST_MAX][PE];
   llr_t  pe_out [LIST_MAX][PE];
+  logic [NODE-1:0][LLR_W-1:0] node_copy [LIST_MAX];
+  logic [LIST_MAX-1:0][NODE-1:0][LLR_W-1:0] node_alpha;
 
   // Decode the next operation
   assign fg_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op inside {OP_F, OP_G});
-  assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op == OP_LEAF_INFO)
-                    && walk_llrpe_op_s0.last;
+  assign node_read_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_READ)
+                       && (walk_llrpe_op_s0.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
+  assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_SEL);
   assign unused_inputs = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
-                           walk_llrpe_op_s0.info, walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
-                           walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.first,
+                           walk_llrpe_op_s0.info, walk_llrpe_op_s0.crc, walk_llrpe_op_s0.step,
+                           walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
+                           walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.phase,
+                           walk_llrpe_step_s0.step, walk_llrpe_step_s0.first,
                            walk_llrpe_step_s0.last, walk_llrpe_step_s0.right,
-                           walk_llrpe_step_s0.leaf, walk_llrpe_step_s0.info,
-                           sort_core_select.valid, sort_core_select.live,
-                           sort_core_select.parent, sort_core_select.bit_value};
+                           walk_llrpe_step_s0.crc, walk_llrpe_step_s0.leaf,
+                           walk_llrpe_step_s0.info, sort_core_select.valid,
+                           sort_core_select.live, sort_core_select.parent,
+                           sort_core_select.bit_value, sort_core_select.erase};
 
   // Read the channel in the first operation and at the code length that the walk loads with it
   assign step_chan = (walk_llrpe_step_s0.stage == walk_llrpe_code_log);
@@ -131,11 +162,17 @@ module tk_llrpe
   assign buf_next = core_llrpe_start ? buf_fill_q : buf_run_q;
 
   always_comb begin
-    for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot_d[c] = (walk_llrpe_op_s0.chunk == 3'(c));
+    for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot_d[c] = (walk_llrpe_op_s0.chunk == CHUNK_W'(c));
     for (int s = 1; s <= STAGES; s++) begin
       stage_hot_d[s-1] = (walk_llrpe_op_s0.stage == 4'(s));
       for (int c = 0; c < fg_chunks(s); c++) begin
         part_hot_d[part_base(s) + c] = stage_hot_d[s-1] && chunk_hot_d[c];
+      end
+    end
+    for (int s = 1; s < STAGES; s++) begin
+      for (int c = 0; c < node_chunks(s); c++) begin
+        node_part_d[node_base(s) + c] = node_read_d && stage_hot_d[s-1]
+                                        && (walk_llrpe_op_s0.chunk == CHUNK_W'(c));
       end
     end
     for (int b = 0; b < BUFFERS; b++) begin
@@ -157,6 +194,7 @@ module tk_llrpe
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
       chan_part_hot_q <= '0;
+      node_part_q <= '0;
     end else if (flush) begin
       fg_q <= 1'b0;
       g_q <= 1'b0;
@@ -165,6 +203,7 @@ module tk_llrpe
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
       chan_part_hot_q <= '0;
+      node_part_q <= '0;
     end else begin
       fg_q <= fg_d;
       g_q <= (walk_llrpe_op_s0.op == OP_G);
@@ -173,6 +212,7 @@ module tk_llrpe
       part_hot_q <= part_hot_d;
       chan_chunk_hot_q <= chan_chunk_hot_d;
       chan_part_hot_q <= chan_part_hot_d;
+      node_part_q <= node_part_d;
     end
   end
 
@@ -249,6 +289,22 @@ module tk_llrpe
     end
   end
 
+  // Read the node's LLRs of every copy, 32 per read chunk
+  always_comb begin
+    for (int p = 0; p < LIST_MAX; p++) begin
+      node_copy[p] = '0;
+      for (int s = 1; s < STAGES; s++) begin
+        for (int c = 0; c < node_chunks(s); c++) begin
+          for (int i = 0; i < NODE; i++) begin
+            if (i < (1 << s)) begin
+              if (node_part_q[node_base(s) + c]) node_copy[p][i] |= mem_q[p][(1 << s) + NODE * c + i];
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Write stage s-1 of every own copy
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_MAX; l++) begin
@@ -262,10 +318,9 @@ module tk_llrpe
     end
   end
 
-  // Decode the next stage of a running walk, and the stage-1 copy of every copy
+  // Decode the next stage of a running walk
   always_comb begin
     for (int s = 1; s < STAGES; s++) step_hot[s-1] = (walk_llrpe_step_s0.stage == 4'(s));
-    for (int p = 0; p < LIST_MAX; p++) stage_one_hot[p] = LIST_MAX'(1) << ptr_q[p][1];
   end
 
   // Compute every path
@@ -279,18 +334,19 @@ module tk_llrpe
     logic [LIST_MAX-1:0] parent_hot;
 
     // Pick the copy for the next operation from the pointers after this edge. A stage written
-    // now reads the own copy, and the channel stage reads no copy. The operation after a
-    // selection is at stage 1, so it reads through the parent's stage-1 pointer. The start
-    // handshake and the selection only choose between finished lookups, which keeps them off
-    // the stage decode.
+    // now reads the own copy, and the channel stage reads no copy. No F or G comes with a
+    // selection, so a selected slot reads through the copy that its parent would read. The
+    // start handshake and the selection only choose between finished lookups, which keeps them
+    // off the stage decode.
     always_comb begin
       step_ptr = (|step_hot) ? '0 : slot_t'(l);
       parent_hot = '0;
       for (int s = 1; s < STAGES; s++) begin
         if (step_hot[s-1]) step_ptr |= (wr_en && stage_hot_q[s]) ? slot_t'(l) : ptr_q[l][s];
       end
+      step_copy_hot[l] = LIST_MAX'(1) << step_ptr;
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (sort_core_parent_hot[l][p]) parent_hot |= stage_one_hot[p];
+        if (sort_core_parent_hot[l][p]) parent_hot |= step_copy_hot[p];
       end
       if (flush) begin
         path_hot_d[l] = LIST_MAX'(1) << l;
@@ -324,6 +380,14 @@ module tk_llrpe
         end
         a[j] = chan_a[j] | read_a[j];
         b[j] = chan_b[j] | read_b[j];
+      end
+    end
+
+    // Read the node through the same copy select as the F and G operands
+    always_comb begin
+      node_alpha[l] = '0;
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (path_hot_q[l][p]) node_alpha[l] |= node_copy[p];
       end
     end
 
@@ -365,5 +429,23 @@ module tk_llrpe
     // Read the leaf
     assign llrpe_sort_alpha[l] = mem_q[ptr_q[l][0]][1];
   end
+
+  tk_llrpe_node u_node (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .walk_llrpe_op_s0(walk_llrpe_op_s0),
+    .crc_llrpe_halt(crc_llrpe_halt),
+    .select_apply(ptr_select),
+    .sort_core_parent_hot(sort_core_parent_hot),
+    .node_alpha(node_alpha),
+    .llrpe_core_node_hard(llrpe_core_node_hard),
+    .llrpe_sort_node_pen0(llrpe_sort_node_pen0),
+    .llrpe_sort_node_pen1(llrpe_sort_node_pen1),
+    .llrpe_sort_rel_mag(llrpe_sort_rel_mag),
+    .llrpe_sort_rel0_mag(llrpe_sort_rel0_mag),
+    .llrpe_sort_rel_pos(llrpe_sort_rel_pos),
+    .llrpe_sort_rel0_pos(llrpe_sort_rel0_pos)
+  );
 
 endmodule : tk_llrpe

@@ -1,0 +1,302 @@
+// Fast-node operands
+
+module tk_llrpe_node
+  import tk_pkg::*;
+(
+  input  logic                                            clk,
+  input  logic                                            rst_n,
+  input  logic                                            flush,
+  input  tk_op_t                                          walk_llrpe_op_s0,
+  input  logic                                            crc_llrpe_halt,
+  input  logic                                            select_apply,
+  input  logic [LIST_MAX-1:0][LIST_MAX-1:0]               sort_core_parent_hot,
+  input  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0][LLR_W-1:0] node_alpha,
+  output logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0]          llrpe_core_node_hard,
+  output logic [LIST_MAX-1:0][PM_W-1:0]                   llrpe_sort_node_pen0,
+  output logic [LIST_MAX-1:0][PM_W-1:0]                   llrpe_sort_node_pen1,
+  output logic [LIST_MAX-1:0][FAST_REL_W-1:0]             llrpe_sort_rel_mag,
+  output logic [LIST_MAX-1:0][FAST_REL_W-1:0]             llrpe_sort_rel0_mag,
+  output logic [LIST_MAX-1:0][FAST_POS_W-1:0]             llrpe_sort_rel_pos,
+  output logic [LIST_MAX-1:0][FAST_POS_W-1:0]             llrpe_sort_rel0_pos
+);
+
+  localparam int SIZE = FAST_SIZE_MAX;
+  localparam int PAIRS = FAST_SIZE_MAX / 2;
+  localparam int LEVELS = FAST_STAGE_MAX - 1;
+  // A node has at most LIST_MAX steps, so it never reads a later order entry.
+  localparam int ORDER = LIST_MAX;
+  localparam int SUM_W = PM_W + 1;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [FAST_REL_W-1:0] mag;
+    logic [FAST_POS_W-1:0] pos;
+  } entry_t;
+
+  // Lower entry by (magnitude, position), an empty entry last
+  function automatic entry_t pick(input entry_t low, input entry_t high);
+    if (!high.valid || (low.valid && (low.mag <= high.mag))) return low;
+    return high;
+  endfunction
+
+  // Operation decode of the next cycle
+  logic fast_d;
+  logic order_d;
+  logic [ORDER-1:0] extract_hot_d;
+  logic [ORDER-1:0] advance_hot_d;
+  logic [SIZE-1:0] inside_d;
+
+  // Registered operation decode
+  logic read_q;
+  logic first_q;
+  logic order_read_q;
+  logic [ORDER-1:0] extract_hot_q;
+  logic [ORDER-1:0] advance_hot_q;
+  logic [SIZE-1:0] inside_q;
+  logic read_en;
+  logic order_en;
+  logic extract_en;
+
+  // Copy state, written by the slot of the same index at the read and fixed to the node's end.
+  // Positions are kept in sorted pairs, and a pair count tells how many of a pair are taken.
+  logic [PAIRS-1:0][FAST_REL_W-1:0] low_mag_q [LIST_MAX];
+  logic [PAIRS-1:0][FAST_REL_W-1:0] high_mag_q [LIST_MAX];
+  logic [PAIRS-1:0] swap_q [LIST_MAX];
+  logic [PAIRS-1:0][1:0] taken_q [LIST_MAX];
+  entry_t order_q [LIST_MAX][1:ORDER-1];
+  entry_t order_next [LIST_MAX];
+  entry_t winner [LIST_MAX];
+
+  // Path state
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] source_hot_q;
+  logic [LIST_MAX-1:0][SIZE-1:0] hard_q;
+  logic [LIST_MAX-1:0][PM_W-1:0] pen0_q;
+  logic [LIST_MAX-1:0][PM_W-1:0] pen1_q;
+  entry_t rel_q [LIST_MAX];
+  entry_t rel0_q [LIST_MAX];
+  entry_t rel_source [LIST_MAX];
+
+  logic unused_op;
+
+  assign unused_op = ^{walk_llrpe_op_s0.last, walk_llrpe_op_s0.right, walk_llrpe_op_s0.crc,
+                       walk_llrpe_op_s0.leaf, walk_llrpe_op_s0.info, rel_q[0].valid,
+                       rel0_q[0].valid};
+
+  // Decode the next operation
+  assign fast_d = walk_llrpe_op_s0.valid
+                  && (walk_llrpe_op_s0.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
+  assign order_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op inside {OP_RATE1, OP_SPC});
+
+  always_comb begin
+    for (int e = 0; e < ORDER; e++) begin
+      extract_hot_d[e] = order_d && (walk_llrpe_op_s0.chunk == CHUNK_W'(e + 1));
+      advance_hot_d[e] = order_d && (e > 0) && (walk_llrpe_op_s0.phase == PH_SEL)
+                         && (walk_llrpe_op_s0.step == STEP_W'(e - 1));
+    end
+    for (int i = 0; i < SIZE; i++) begin
+      inside_d[i] = (i < (1 << walk_llrpe_op_s0.stage));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+      first_q <= 1'b0;
+      order_read_q <= 1'b0;
+      extract_hot_q <= '0;
+      advance_hot_q <= '0;
+      inside_q <= '0;
+    end else if (flush) begin
+      read_q <= 1'b0;
+      first_q <= 1'b0;
+      order_read_q <= 1'b0;
+      extract_hot_q <= '0;
+      advance_hot_q <= '0;
+      inside_q <= '0;
+    end else begin
+      read_q <= fast_d && (walk_llrpe_op_s0.phase == PH_READ);
+      first_q <= walk_llrpe_op_s0.first;
+      order_read_q <= order_d && (walk_llrpe_op_s0.phase == PH_READ);
+      extract_hot_q <= extract_hot_d;
+      advance_hot_q <= advance_hot_d;
+      inside_q <= inside_d;
+    end
+  end
+
+  assign read_en = read_q && !crc_llrpe_halt;
+  assign order_en = order_read_q && !crc_llrpe_halt;
+  assign extract_en = (|extract_hot_q) && !crc_llrpe_halt;
+
+  // Find the least reliable untaken position of every copy
+  for (genvar c = 0; c < LIST_MAX; c++) begin : g_copy
+    entry_t level [LEVELS+1][PAIRS];
+    logic [SIZE-1:0][FAST_REL_W-1:0] mag;
+    logic [PAIRS-1:0] swap;
+    logic [FAST_POS_W-2:0] winner_pair;
+
+    // Take the magnitudes and order each pair, the lower position first on a tie
+    always_comb begin
+      for (int i = 0; i < SIZE; i++) begin
+        mag[i] = node_alpha[c][i][LLR_W-1] ? FAST_REL_W'(-node_alpha[c][i])
+                                           : node_alpha[c][i][FAST_REL_W-1:0];
+      end
+      for (int j = 0; j < PAIRS; j++) swap[j] = (mag[2*j+1] < mag[2*j]);
+    end
+
+    always_comb begin
+      level = '{default: '0};
+      for (int j = 0; j < PAIRS; j++) begin
+        level[0][j].valid = !taken_q[c][j][1];
+        level[0][j].mag = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
+        level[0][j].pos = FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[c][j] ^ taken_q[c][j][0]);
+      end
+      for (int k = 1; k <= LEVELS; k++) begin
+        for (int i = 0; i < (PAIRS >> k); i++) begin
+          level[k][i] = pick(level[k-1][2*i], level[k-1][2*i+1]);
+        end
+      end
+      winner[c] = level[LEVELS][0];
+    end
+
+    assign winner_pair = winner[c].pos[FAST_POS_W-1:1];
+
+    // Pick the entry that the next step of any slot on this copy reads
+    always_comb begin
+      order_next[c] = '0;
+      for (int t = 1; t < ORDER; t++) begin
+        if (advance_hot_q[t]) order_next[c] |= order_q[c][t];
+      end
+    end
+
+    // Latch the sorted pairs at the read and take one order entry per cycle after it. A pair
+    // outside the node counts as taken.
+    always_ff @(posedge clk) begin
+      if (order_en) begin
+        for (int j = 0; j < PAIRS; j++) begin
+          low_mag_q[c][j] <= swap[j] ? mag[2*j+1] : mag[2*j];
+          high_mag_q[c][j] <= swap[j] ? mag[2*j] : mag[2*j+1];
+          swap_q[c][j] <= swap[j];
+          taken_q[c][j] <= inside_q[2*j] ? 2'd0 : 2'd2;
+        end
+      end else if (extract_en && winner[c].valid) begin
+        taken_q[c][winner_pair] <= taken_q[c][winner_pair] + 2'd1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int t = 1; t < ORDER; t++) begin
+        if (extract_en && extract_hot_q[t]) order_q[c][t] <= winner[c];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_slot
+    logic [SIZE-1:0] hard;
+    logic [SIZE-1:0][FAST_REL_W-1:0] neg_term;
+    logic [SIZE-1:0][FAST_REL_W-1:0] pos_term;
+    logic [PM_W-1:0] sum_pos;
+    logic [SUM_W-1:0] total;
+    logic [PM_W-1:0] pen0;
+    logic [LIST_MAX-1:0] parent_source;
+    logic [SIZE-1:0] parent_hard;
+    logic [PM_W-1:0] parent_pen0;
+    logic [PM_W-1:0] parent_pen1;
+    entry_t parent_rel;
+    entry_t parent_rel0;
+
+    // Sum the magnitudes of each sign, P0 on top of the Rate-0 sum so far. A negative value adds
+    // its inverse and a one, which keeps the negation off the adder tree. Every term is added
+    // unconditionally so that each sum forms one tree, and 32 magnitudes of at most 127 cannot
+    // reach the limit.
+    always_comb begin
+      for (int i = 0; i < SIZE; i++) begin
+        hard[i] = node_alpha[l][i][LLR_W-1];
+        neg_term[i] = hard[i] ? ~node_alpha[l][i][FAST_REL_W-1:0] : '0;
+        pos_term[i] = hard[i] ? '0 : node_alpha[l][i][FAST_REL_W-1:0];
+      end
+      total = first_q ? '0 : SUM_W'(pen0_q[l]);
+      sum_pos = '0;
+      for (int i = 0; i < SIZE; i++) begin
+        total = total + SUM_W'(neg_term[i]) + SUM_W'(hard[i]);
+        sum_pos = sum_pos + PM_W'(pos_term[i]);
+      end
+    end
+
+    assign pen0 = total[PM_W] ? PM_W'(PM_MAX) : total[PM_W-1:0];
+
+    // Take the parent's state at a selection
+    always_comb begin
+      parent_source = '0;
+      parent_hard = '0;
+      parent_pen0 = '0;
+      parent_pen1 = '0;
+      parent_rel = '0;
+      parent_rel0 = '0;
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (sort_core_parent_hot[l][p]) begin
+          parent_source |= source_hot_q[p];
+          parent_hard |= hard_q[p];
+          parent_pen0 |= pen0_q[p];
+          parent_pen1 |= pen1_q[p];
+          parent_rel |= rel_source[p];
+          parent_rel0 |= rel0_q[p];
+        end
+      end
+    end
+
+    // Name the next order entry of this slot's operands, or keep the current one
+    always_comb begin
+      rel_source[l] = rel_q[l];
+      if (|advance_hot_q) begin
+        rel_source[l] = '0;
+        for (int c = 0; c < LIST_MAX; c++) begin
+          if (source_hot_q[l][c]) rel_source[l] |= order_next[c];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        source_hot_q[l] <= LIST_MAX'(1) << l;
+      end else if (flush) begin
+        source_hot_q[l] <= LIST_MAX'(1) << l;
+      end else if (order_en) begin
+        source_hot_q[l] <= LIST_MAX'(1) << l;
+      end else if (select_apply) begin
+        source_hot_q[l] <= parent_source;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        hard_q[l] <= hard;
+        pen0_q[l] <= pen0;
+        pen1_q[l] <= sum_pos;
+      end else if (select_apply) begin
+        hard_q[l] <= parent_hard;
+        pen0_q[l] <= parent_pen0;
+        pen1_q[l] <= parent_pen1;
+      end
+    end
+
+    // Entry 0 comes in the wait chunk, before any selection of the node
+    always_ff @(posedge clk) begin
+      if (extract_en && extract_hot_q[0]) begin
+        rel_q[l] <= winner[l];
+        rel0_q[l] <= winner[l];
+      end else if (select_apply) begin
+        rel_q[l] <= parent_rel;
+        rel0_q[l] <= parent_rel0;
+      end
+    end
+
+    assign llrpe_core_node_hard[l] = hard_q[l];
+    assign llrpe_sort_node_pen0[l] = pen0_q[l];
+    assign llrpe_sort_node_pen1[l] = pen1_q[l];
+    assign llrpe_sort_rel_mag[l] = rel_q[l].mag;
+    assign llrpe_sort_rel_pos[l] = rel_q[l].pos;
+    assign llrpe_sort_rel0_mag[l] = rel0_q[l].mag;
+    assign llrpe_sort_rel0_pos[l] = rel0_q[l].pos;
+  end
+
+endmodule : tk_llrpe_node
