@@ -12,6 +12,7 @@ module tk_psum
   input  logic                                   crc_psum_halt,
   input  tk_select_t                             sort_core_select,
   input  logic [LIST_MAX-1:0][LIST_MAX-1:0]      sort_core_parent_hot,
+  input  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
   output logic [LIST_MAX-1:0][PE_PER_PATH-1:0]   psum_llrpe_beta
 );
 
@@ -19,6 +20,9 @@ module tk_psum
   localparam int PE = PE_PER_PATH;
   localparam int HALF = CODE_MAX / 2;
   localparam int CHUNKS_MAX = (HALF > PE) ? HALF / PE : 1;
+  localparam int NODE = FAST_SIZE_MAX;
+  // A build with a short code keeps halves narrower than a node's codeword.
+  localparam int NODE_HALF = (HALF < NODE) ? HALF : NODE;
   // The upper half of the top stage is never read, so it is not stored.
   localparam int PSUM_TOP = CODE_MAX + HALF;
 
@@ -31,6 +35,7 @@ module tk_psum
 
   // Operation decode of the next cycle
   logic leaf_d;
+  logic select_d;
   logic [STAGES-1:0] stage_hot_d;
   logic [STAGES-1:0] target_hot_d;
   logic [STAGES:0] next_hot;
@@ -39,8 +44,11 @@ module tk_psum
 
   // Registered operation decode
   logic leaf_q;
-  logic info_q;
   logic combine_q;
+  logic fill_q;
+  logic node_q;
+  logic zero_q;
+  logic select_q;
   logic right_q;
   logic [STAGES-1:0] stage_hot_q;
   logic [STAGES-1:0] target_hot_q;
@@ -48,54 +56,73 @@ module tk_psum
   logic [LIST_MAX-1:0][LIST_MAX-1:0] read_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] other_hot_q;
   logic wr_en;
-  logic leaf_copy;
-  logic [LIST_MAX-1:0] leaf_other;
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] stage_two_hot;
+  logic ptr_copy;
+  logic select_write;
+  logic read_written;
+  logic other_written;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] read_plain_hot;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] other_plain_hot;
 
   // Rows of every copy
   row_t node_row [LIST_MAX];
   row_t other_row [LIST_MAX];
+  row_t other_view [LIST_MAX];
   logic [PE-1:0] beta_row [LIST_MAX];
 
   // Decode the next operation
   assign leaf_d = walk_psum_op_s0.valid && walk_psum_op_s0.last
                   && (walk_psum_op_s0.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
+  assign select_d = walk_psum_op_s0.valid && (walk_psum_op_s0.phase == PH_SEL);
   assign unused_inputs = ^{walk_psum_op_s0.first, walk_psum_op_s0.leaf, walk_psum_op_s0.info,
-                           walk_psum_step_s0.valid, walk_psum_step_s0.op, walk_psum_step_s0.chunk,
+                           walk_psum_op_s0.step, walk_psum_op_s0.crc, walk_psum_step_s0.valid,
+                           walk_psum_step_s0.op, walk_psum_step_s0.chunk,
+                           walk_psum_step_s0.phase, walk_psum_step_s0.step,
                            walk_psum_step_s0.first, walk_psum_step_s0.last,
-                           walk_psum_step_s0.right, walk_psum_step_s0.leaf,
-                           walk_psum_step_s0.info, sort_core_select.valid, sort_core_select.live,
-                           sort_core_select.parent};
+                           walk_psum_step_s0.right, walk_psum_step_s0.crc,
+                           walk_psum_step_s0.leaf, walk_psum_step_s0.info,
+                           sort_core_select.valid, sort_core_select.live,
+                           sort_core_select.parent, sort_core_select.erase};
 
   always_comb begin
     for (int t = 1; t <= STAGES; t++) begin
       stage_hot_d[t-1] = (walk_psum_op_s0.stage == 4'(t));
       target_hot_d[t-1] = leaf_d ? (t == 1) : (walk_psum_op_s0.stage == 4'(t - 1));
     end
-    for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot_d[c] = (walk_psum_op_s0.chunk == 3'(c));
+    for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot_d[c] = (walk_psum_op_s0.chunk == CHUNK_W'(c));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_q <= 1'b0;
-      info_q <= 1'b0;
       combine_q <= 1'b0;
+      fill_q <= 1'b0;
+      node_q <= 1'b0;
+      zero_q <= 1'b0;
+      select_q <= 1'b0;
       right_q <= 1'b0;
       stage_hot_q <= '0;
       target_hot_q <= '0;
       chunk_hot_q <= '0;
     end else if (flush) begin
       leaf_q <= 1'b0;
-      info_q <= 1'b0;
       combine_q <= 1'b0;
+      fill_q <= 1'b0;
+      node_q <= 1'b0;
+      zero_q <= 1'b0;
+      select_q <= 1'b0;
       right_q <= 1'b0;
       stage_hot_q <= '0;
       target_hot_q <= '0;
       chunk_hot_q <= '0;
     end else begin
       leaf_q <= leaf_d;
-      info_q <= (walk_psum_op_s0.op == OP_LEAF_INFO);
       combine_q <= walk_psum_op_s0.valid && (walk_psum_op_s0.op == OP_COMBINE);
+      fill_q <= select_d && (walk_psum_op_s0.op inside {OP_LEAF_INFO, OP_REP});
+      node_q <= walk_psum_op_s0.valid && (walk_psum_op_s0.phase == PH_COMMIT)
+                && (walk_psum_op_s0.op inside {OP_RATE1, OP_SPC});
+      zero_q <= walk_psum_op_s0.valid && (walk_psum_op_s0.phase == PH_COMMIT)
+                && (walk_psum_op_s0.op == OP_RATE0);
+      select_q <= select_d;
       right_q <= walk_psum_op_s0.right;
       stage_hot_q <= stage_hot_d;
       target_hot_q <= target_hot_d;
@@ -103,8 +130,10 @@ module tk_psum
     end
   end
 
-  assign wr_en = (leaf_q || combine_q) && !crc_psum_halt;
-  assign leaf_copy = wr_en && leaf_q && info_q;
+  // A leaf or REP fills its half with its decision and keeps the other half of its parent
+  assign wr_en = (leaf_q || combine_q || fill_q || node_q || zero_q) && !crc_psum_halt;
+  assign ptr_copy = select_q && !crc_psum_halt;
+  assign select_write = wr_en && select_q;
 
   // Read rows of every copy
   always_comb begin
@@ -149,18 +178,23 @@ module tk_psum
     end
   end
 
-  // Decode the next stage of a running walk, and the B[2] copy of every copy
+  // Decode the next stage of a running walk, and whether this edge writes what it reads
   always_comb begin
+    read_written = 1'b0;
+    other_written = 1'b0;
     for (int t = 0; t <= STAGES; t++) next_hot[t] = (walk_psum_step_s0.stage == 4'(t));
-    for (int p = 0; p < LIST_MAX; p++) stage_two_hot[p] = LIST_MAX'(1) << qptr_q[p][2];
+    for (int t = 1; t <= STAGES; t++) begin
+      read_written |= wr_en && target_hot_q[t-1] && next_hot[t];
+      other_written |= wr_en && target_hot_q[t-1] && next_hot[t-1];
+    end
   end
 
-  // Find the half of B[1] that a leaf keeps, as seen through every slot's pointer
+  // Find the half that a write keeps, as seen through every slot's pointer
   always_comb begin
     for (int p = 0; p < LIST_MAX; p++) begin
-      leaf_other[p] = 1'b0;
+      other_view[p] = '0;
       for (int c = 0; c < LIST_MAX; c++) begin
-        if (other_hot_q[p][c]) leaf_other[p] |= other_row[c][0];
+        if (other_hot_q[p][c]) other_view[p] |= other_row[c];
       end
     end
   end
@@ -169,29 +203,49 @@ module tk_psum
     slot_t parent_qptr [1:STAGES];
     slot_t read_ptr;
     slot_t other_ptr;
-    logic [LIST_MAX-1:0] parent_hot;
+    slot_t read_plain;
+    slot_t other_plain;
+    logic [LIST_MAX-1:0] read_parent_hot;
+    logic [LIST_MAX-1:0] other_parent_hot;
     slot_t after_ptr [1:STAGES];
-    logic  leaf_bit;
-    logic  leaf_kept;
+    logic  fill_bit;
+    row_t  write_row;
+    row_t  kept_row;
     row_t  new_row;
-    row_t  other;
+    logic [NODE_HALF-1:0] parent_view;
 
     // Pick the copies for the next operation from the pointers after this edge. A stage written
-    // now and a restart name the own copy. The operation after a leaf selection is at stage 1,
-    // so it reads the B[1] that the leaf writes and targets B[2] of the parent's copy. The start
-    // handshake and the selection only choose between finished lookups, which keeps them off
-    // the stage decode.
+    // now and a restart name the own copy. A selected slot otherwise reads what its parent
+    // would read without the write. The start handshake and the selection only choose between
+    // finished lookups, which keeps them off the stage decode.
     always_comb begin
       read_ptr = (|next_hot[STAGES:1]) ? '0 : slot_t'(l);
       other_ptr = (|next_hot[STAGES-1:0]) ? '0 : slot_t'(l);
-      parent_hot = '0;
+      read_plain = read_ptr;
+      other_plain = other_ptr;
       for (int t = 1; t <= STAGES; t++) begin
         after_ptr[t] = (wr_en && target_hot_q[t-1]) ? slot_t'(l) : qptr_q[l][t];
-        if (next_hot[t]) read_ptr |= after_ptr[t];
-        if (next_hot[t-1]) other_ptr |= after_ptr[t];
+        if (next_hot[t]) begin
+          read_ptr |= after_ptr[t];
+          read_plain |= qptr_q[l][t];
+        end
+        if (next_hot[t-1]) begin
+          other_ptr |= after_ptr[t];
+          other_plain |= qptr_q[l][t];
+        end
       end
+      read_plain_hot[l] = LIST_MAX'(1) << read_plain;
+      other_plain_hot[l] = LIST_MAX'(1) << other_plain;
+    end
+
+    always_comb begin
+      read_parent_hot = '0;
+      other_parent_hot = '0;
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (sort_core_parent_hot[l][p]) parent_hot |= stage_two_hot[p];
+        if (sort_core_parent_hot[l][p]) begin
+          read_parent_hot |= read_plain_hot[p];
+          other_parent_hot |= other_plain_hot[p];
+        end
       end
     end
 
@@ -199,57 +253,60 @@ module tk_psum
       if (!rst_n) begin
         read_hot_q[l] <= LIST_MAX'(1) << l;
         other_hot_q[l] <= LIST_MAX'(1) << l;
+      end else if (flush || core_psum_start) begin
+        read_hot_q[l] <= LIST_MAX'(1) << l;
+        other_hot_q[l] <= LIST_MAX'(1) << l;
+      end else if (ptr_copy) begin
+        read_hot_q[l] <= read_written ? LIST_MAX'(1) << l : read_parent_hot;
+        other_hot_q[l] <= other_written ? LIST_MAX'(1) << l : other_parent_hot;
       end else begin
-        if (flush) begin
-          read_hot_q[l] <= LIST_MAX'(1) << l;
-          other_hot_q[l] <= LIST_MAX'(1) << l;
-        end else begin
-          if (core_psum_start || leaf_copy) begin
-            read_hot_q[l] <= LIST_MAX'(1) << l;
-          end else begin
-            read_hot_q[l] <= LIST_MAX'(1) << read_ptr;
-          end
-          if (leaf_copy) begin
-            other_hot_q[l] <= parent_hot;
-          end else if (core_psum_start) begin
-            other_hot_q[l] <= LIST_MAX'(1) << l;
-          end else begin
-            other_hot_q[l] <= LIST_MAX'(1) << other_ptr;
-          end
-        end
+        read_hot_q[l] <= LIST_MAX'(1) << read_ptr;
+        other_hot_q[l] <= LIST_MAX'(1) << other_ptr;
       end
     end
 
-    // Only a leaf writes B[1], and it keeps the other half from the parent's copy
-    assign leaf_bit = info_q && sort_core_select.bit_value[l];
-    assign leaf_kept = info_q ? |(sort_core_parent_hot[l] & leaf_other) : leaf_other[l];
-
+    // Read the combined row and the G operands through the own pointer
     always_comb begin
       new_row = '0;
-      other = '0;
       psum_llrpe_beta[l] = '0;
       for (int p = 0; p < LIST_MAX; p++) begin
         if (read_hot_q[l][p]) begin
           new_row |= node_row[p];
           psum_llrpe_beta[l] |= beta_row[p];
         end
-        if (other_hot_q[l][p]) other |= other_row[p];
       end
     end
 
-    // Write the leaf bit into B[1] of the own copy
-    for (genvar k = 0; k < 2; k++) begin : g_leaf_bit
-      localparam bit UPPER = (k == 1);
+    // Form the written half: the combined row, the decision repeated, the node's codeword or zeros
+    assign fill_bit = fill_q && sort_core_select.bit_value[l];
 
-      always_ff @(posedge clk) begin
-        if (wr_en && target_hot_q[0]) begin
-          psum_q[l][2 + k] <= (right_q == UPPER) ? leaf_bit : leaf_kept;
-        end
+    always_comb begin
+      if (combine_q) begin
+        write_row = new_row;
+      end else begin
+        write_row = {HALF{fill_bit}};
+        if (node_q) write_row[NODE_HALF-1:0] = sort_core_node_x[l][NODE_HALF-1:0];
       end
     end
 
-    // Write the combined row into the target stage of the own copy
-    for (genvar t = 2; t <= STAGES; t++) begin : g_stage
+    // Keep the other half through the own pointer, or through the parent's at a selection
+    always_comb begin
+      parent_view = '0;
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (sort_core_parent_hot[l][p]) parent_view |= other_view[p][NODE_HALF-1:0];
+      end
+      kept_row = other_view[l];
+      if (select_write) kept_row[NODE_HALF-1:0] = parent_view;
+    end
+
+    if (NODE_HALF < NODE) begin : g_short
+      logic unused_node;
+
+      assign unused_node = ^sort_core_node_x[l][NODE-1:NODE_HALF];
+    end
+
+    // Write half right of the target stage of the own copy
+    for (genvar t = 1; t <= STAGES; t++) begin : g_stage
       localparam int HALF_T = 1 << (t - 1);
       localparam int BITS_T = (t < STAGES) ? 2 * HALF_T : HALF_T;
 
@@ -259,13 +316,14 @@ module tk_psum
 
         always_ff @(posedge clk) begin
           if (wr_en && target_hot_q[t-1]) begin
-            psum_q[l][(1 << t) + k] <= (right_q == UPPER) ? new_row[INDEX] : other[INDEX];
+            psum_q[l][(1 << t) + k] <= (right_q == UPPER) ? write_row[INDEX] : kept_row[INDEX];
           end
         end
       end
     end
 
-    // Update pointers. A selection copies every pointer of the parent.
+    // Update pointers. A selection copies every pointer of the parent, and a write then names
+    // the own copy.
     always_comb begin
       for (int t = 1; t <= STAGES; t++) begin
         parent_qptr[t] = '0;
@@ -280,12 +338,13 @@ module tk_psum
         for (int t = 1; t <= STAGES; t++) qptr_q[l][t] <= slot_t'(l);
       end else if (flush || core_psum_start) begin
         for (int t = 1; t <= STAGES; t++) qptr_q[l][t] <= slot_t'(l);
-      end else if (wr_en) begin
-        if (leaf_copy) begin
-          for (int t = 2; t <= STAGES; t++) qptr_q[l][t] <= parent_qptr[t];
-        end
+      end else begin
         for (int t = 1; t <= STAGES; t++) begin
-          if (target_hot_q[t-1]) qptr_q[l][t] <= slot_t'(l);
+          if (wr_en && target_hot_q[t-1]) begin
+            qptr_q[l][t] <= slot_t'(l);
+          end else if (ptr_copy) begin
+            qptr_q[l][t] <= parent_qptr[t];
+          end
         end
       end
     end
