@@ -14,8 +14,16 @@ module tk_llrpe_check
   input logic                                 crc_llrpe_halt,
   input logic                                 rrec_core_wr_valid,
   input logic [4:0]                           rrec_core_wr_row,
-  input logic                                 select_valid,
+  input tk_select_t                           sort_core_select,
   input logic [LIST_MAX-1:0][LLR_W-1:0]       llrpe_sort_alpha,
+  input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] llrpe_core_node_hard,
+  input logic [LIST_MAX-1:0][PM_W-1:0]        llrpe_sort_node_pen0,
+  input logic [LIST_MAX-1:0][PM_W-1:0]        llrpe_sort_node_pen1,
+  input logic [LIST_MAX-1:0][FAST_REL_W-1:0]  llrpe_sort_rel_mag,
+  input logic [LIST_MAX-1:0][FAST_REL_W-1:0]  llrpe_sort_rel0_mag,
+  input logic [LIST_MAX-1:0][FAST_POS_W-1:0]  llrpe_sort_rel_pos,
+  input logic [LIST_MAX-1:0][FAST_POS_W-1:0]  llrpe_sort_rel0_pos,
+  input logic [CODE_MAX-1:1][LLR_W-1:0]       mem_q [LIST_MAX],
   input logic [LIST_W-1:0]                    ptr_q [LIST_MAX][CODE_LOG_MAX],
   input logic [LLR_W-1:0]                     pe_out [LIST_MAX][PE_PER_PATH],
   input logic                                 fg_q,
@@ -38,6 +46,9 @@ module tk_llrpe_check
   logic   op_fg;
   logic   op_leaf;
   logic   op_select;
+  logic   op_fast;
+  logic   op_order;
+  logic   select_valid;
   logic [CODE_LOG_MAX-1:0] stage_hot;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot;
 
@@ -57,9 +68,13 @@ module tk_llrpe_check
   end
 
   assign op_fg = op.valid && (op.op inside {OP_F, OP_G});
-  assign unused_op = ^{op.chunk, op.first, op.right, op.leaf, op.info};
+  assign unused_op = ^{op.last, op.right, op.leaf, op.info, op.crc, sort_core_select.live,
+                       sort_core_select.bit_value, sort_core_select.erase};
+  assign select_valid = sort_core_select.valid;
   assign op_leaf = op.valid && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
-  assign op_select = op.valid && (op.op == OP_LEAF_INFO) && op.last;
+  assign op_select = op.valid && (op.phase == PH_SEL);
+  assign op_fast = op.valid && (op.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
+  assign op_order = op.valid && (op.op inside {OP_RATE1, OP_SPC});
 
   // Decode the operation and pointers again from the current state
   always_comb begin
@@ -140,6 +155,122 @@ module tk_llrpe_check
   a_alpha_known: assert property (@(posedge clk) disable iff (!armed_q)
     (op_leaf && !crc_llrpe_halt) |-> !$isunknown(llrpe_sort_alpha));
 
+  // Check that a fast node finds its LLRs in the own copy, written by the F or G before it
+  logic [LIST_W-1:0] node_ptr [LIST_MAX];
+
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      node_ptr[l] = LIST_W'(l);
+      for (int s = 1; s < CODE_LOG_MAX; s++) begin
+        if (op.stage == 4'(s)) node_ptr[l] = ptr_q[l][s];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_node_copy
+    a_node_own_copy: assert property (@(posedge clk) disable iff (!armed_q)
+      (op_fast && (op.phase == PH_READ)) |-> (node_ptr[l] == LIST_W'(l)));
+  end
+
+`ifndef FORMAL
+  // Form the expected node operands from the LLRs that each slot reads through its pointer, and
+  // move them at every selection as path state. A halt ends the comparison until the next start.
+  localparam int NODE = FAST_SIZE_MAX;
+
+  logic halted_q;
+  logic [NODE-1:0] hard_q [LIST_MAX];
+  logic [PM_W-1:0] pen0_q [LIST_MAX];
+  logic [PM_W-1:0] pen1_q [LIST_MAX];
+  logic [FAST_REL_W-1:0] order_mag_q [LIST_MAX][NODE];
+  logic [FAST_POS_W-1:0] order_pos_q [LIST_MAX][NODE];
+  int size_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b1;
+    end else if (flush) begin
+      halted_q <= 1'b1;
+    end else if (core_llrpe_start) begin
+      halted_q <= 1'b0;
+    end else if (crc_llrpe_halt) begin
+      halted_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_fast && (op.phase == PH_READ) && !crc_llrpe_halt) begin
+      automatic int size = (int'(op.stage) < FAST_STAGE_MAX) ? (1 << op.stage) : NODE;
+      size_q <= size;
+      for (int l = 0; l < LIST_MAX; l++) begin
+        automatic logic [LLR_W-1:0] alpha [NODE];
+        automatic int mag [NODE];
+        automatic int sum0 = op.first ? 0 : int'(pen0_q[l]);
+        automatic int sum1 = 0;
+        for (int i = 0; i < NODE; i++) begin
+          alpha[i] = '0;
+          if (i < size) begin
+            alpha[i] = mem_q[node_ptr[l]][(1 << op.stage) + NODE * int'(op.chunk) + i];
+          end
+          mag[i] = alpha[i][LLR_W-1] ? -int'($signed(alpha[i])) : int'(alpha[i]);
+          hard_q[l][i] <= alpha[i][LLR_W-1];
+          if (alpha[i][LLR_W-1]) sum0 += mag[i];
+          else sum1 += mag[i];
+        end
+        pen0_q[l] <= (sum0 > PM_MAX) ? PM_W'(PM_MAX) : PM_W'(sum0);
+        pen1_q[l] <= (sum1 > PM_MAX) ? PM_W'(PM_MAX) : PM_W'(sum1);
+
+        // Rank every position by magnitude, the lower position first on a tie
+        for (int i = 0; i < size; i++) begin
+          automatic int rank = 0;
+          for (int j = 0; j < size; j++) begin
+            if ((mag[j] < mag[i]) || ((mag[j] == mag[i]) && (j < i))) rank++;
+          end
+          order_mag_q[l][rank] <= FAST_REL_W'(mag[i]);
+          order_pos_q[l][rank] <= FAST_POS_W'(i);
+        end
+      end
+    end else if (select_valid) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        hard_q[l] <= hard_q[sort_core_select.parent[l]];
+        pen0_q[l] <= pen0_q[sort_core_select.parent[l]];
+        pen1_q[l] <= pen1_q[sort_core_select.parent[l]];
+        order_mag_q[l] <= order_mag_q[sort_core_select.parent[l]];
+        order_pos_q[l] <= order_pos_q[sort_core_select.parent[l]];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_node
+    a_node_hard: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      (op_fast && (op.op != OP_RATE0) && (op.phase != PH_READ))
+      |-> (llrpe_core_node_hard[l] == hard_q[l]));
+
+    a_node_pen: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      (op.valid && (op.op == OP_REP) && (op.phase != PH_READ))
+      |-> ((llrpe_sort_node_pen0[l] == pen0_q[l]) && (llrpe_sort_node_pen1[l] == pen1_q[l])));
+
+    a_node_rate0: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      (op.valid && (op.op == OP_RATE0) && (op.phase == PH_COMMIT))
+      |-> (llrpe_sort_node_pen0[l] == pen0_q[l]));
+
+    a_node_rel: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      (op_order && (op.phase == PH_CAND) && (int'(op.step) < size_q))
+      |-> ((llrpe_sort_rel_mag[l] == order_mag_q[l][FAST_POS_W'(op.step)])
+           && (llrpe_sort_rel_pos[l] == order_pos_q[l][FAST_POS_W'(op.step)])));
+
+    a_node_rel0: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      (op_order && (op.chunk > CHUNK_W'(1)))
+      |-> ((llrpe_sort_rel0_mag[l] == order_mag_q[l][0])
+           && (llrpe_sort_rel0_pos[l] == order_pos_q[l][0])));
+  end
+`else
+  logic unused_node;
+
+  assign unused_node = ^{llrpe_core_node_hard, llrpe_sort_node_pen0, llrpe_sort_node_pen1,
+                         llrpe_sort_rel_mag, llrpe_sort_rel0_mag, llrpe_sort_rel_pos,
+                         llrpe_sort_rel0_pos, mem_q[0], sort_core_select.parent};
+`endif
+
 endmodule : tk_llrpe_check
 
 bind tk_llrpe tk_llrpe_check u_llrpe_check (
@@ -152,8 +283,16 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .crc_llrpe_halt(crc_llrpe_halt),
   .rrec_core_wr_valid(rrec_core_wr_valid),
   .rrec_core_wr_row(rrec_core_wr_row),
-  .select_valid(sort_core_select.valid),
+  .sort_core_select(sort_core_select),
   .llrpe_sort_alpha(llrpe_sort_alpha),
+  .llrpe_core_node_hard(llrpe_core_node_hard),
+  .llrpe_sort_node_pen0(llrpe_sort_node_pen0),
+  .llrpe_sort_node_pen1(llrpe_sort_node_pen1),
+  .llrpe_sort_rel_mag(llrpe_sort_rel_mag),
+  .llrpe_sort_rel0_mag(llrpe_sort_rel0_mag),
+  .llrpe_sort_rel_pos(llrpe_sort_rel_pos),
+  .llrpe_sort_rel0_pos(llrpe_sort_rel0_pos),
+  .mem_q(mem_q),
   .ptr_q(ptr_q),
   .pe_out(pe_out),
   .fg_q(fg_q),

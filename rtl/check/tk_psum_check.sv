@@ -2,19 +2,26 @@
 
 module tk_psum_check
   import tk_pkg::*;
-(
+#(
+  localparam int PSUM_TOP = CODE_MAX + CODE_MAX / 2
+) (
   input logic                                 clk,
   input logic                                 rst_n,
   input logic                                 flush,
   input logic                                 core_psum_start,
   input tk_op_t                               walk_psum_op_s0,
   input logic                                 crc_psum_halt,
-  input logic                                 select_valid,
+  input tk_select_t                           sort_core_select,
+  input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
   input logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta,
+  input logic [PSUM_TOP-1:2]                  psum_q [LIST_MAX],
   input logic [LIST_W-1:0]                    qptr_q [LIST_MAX][1:CODE_LOG_MAX],
   input logic                                 leaf_q,
-  input logic                                 info_q,
   input logic                                 combine_q,
+  input logic                                 fill_q,
+  input logic                                 node_q,
+  input logic                                 zero_q,
+  input logic                                 select_q,
   input logic                                 right_q,
   input logic [CODE_LOG_MAX-1:0]              stage_hot_q,
   input logic [CODE_LOG_MAX-1:0]              target_hot_q,
@@ -29,6 +36,8 @@ module tk_psum_check
   logic [CODE_LOG_MAX-1:0] target_q;
   logic op_leaf;
   logic op_select;
+  logic op_fast;
+  logic select_valid;
   logic [CODE_LOG_MAX-1:0] stage_hot;
   logic [CODE_LOG_MAX-1:0] target_hot;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] read_hot;
@@ -49,9 +58,12 @@ module tk_psum_check
     else op <= walk_psum_op_s0;
   end
 
-  assign unused_op = ^{op.chunk, op.first, op.leaf, op.info};
+  assign unused_op = ^{op.chunk, op.step, op.info, op.crc, sort_core_select.live,
+                       sort_core_select.erase};
+  assign select_valid = sort_core_select.valid;
   assign op_leaf = op.valid && op.last && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
-  assign op_select = op.valid && (op.op == OP_LEAF_INFO) && op.last;
+  assign op_select = op.valid && (op.phase == PH_SEL);
+  assign op_fast = op.valid && (op.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
 
   // Decode the operation and pointers again from the current state
   always_comb begin
@@ -73,11 +85,18 @@ module tk_psum_check
   a_decode_leaf: assert property (@(posedge clk) disable iff (!armed_q)
     leaf_q == op_leaf);
 
-  a_decode_info: assert property (@(posedge clk) disable iff (!armed_q)
-    op_leaf |-> (info_q == (op.op == OP_LEAF_INFO)));
-
   a_decode_combine: assert property (@(posedge clk) disable iff (!armed_q)
     combine_q == (op.valid && (op.op == OP_COMBINE)));
+
+  a_decode_fill: assert property (@(posedge clk) disable iff (!armed_q)
+    fill_q == (op_select && (op.op inside {OP_LEAF_INFO, OP_REP})));
+
+  a_decode_node: assert property (@(posedge clk) disable iff (!armed_q)
+    (node_q == (op_fast && (op.phase == PH_COMMIT) && (op.op inside {OP_RATE1, OP_SPC})))
+    && (zero_q == (op_fast && (op.phase == PH_COMMIT) && (op.op == OP_RATE0))));
+
+  a_decode_select: assert property (@(posedge clk) disable iff (!armed_q)
+    select_q == op_select);
 
   a_decode_stage: assert property (@(posedge clk) disable iff (!armed_q)
     (stage_hot_q == stage_hot) && (right_q == op.right));
@@ -117,6 +136,10 @@ module tk_psum_check
     end
   end
 
+  // Check that a fast node writes once, in the chunk of its phase
+  a_fast_write: assert property (@(posedge clk) disable iff (!armed_q)
+    (op_fast && wr_en) |-> ((op.op == OP_REP) ? (op.phase == PH_SEL) : (op.phase == PH_COMMIT)));
+
   // Check the selection timing and the G read
   a_select_slot: assert property (@(posedge clk) disable iff (!armed_q)
     select_valid |-> op_select);
@@ -127,6 +150,82 @@ module tk_psum_check
   a_beta_known: assert property (@(posedge clk) disable iff (!armed_q)
     (op.valid && (op.op == OP_G) && !crc_psum_halt) |-> !$isunknown(psum_llrpe_beta));
 
+`ifndef FORMAL
+  // Follow every slot's decided leaves as the selections move them, and stop at a halt
+  logic [CODE_MAX-1:0] decided_q [LIST_MAX];
+  logic halted_q;
+
+  function automatic logic [CODE_MAX-1:0] polar_encode(input logic [CODE_MAX-1:0] bits,
+                                                       input int size);
+    logic [CODE_MAX-1:0] result;
+    result = bits;
+    for (int half = 1; half < size; half = half * 2) begin
+      for (int i = 0; i < size; i++) begin
+        if ((i & half) == 0) result[i] = result[i] ^ result[i+half];
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b1;
+    end else if (flush) begin
+      halted_q <= 1'b1;
+    end else if (core_psum_start) begin
+      halted_q <= 1'b0;
+    end else if (crc_psum_halt) begin
+      halted_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (core_psum_start) begin
+      for (int l = 0; l < LIST_MAX; l++) decided_q[l] <= '0;
+    end else if (select_valid) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        decided_q[l] <= decided_q[sort_core_select.parent[l]];
+        if (op.op == OP_LEAF_INFO) begin
+          decided_q[l][op.leaf] <= sort_core_select.bit_value[l];
+        end else if (op.op == OP_REP) begin
+          decided_q[l][int'(op.leaf) + (1 << op.stage) - 1] <= sort_core_select.bit_value[l];
+        end
+      end
+    end else if (op_fast && (op.op inside {OP_RATE1, OP_SPC}) && (op.phase == PH_COMMIT)
+                 && !crc_psum_halt) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        automatic logic [CODE_MAX-1:0] codeword = '0;
+        automatic logic [CODE_MAX-1:0] leaves;
+        codeword[FAST_SIZE_MAX-1:0] = sort_core_node_x[l];
+        leaves = polar_encode(codeword, 1 << op.stage);
+        for (int k = 0; k < (1 << op.stage); k++) decided_q[l][int'(op.leaf) + k] <= leaves[k];
+      end
+    end
+  end
+
+  // Re-encode the decided leaves left of every node as it starts, and compare with the partial
+  // sums seen through each slot's pointers
+  always_ff @(posedge clk) begin
+    if (armed_q && !flush && !halted_q && !crc_psum_halt && op.valid && op.first
+        && (op_fast || (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO}))) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        for (int t = int'(op.stage) + 1; t <= CODE_LOG_MAX; t++) begin
+          if (op.leaf[t-1]) begin
+            automatic int size = 1 << (t - 1);
+            automatic int base = int'(op.leaf) & ~((1 << t) - 1);
+            automatic logic [CODE_MAX-1:0] expected = polar_encode(decided_q[l] >> base, size);
+            for (int k = 0; k < size; k++) begin
+              a_psum_reencode: assert (psum_q[qptr_q[l][t]][(1 << t) + k] == expected[k])
+              else $error("slot %0d leaf %0d stage %0d bit %0d: partial sum differs from re-encoding",
+                          l, op.leaf, t, k);
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
 endmodule : tk_psum_check
 
 bind tk_psum tk_psum_check u_psum_check (
@@ -136,12 +235,17 @@ bind tk_psum tk_psum_check u_psum_check (
   .core_psum_start(core_psum_start),
   .walk_psum_op_s0(walk_psum_op_s0),
   .crc_psum_halt(crc_psum_halt),
-  .select_valid(sort_core_select.valid),
+  .sort_core_select(sort_core_select),
+  .sort_core_node_x(sort_core_node_x),
   .psum_llrpe_beta(psum_llrpe_beta),
+  .psum_q(psum_q),
   .qptr_q(qptr_q),
   .leaf_q(leaf_q),
-  .info_q(info_q),
   .combine_q(combine_q),
+  .fill_q(fill_q),
+  .node_q(node_q),
+  .zero_q(zero_q),
+  .select_q(select_q),
   .right_q(right_q),
   .stage_hot_q(stage_hot_q),
   .target_hot_q(target_hot_q),
