@@ -3,20 +3,28 @@
 module tk_sort
   import tk_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 flush,
-    input  logic                                 core_sort_start,
-    input  logic       [         1:0]            core_sort_list_log,
-    input  tk_op_t                               walk_sort_op_s1,
-    input  logic                                 crc_sort_halt,
-    input  logic       [LIST_MAX-1:0][LLR_W-1:0] llrpe_sort_alpha,
-    input  logic       [LIST_MAX-1:0]            crc_sort_fail,
-    output tk_select_t                           sort_core_select,
-    output logic       [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
-    output logic       [LIST_MAX-1:0]            sort_crc_live,
-    output logic       [LIST_MAX-1:0][ PM_W-1:0] sort_crc_metric,
-    output logic       [  NORM_W-1:0]            sort_crc_norm
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         flush,
+    input  logic                                         core_sort_start,
+    input  logic       [         1:0]                    core_sort_list_log,
+    input  tk_op_t                                       walk_sort_op_s1,
+    input  logic                                         crc_sort_halt,
+    input  logic       [LIST_MAX-1:0][        LLR_W-1:0] llrpe_sort_alpha,
+    input  logic       [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] llrpe_core_node_hard,
+    input  logic       [LIST_MAX-1:0][         PM_W-1:0] llrpe_sort_node_pen0,
+    input  logic       [LIST_MAX-1:0][         PM_W-1:0] llrpe_sort_node_pen1,
+    input  logic       [LIST_MAX-1:0][   FAST_REL_W-1:0] llrpe_sort_rel_mag,
+    input  logic       [LIST_MAX-1:0][   FAST_REL_W-1:0] llrpe_sort_rel0_mag,
+    input  logic       [LIST_MAX-1:0][   FAST_POS_W-1:0] llrpe_sort_rel_pos,
+    input  logic       [LIST_MAX-1:0][   FAST_POS_W-1:0] llrpe_sort_rel0_pos,
+    input  logic       [LIST_MAX-1:0]                    crc_sort_fail,
+    output tk_select_t                                   sort_core_select,
+    output logic       [LIST_MAX-1:0][     LIST_MAX-1:0] sort_core_parent_hot,
+    output logic       [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
+    output logic       [LIST_MAX-1:0]                    sort_crc_live,
+    output logic       [LIST_MAX-1:0][         PM_W-1:0] sort_crc_metric,
+    output logic       [  NORM_W-1:0]                    sort_crc_norm
 );
 
   localparam int CANDS = 2 * LIST_MAX;
@@ -28,52 +36,79 @@ module tk_sort
   logic [RANK_W-1:0] list_size;
   logic [LIST_MAX-1:0] slot_enable;
 
-  logic leaf_frozen;
-  logic info_metric;
-  logic info_compare;
-  logic info_select;
-  logic leaf_apply;
+  logic run;
+  logic op_select;
+  logic op_identity;
+  logic op_step;
+  logic op_spc;
+  logic cand_phase;
+  logic compare_phase;
+  logic select_phase;
+  logic wait_phase;
+  logic add_zero;
+  logic node_commit;
+  logic step_apply;
+  logic fold_apply;
 
   logic [LIST_MAX-1:0] live_q;
   logic [LIST_MAX-1:0][PM_W-1:0] metric_q;
   logic [NORM_W-1:0] norm_q;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] x_q;
+  logic [LIST_MAX-1:0] flipped_q;
+  logic pending_q;
 
-  logic [LIST_MAX-1:0][PM_W-1:0] penalty_zero;
-  logic [LIST_MAX-1:0][PM_W-1:0] penalty_one;
+  logic [LIST_MAX-1:0][PM_W-1:0] cost_zero;
+  logic [LIST_MAX-1:0][PM_W-1:0] cost_one;
+  logic [LIST_MAX-1:0][PM_W-1:0] leaf_penalty;
+  logic [LIST_MAX-1:0] decide;
+  logic [LIST_MAX-1:0] erasure;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] flip;
 
   logic [CANDS-1:0][PM_W-1:0] cand_metric;
   logic [CANDS-1:0] cand_valid;
+  logic [CANDS-1:0][CANDS-1:0] ahead;
   logic [CANDS-1:0][PM_W-1:0] cand_metric_q;
   logic [CANDS-1:0] cand_valid_q;
+  logic [CANDS-1:0][CANDS-1:0] ahead_q;
+  logic [LIST_MAX-1:0] decide_q;
+  logic [LIST_MAX-1:0] erasure_q;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] flip_q;
 
-  logic [CANDS-1:0][CANDS-1:0] ahead;
-  logic [CANDS-1:0][RANK_W-1:0] rank;
   logic [CANDS-1:0] survive;
   logic [LIST_MAX-1:0] keep;
   logic [LIST_MAX-1:0] pair;
   logic [LIST_MAX-1:0] slot_free;
-  logic [LIST_MAX-1:0] first_q;
-  logic [LIST_MAX-1:0] keep_q;
-  logic [LIST_MAX-1:0] pair_q;
-  logic [LIST_MAX-1:0] free_q;
   logic [LIST_MAX-1:0][RANK_W-1:0] free_before;
   logic [LIST_MAX-1:0][RANK_W-1:0] pair_before;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] take;
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] take_q;
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] select_hot;
-  logic [RANK_W-1:0] pair_total;
-  logic [LIST_MAX-1:0] self_parent;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] assign_hot;
+  logic [LIST_MAX-1:0] assign_live;
+  logic [LIST_MAX-1:0] assign_bit;
+  logic [LIST_MAX-1:0] assign_erase;
+  logic [LIST_MAX-1:0][LIST_W-1:0] assign_parent;
 
-  logic [LIST_MAX-1:0] select_live;
-  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent;
-  logic [LIST_MAX-1:0] select_bit;
-  logic info_apply_q;
-  logic frozen_apply_q;
-  logic [LIST_MAX-1:0][PM_W-1:0] apply_metric;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] select_hot_q;
+  logic [LIST_MAX-1:0] select_live_q;
+  logic [LIST_MAX-1:0] select_bit_q;
+  logic [LIST_MAX-1:0] select_erase_q;
+  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent_q;
 
+  logic [LIST_MAX-1:0][PM_W-1:0] select_metric;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] select_x;
+  logic [LIST_MAX-1:0] select_flipped;
+  logic [LIST_MAX-1:0][PM_W-1:0] zero_metric;
+  logic step_normalize;
   logic [LIST_MAX-1:0] pruned_live;
-  logic normalize;
+  logic fold_normalize;
   logic unused_op;
+
+  // Add with saturation at the metric limit
+  function automatic logic [PM_W-1:0] add_sat(input logic [PM_W-1:0] metric,
+                                              input logic [PM_W-1:0] cost);
+    logic [SUM_W-1:0] sum;
+    sum = {1'b0, metric} + {1'b0, cost};
+    return sum[PM_W] ? PM_W'(PM_MAX) : sum[PM_W-1:0];
+  endfunction
 
   // Count set bits by nibbles, which keeps the sums shallow
   function automatic logic [RANK_W-1:0] count_ones(input logic [CANDS-1:0] bits);
@@ -93,6 +128,14 @@ module tk_sort
     return total;
   endfunction
 
+  // Name one node position as a one-hot word
+  function automatic logic [FAST_SIZE_MAX-1:0] position_hot(input logic [FAST_POS_W-1:0] pos);
+    logic [FAST_SIZE_MAX-1:0] hot;
+    hot = '0;
+    hot[pos] = 1'b1;
+    return hot;
+  endfunction
+
   // Clamp the list size to the build
   if (LIST_W >= 3) begin : g_list_full
     assign list_log_start = core_sort_list_log;
@@ -106,79 +149,128 @@ module tk_sort
     assign slot_enable[l] = (RANK_W'(l) < list_size);
   end
 
-  // Decode the leaf operations
-  assign leaf_frozen = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_FROZEN) &&
-      !crc_sort_halt;
-  assign info_metric = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
-      (walk_sort_op_s1.chunk == 3'd0) && !crc_sort_halt;
-  assign info_compare = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
-      (walk_sort_op_s1.chunk == 3'd1) && !crc_sort_halt;
-  assign info_select = walk_sort_op_s1.valid && (walk_sort_op_s1.op == OP_LEAF_INFO) &&
-      (walk_sort_op_s1.chunk == 3'd2) && !crc_sort_halt;
+  // Decode the operation
+  assign run = walk_sort_op_s1.valid && !crc_sort_halt;
+  assign op_select = walk_sort_op_s1.op inside {OP_LEAF_INFO, OP_REP, OP_RATE1, OP_SPC};
+  assign op_step = walk_sort_op_s1.op inside {OP_RATE1, OP_SPC};
+  assign op_spc = walk_sort_op_s1.op == OP_SPC;
+  assign op_identity = ((walk_sort_op_s1.op inside {OP_LEAF_INFO, OP_REP}) && walk_sort_op_s1.crc)
+      || (op_spc && (walk_sort_op_s1.step == '0));
 
-  assign unused_op = ^{walk_sort_op_s1.stage, walk_sort_op_s1.first, walk_sort_op_s1.last,
-      walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info};
+  assign cand_phase = run && op_select && (walk_sort_op_s1.phase == PH_CAND);
+  assign compare_phase = run && op_select && (walk_sort_op_s1.phase == PH_CMP);
+  assign select_phase = run && op_select && (walk_sort_op_s1.phase == PH_SEL);
+  assign wait_phase = run && op_step && (walk_sort_op_s1.phase == PH_WAIT);
+  assign add_zero = run && ((walk_sort_op_s1.op == OP_LEAF_FROZEN) ||
+      ((walk_sort_op_s1.op == OP_RATE0) && (walk_sort_op_s1.phase == PH_COMMIT)));
+  assign node_commit = run && op_step && (walk_sort_op_s1.phase == PH_COMMIT);
 
-  // Form penalties and candidate metrics
-  for (genvar l = 0; l < LIST_MAX; l++) begin : g_penalty
+  // Steps normalize at once, every other selection after its fails are in
+  assign step_apply = select_phase && op_step;
+  assign fold_apply = (select_phase && !op_step) || add_zero || node_commit;
+
+  assign unused_op = ^{walk_sort_op_s1.stage, walk_sort_op_s1.chunk, walk_sort_op_s1.first,
+      walk_sort_op_s1.last, walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info};
+
+  // Form the costs of both candidates of every slot
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_cost
     logic negative;
     logic [LLR_W-1:0] magnitude;
-    logic [SUM_W-1:0] sum_zero;
-    logic [SUM_W-1:0] sum_one;
+    logic [PM_W-1:0] rel;
+    logic [PM_W-1:0] rel0;
 
     assign negative = llrpe_sort_alpha[l][LLR_W-1];
     assign magnitude = negative ? (~llrpe_sort_alpha[l] + LLR_W'(1)) : llrpe_sort_alpha[l];
-    assign penalty_zero[l] = negative ? PM_W'(magnitude) : '0;
-    assign penalty_one[l] = negative ? '0 : PM_W'(magnitude);
+    assign leaf_penalty[l] = negative ? PM_W'(magnitude) : '0;
+    assign rel = PM_W'(llrpe_sort_rel_mag[l]);
+    assign rel0 = PM_W'(llrpe_sort_rel0_mag[l]);
 
-    assign sum_zero = {1'b0, metric_q[l]} + {1'b0, penalty_zero[l]};
-    assign sum_one = {1'b0, metric_q[l]} + {1'b0, penalty_one[l]};
+    always_comb begin
+      cost_zero[l] = '0;
+      cost_one[l] = '0;
+      decide[l] = 1'b0;
+      erasure[l] = 1'b0;
+      flip[l] = '0;
+      case (walk_sort_op_s1.op)
+        OP_LEAF_INFO: begin
+          if (walk_sort_op_s1.crc) begin
+            decide[l]  = negative;
+            erasure[l] = (llrpe_sort_alpha[l] == '0);
+          end else begin
+            cost_zero[l] = leaf_penalty[l];
+            cost_one[l]  = negative ? '0 : PM_W'(magnitude);
+          end
+        end
+        OP_REP: begin
+          cost_zero[l] = llrpe_sort_node_pen0[l];
+          cost_one[l]  = llrpe_sort_node_pen1[l];
+          decide[l]    = (llrpe_sort_node_pen1[l] < llrpe_sort_node_pen0[l]);
+        end
+        OP_RATE1: begin
+          cost_one[l] = rel;
+          flip[l] = position_hot(llrpe_sort_rel_pos[l]);
+        end
+        OP_SPC: begin
+          if (walk_sort_op_s1.step == '0) begin
+            cost_one[l] = rel0;
+            decide[l] = ^x_q[l];
+            flip[l] = position_hot(llrpe_sort_rel0_pos[l]);
+          end else begin
+            // The least reliable position is the first of the order, so the
+            // difference never goes below zero.
+            cost_one[l] = flipped_q[l] ? (rel - rel0) : (rel + rel0);
+            flip[l] = (position_hot(llrpe_sort_rel_pos[l])) |
+                (position_hot(llrpe_sort_rel0_pos[l]));
+          end
+        end
+        default: ;
+      endcase
+    end
 
-    assign cand_metric[2*l] = sum_zero[PM_W] ? PM_W'(PM_MAX) : sum_zero[PM_W-1:0];
-    assign cand_metric[2*l+1] = sum_one[PM_W] ? PM_W'(PM_MAX) : sum_one[PM_W-1:0];
+    assign cand_metric[2*l] = add_sat(metric_q[l], cost_zero[l]);
+    assign cand_metric[2*l+1] = add_sat(metric_q[l], cost_one[l]);
     assign cand_valid[2*l] = live_q[l] && slot_enable[l];
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
-  end
-
-  // Register the candidates
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid_q <= '0;
-    end else if (flush) begin
-      cand_valid_q <= '0;
-    end else if (info_metric) begin
-      cand_valid_q <= cand_valid;
-    end
-  end
-
-  // Hold the frozen-leaf metrics here too, because no candidate is pending then
-  always_ff @(posedge clk) begin
-    if (info_metric || leaf_frozen) begin
-      cand_metric_q <= cand_metric;
-    end
   end
 
   // Compare every candidate pair, ties to the lower index
   for (genvar i = 0; i < CANDS; i++) begin : g_ahead_row
     for (genvar j = 0; j < CANDS; j++) begin : g_ahead_col
       if (j < i) begin : g_lower
-        assign ahead[i][j] = cand_valid_q[j] && (cand_metric_q[j] <= cand_metric_q[i]);
+        assign ahead[i][j] = cand_valid[j] && (cand_metric[j] <= cand_metric[i]);
       end else if (j > i) begin : g_upper
-        assign ahead[i][j] = cand_valid_q[j] && (cand_metric_q[j] < cand_metric_q[i]);
+        assign ahead[i][j] = cand_valid[j] && (cand_metric[j] < cand_metric[i]);
       end else begin : g_self
         assign ahead[i][j] = 1'b0;
       end
     end
   end
 
+  // Register candidates, comparisons and node decisions
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= '0;
+    end else if (flush || core_sort_start) begin
+      cand_valid_q <= '0;
+    end else if (cand_phase) begin
+      cand_valid_q <= cand_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_phase) begin
+      cand_metric_q <= cand_metric;
+      ahead_q <= ahead;
+      decide_q <= decide;
+      erasure_q <= erasure;
+      flip_q <= flip;
+    end
+  end
+
   // Rank the candidates and keep the first L
   always_comb begin
     for (int i = 0; i < CANDS; i++) begin
-      rank[i] = '0;
-      for (int j = 0; j < CANDS; j++) begin
-        rank[i] = rank[i] + RANK_W'(ahead[i][j]);
-      end
-      survive[i] = cand_valid_q[i] && (rank[i] < list_size);
+      survive[i] = cand_valid_q[i] && (count_ones(ahead_q[i]) < list_size);
     end
     for (int l = 0; l < LIST_MAX; l++) begin
       keep[l] = survive[2*l] || survive[2*l+1];
@@ -187,121 +279,123 @@ module tk_sort
     end
   end
 
-  // Register the survivors per parent and the free slots
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_q <= '0;
-      keep_q <= '0;
-      pair_q <= '0;
-      free_q <= '0;
-    end else if (flush) begin
-      first_q <= '0;
-      keep_q <= '0;
-      pair_q <= '0;
-      free_q <= '0;
-    end else if (info_compare) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        first_q[l] <= survive[2*l];
-      end
-      keep_q <= keep;
-      pair_q <= pair;
-      free_q <= slot_free;
-    end
-  end
-
   // Count free slots and double survivors below every slot
-  for (genvar l = 0; l < LIST_MAX; l++) begin : g_prefix
-    localparam logic [CANDS-1:0] BELOW = CANDS'((1 << l) - 1);
-
-    assign free_before[l] = count_ones(CANDS'(free_q) & BELOW);
-    assign pair_before[l] = count_ones(CANDS'(pair_q) & BELOW);
-  end
-
-  // Hand free slots to second survivors in order. A slot that keeps its own
-  // candidate, or is free beyond the last pair, is its own parent.
-  assign pair_total = count_ones(CANDS'(pair_q));
-
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
-      self_parent[l] = !free_q[l] || (free_before[l] >= pair_total);
-      for (int p = 0; p < LIST_MAX; p++) begin
-        take[l][p] = free_q[l] && pair_q[p] && (free_before[l] == pair_before[p]);
+      free_before[l] = '0;
+      pair_before[l] = '0;
+      for (int b = 0; b < l; b++) begin
+        free_before[l] = free_before[l] + RANK_W'(slot_free[b]);
+        pair_before[l] = pair_before[l] + RANK_W'(pair[b]);
       end
     end
   end
 
-  // Name every slot's parent as one-hot and in binary
+  // Hand free slots to second survivors in order, both in ascending slot order
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
-      select_hot[l] = take[l] | (self_parent[l] ? (LIST_MAX'(1) << l) : '0);
-      select_live[l] = keep_q[l] || (|take[l]);
-      select_bit[l] = keep_q[l] ? !first_q[l] : (|take[l]);
-      select_parent[l] = '0;
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (select_hot[l][p]) begin
-          select_parent[l] = select_parent[l] | LIST_W'(p);
+        take[l][p] = slot_free[l] && pair[p] && (free_before[l] == pair_before[p]);
+      end
+    end
+  end
+
+  // Assign every slot its parent, or keep it as its own in a step that splits nothing
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (op_identity) begin
+        assign_hot[l]   = LIST_MAX'(1) << l;
+        assign_live[l]  = live_q[l];
+        assign_bit[l]   = live_q[l] && decide_q[l];
+        assign_erase[l] = live_q[l] && erasure_q[l];
+      end else begin
+        assign_hot[l]   = (|take[l]) ? take[l] : (LIST_MAX'(1) << l);
+        assign_live[l]  = keep[l] || (|take[l]);
+        assign_bit[l]   = keep[l] ? !survive[2*l] : (|take[l]);
+        assign_erase[l] = 1'b0;
+      end
+      assign_parent[l] = '0;
+      for (int p = 0; p < LIST_MAX; p++) begin
+        if (assign_hot[l][p]) begin
+          assign_parent[l] = assign_parent[l] | LIST_W'(p);
         end
       end
     end
   end
 
-  assign sort_core_select.valid = info_select;
-  assign sort_core_select.live = select_live;
-  assign sort_core_select.parent = select_parent;
-  assign sort_core_select.bit_value = select_bit;
-  assign sort_core_parent_hot = select_hot;
-
-  // Write the new metrics in the cycle after every leaf, together with pruning
-  // and normalization, to keep the parent search and the LLR read off the
-  // metric registers. No leaf follows a leaf directly, so the candidates and
-  // survivors still hold then and no one reads the metrics in between.
+  // Register the selection ahead of its cycle, so that every unit applies it
+  // straight from these flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      info_apply_q   <= 1'b0;
-      frozen_apply_q <= 1'b0;
-    end else if (flush || core_sort_start) begin
-      info_apply_q   <= 1'b0;
-      frozen_apply_q <= 1'b0;
-    end else begin
-      info_apply_q   <= info_select;
-      frozen_apply_q <= leaf_frozen;
+      select_hot_q <= '0;
+      select_live_q <= '0;
+      select_bit_q <= '0;
+      select_erase_q <= '0;
+      select_parent_q <= '0;
+    end else if (flush) begin
+      select_hot_q <= '0;
+      select_live_q <= '0;
+      select_bit_q <= '0;
+      select_erase_q <= '0;
+      select_parent_q <= '0;
+    end else if (compare_phase) begin
+      select_hot_q <= assign_hot;
+      select_live_q <= assign_live;
+      select_bit_q <= assign_bit;
+      select_erase_q <= assign_erase;
+      select_parent_q <= assign_parent;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (info_select) begin
-      take_q <= take;
-    end
-  end
+  assign sort_core_select.valid = select_phase;
+  assign sort_core_select.live = select_live_q;
+  assign sort_core_select.parent = select_parent_q;
+  assign sort_core_select.bit_value = select_bit_q;
+  assign sort_core_select.erase = select_erase_q;
+  assign sort_core_parent_hot = select_hot_q;
 
-  // Pick every slot's new metric from its kept or taken candidate
+  // Take each slot's metric, x and flip state from its parent's chosen candidate
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
-      apply_metric[l] = '0;
+      select_metric[l] = '0;
+      select_x[l] = '0;
+      select_flipped[l] = 1'b0;
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (take_q[l][p]) begin
-          apply_metric[l] = apply_metric[l] | cand_metric_q[2*p+1];
+        if (select_hot_q[l][p]) begin
+          select_metric[l] = select_metric[l] | cand_metric_q[2*p+int'(select_bit_q[l])];
+          select_x[l] = select_x[l] | (x_q[p] ^ (select_bit_q[l] ? flip_q[p] : '0));
+          select_flipped[l] = select_flipped[l] | flipped_q[p];
         end
       end
-      if (keep_q[l]) begin
-        apply_metric[l] = first_q[l] ? cand_metric_q[2*l] : cand_metric_q[2*l+1];
-      end
-      if (frozen_apply_q) begin
-        apply_metric[l] = cand_metric_q[2*l];
+      select_flipped[l] = ((walk_sort_op_s1.step == '0) ? 1'b0 : select_flipped[l]) ^
+          select_bit_q[l];
+    end
+  end
+
+  always_comb begin
+    step_normalize = |select_live_q;
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (select_live_q[l] && !select_metric[l][PM_W-1]) begin
+        step_normalize = 1'b0;
       end
     end
   end
 
-  assign leaf_apply  = info_apply_q || frozen_apply_q;
+  // Add the Rate-0 or frozen-leaf cost to every slot
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_zero
+    assign zero_metric[l] = add_sat(
+        metric_q[l], (walk_sort_op_s1.op == OP_RATE0) ? llrpe_sort_node_pen0[l] : leaf_penalty[l]
+    );
+  end
 
-  // Normalize when every path that passed the CRC allows it
+  // Normalize once the fails of the last leaf or node are in
   assign pruned_live = live_q & ~crc_sort_fail;
 
   always_comb begin
-    normalize = leaf_apply && (|pruned_live);
+    fold_normalize = pending_q && !crc_sort_halt && (|pruned_live);
     for (int l = 0; l < LIST_MAX; l++) begin
-      if (pruned_live[l] && !apply_metric[l][PM_W-1]) begin
-        normalize = 1'b0;
+      if (pruned_live[l] && !metric_q[l][PM_W-1]) begin
+        fold_normalize = 1'b0;
       end
     end
   end
@@ -312,39 +406,60 @@ module tk_sort
       live_q <= '0;
       metric_q <= '0;
       norm_q <= '0;
+      pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (flush) begin
       live_q <= '0;
       metric_q <= '0;
       norm_q <= '0;
+      pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (core_sort_start) begin
       live_q <= LIST_MAX'(1);
       metric_q <= '0;
       norm_q <= '0;
+      pending_q <= 1'b0;
       list_log_q <= list_log_start;
     end else begin
-      if (info_select) begin
-        live_q <= select_live;
+      pending_q <= fold_apply;
+      if (select_phase) begin
+        live_q <= select_live_q;
+        for (int l = 0; l < LIST_MAX; l++) begin
+          metric_q[l] <= select_metric[l];
+          if (step_apply && step_normalize) begin
+            metric_q[l][PM_W-1] <= 1'b0;
+          end
+        end
       end else begin
         live_q <= pruned_live;
-        if (leaf_apply) begin
-          metric_q <= apply_metric;
-          if (normalize) begin
-            for (int l = 0; l < LIST_MAX; l++) begin
-              metric_q[l][PM_W-1] <= 1'b0;
-            end
+        if (add_zero) begin
+          metric_q <= zero_metric;
+        end else if (fold_normalize) begin
+          for (int l = 0; l < LIST_MAX; l++) begin
+            metric_q[l][PM_W-1] <= 1'b0;
           end
         end
       end
-      if (normalize && (norm_q != '1)) begin
+      if (((step_apply && step_normalize) || fold_normalize) && (norm_q != '1)) begin
         norm_q <= norm_q + NORM_W'(1);
       end
     end
   end
 
-  assign sort_crc_live   = live_q;
+  // Keep every slot's codeword of a Rate-1 or SPC node
+  always_ff @(posedge clk) begin
+    if (wait_phase) begin
+      x_q <= llrpe_core_node_hard;
+      flipped_q <= '0;
+    end else if (step_apply) begin
+      x_q <= select_x;
+      flipped_q <= select_flipped;
+    end
+  end
+
+  assign sort_core_node_x = x_q;
+  assign sort_crc_live = live_q;
   assign sort_crc_metric = metric_q;
-  assign sort_crc_norm   = norm_q;
+  assign sort_crc_norm = norm_q;
 
 endmodule : tk_sort
