@@ -13,6 +13,7 @@ rtl/core/tk_walk.sv
 rtl/core/tk_llrpe.sv
 rtl/core/tk_psum.sv
 rtl/core/tk_sort.sv
+rtl/core/tk_crc_set.sv
 rtl/core/tk_crc.sv
 rtl/core/tk_core.sv
 // units

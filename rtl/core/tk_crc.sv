@@ -2,74 +2,39 @@
 
 module tk_crc
   import tk_pkg::*;
-  import tk_tables_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     flush,
-    input  logic                                     core_crc_start,
-    input  tk_core_job_t                             core_crc_job,
-    input  logic                                     fset_core_wr_valid,
-    input  logic            [         4:0]           fset_core_wr_addr,
-    input  logic            [        63:0]           fset_core_wr_data,
-    input  tk_op_t                                   walk_crc_op_s1,
-    input  logic                                     walk_crc_end,
-    input  tk_select_t                               sort_core_select,
-    input  logic            [LIST_MAX-1:0]           sort_crc_live,
-    input  logic            [LIST_MAX-1:0][PM_W-1:0] sort_crc_metric,
-    input  logic            [  NORM_W-1:0]           sort_crc_norm,
-    output logic            [LIST_MAX-1:0]           crc_sort_fail,
-    output logic                                     crc_core_halt,
-    output logic                                     crc_core_done,
-    output tk_core_result_t                          crc_core_result
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                flush,
+    input  logic                                                core_crc_start,
+    input  tk_core_job_t                                        core_crc_job,
+    input  logic                                                fset_core_wr_valid,
+    input  logic            [SET_ADDR_W-1:0]                    fset_core_wr_addr,
+    input  logic            [          63:0]                    fset_core_wr_data,
+    input  tk_op_t                                              walk_crc_op_s1,
+    input  logic                                                walk_crc_end,
+    input  tk_select_t                                          sort_core_select,
+    input  logic            [  LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
+    input  logic            [  LIST_MAX-1:0]                    sort_crc_live,
+    input  logic            [  LIST_MAX-1:0][         PM_W-1:0] sort_crc_metric,
+    input  logic            [    NORM_W-1:0]                    sort_crc_norm,
+    output logic            [  LIST_MAX-1:0]                    crc_sort_fail,
+    output logic                                                crc_core_halt,
+    output logic                                                crc_core_done,
+    output tk_core_result_t                                     crc_core_result
 );
 
-  localparam int CANDS = 2 * LIST_MAX;
-  localparam int MARK_FIRST = 9;
-  localparam int MARK_WORDS = 21;
-  localparam int MARK_WORD_W = $clog2(MARK_WORDS);
-  localparam int MARK_ADDR_W = MARK_WORD_W + 1;
-  localparam int POW_INDEX_W = 9;
+  localparam int BANK_W = FAST_POS_W;
   localparam int REL_SUM_W = PM_W + NORM_W;
-  localparam int TABLE_ENTRIES = 1 << K_W;
+  localparam int PARITY_FIRST = RNTI_W;
 
-  typedef logic [CRC_W-1:0] crc_table_t[TABLE_ENTRIES];
-
-  // Pad the CRC tables to a power of two so no read falls off the end
-  function automatic crc_table_t pad_ones();
-    crc_table_t padded;
-    for (int a = 0; a < TABLE_ENTRIES; a++) begin
-      padded[a] = '0;
-      if (a < TK_CRC24C_ONES_N) begin
-        padded[a] = TK_CRC24C_ONES[a];
-      end
-    end
-    return padded;
-  endfunction
-
-  function automatic crc_table_t pad_pow();
-    crc_table_t padded;
-    for (int k = 0; k < TABLE_ENTRIES; k++) begin
-      padded[k] = '0;
-      if (k < TK_CRC24C_POW_N) begin
-        padded[k] = TK_CRC24C_POW[k];
-      end
-    end
-    return padded;
-  endfunction
-
-  localparam crc_table_t ONES_TABLE = pad_ones();
-  localparam crc_table_t POW_TABLE = pad_pow();
-
-  logic fill_select_q;
-  logic run_select_q;
-  logic [1:0][K_W-1:0] header_a_prime_q;
-  logic [1:0] header_bcast_q;
-  tk_set_header_t wr_header;
-  logic mark_wr_enable;
-  logic [MARK_ADDR_W-1:0] mark_wr_addr;
-  logic [MARK_ADDR_W-1:0] mark_rd_addr;
-  logic [63:0] mark_rd_word;
+  logic [K_W-1:0] set_crc_k;
+  logic set_crc_bcast;
+  logic [CRC_W-1:0] set_crc_syndrome_init;
+  logic [FAST_SIZE_MAX-1:0][CRC_W-1:0] set_crc_column_q;
+  logic [CRC_W-1:0] set_crc_check_q;
+  logic [K_MAX-1:0] set_crc_window_q;
+  logic [K_MAX-1:0][K_W-1:0] set_crc_inverse;
 
   logic init_q;
   logic running_q;
@@ -78,37 +43,25 @@ module tk_crc
   logic [ATTEMPT_W-1:0] attempt_q;
   logic [RNTIS-1:0] rnti_mask_q;
   logic [RNTIS-1:0][RNTI_W-1:0] rnti_q;
-  logic [K_W-1:0] a_prime_q;
-  logic bcast_q;
-  logic [CRC_W-1:0] syndrome_init;
 
-  logic info_read;
-  logic info_decode;
-  logic info_select;
-  logic [K_W-1:0] mark;
-  logic [POW_INDEX_W-1:0] pow_index;
-  logic [CRC_W-1:0] delta;
-  logic [RNTIS-1:0] rnti_bits;
-  logic [K_MAX-1:0] mark_onehot;
-
-  logic payload_q;
-  logic parity_q;
-  logic [4:0] check_bit_q;
-  logic [POW_INDEX_W-1:0] pow_index_q;
-  logic [RNTIS-1:0] rnti_bits_q;
-  logic [K_W-1:0] mark_q;
+  logic leaf_fold;
+  logic node_fold;
+  logic path_move;
+  logic state_write;
+  logic [BANK_W-1:0] leaf_offset;
+  logic [BANK_W-1:0] bank_shift;
+  logic [CRC_W-1:0] parity_positions;
+  logic [CRC_W-1:0] masked_positions;
 
   logic [LIST_MAX-1:0][CRC_W-1:0] syndrome_q;
   logic [LIST_MAX-1:0][RNTIS-1:0] mask_q;
   logic [LIST_MAX-1:0][K_MAX-1:0] decided_q;
-  logic select_q;
-  logic [CANDS-1:0] cand_fail_q;
-  logic [LIST_MAX-1:0] select_live_q;
-  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent_q;
-  logic [LIST_MAX-1:0] select_bit_q;
+  logic [LIST_MAX-1:0] fail_q;
 
-  logic [CANDS-1:0][RNTIS-1:0] cand_mask;
-  logic [CANDS-1:0] cand_fail;
+  logic [LIST_MAX-1:0][CRC_W-1:0] syndrome_next;
+  logic [LIST_MAX-1:0][RNTIS-1:0] mask_next;
+  logic [LIST_MAX-1:0][K_MAX-1:0] decided_next;
+  logic [LIST_MAX-1:0] fail_next;
 
   logic [LIST_MAX-1:0] winner;
   logic [LIST_MAX-1:0] winner_q;
@@ -120,6 +73,7 @@ module tk_crc
   logic done_q;
   logic [COST_W-1:0] cycles_q;
 
+  logic [K_MAX-1:0] win_decided;
   logic [K_MAX-1:0] win_bits;
   logic [RNTIS-1:0] win_mask;
   logic [RNTI_IDX_W-1:0] win_rnti;
@@ -133,60 +87,25 @@ module tk_crc
   logic unused_inputs;
 
   assign unused_inputs = ^{core_crc_job.mode, core_crc_job.list_log, core_crc_job.predicted,
-      walk_crc_op_s1.stage, walk_crc_op_s1.first, walk_crc_op_s1.last, walk_crc_op_s1.right,
-      walk_crc_op_s1.leaf, wr_header.reserved, wr_header.predicted, wr_header.rm_mode,
-      wr_header.code_log, wr_header.k, wr_header.e};
+      walk_crc_op_s1.first, walk_crc_op_s1.last, walk_crc_op_s1.right, walk_crc_op_s1.leaf,
+      walk_crc_op_s1.step, walk_crc_op_s1.stage, walk_crc_op_s1.chunk};
 
-  // Swap set slots at every start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_select_q <= 1'b0;
-      run_select_q  <= 1'b0;
-    end else if (flush) begin
-      fill_select_q <= 1'b0;
-      run_select_q  <= 1'b0;
-    end else if (core_crc_start) begin
-      fill_select_q <= !fill_select_q;
-      run_select_q  <= fill_select_q;
-    end
-  end
-
-  // Keep the header fields of both slots
-  assign wr_header = tk_set_header_t'(fset_core_wr_data);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_a_prime_q <= '0;
-      header_bcast_q   <= '0;
-    end else if (flush) begin
-      header_a_prime_q <= '0;
-      header_bcast_q   <= '0;
-    end else if (fset_core_wr_valid && (fset_core_wr_addr == 5'd0)) begin
-      header_a_prime_q[fill_select_q] <= wr_header.a_prime;
-      header_bcast_q[fill_select_q]   <= wr_header.bcast;
-    end
-  end
-
-  // Keep the marks of both slots
-  assign mark_wr_enable = fset_core_wr_valid && (fset_core_wr_addr >= 5'(MARK_FIRST)) &&
-      (fset_core_wr_addr < 5'(MARK_FIRST + MARK_WORDS));
-
-  // Give each slot a power-of-two half of the RAM, so every read address is
-  // in range. Words above the last mark word are never written or read.
-  assign mark_wr_addr = {fill_select_q, fset_core_wr_addr - 5'(MARK_FIRST)};
-  assign mark_rd_addr = {run_select_q, walk_crc_op_s1.info[K_W-1:3]};
-
-  tk_ram_1r1w #(
-      .WIDTH(64),
-      .DEPTH(2 ** MARK_ADDR_W)
-  ) u_marks (
-      .clk  (clk),
-      .we   (mark_wr_enable),
-      .waddr(mark_wr_addr),
-      .wdata(fset_core_wr_data),
-      .re   (info_read),
-      .raddr(mark_rd_addr),
-      .rdata(mark_rd_word)
+  tk_crc_set u_set (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (flush),
+      .core_crc_start       (core_crc_start),
+      .fset_core_wr_valid   (fset_core_wr_valid),
+      .fset_core_wr_addr    (fset_core_wr_addr),
+      .fset_core_wr_data    (fset_core_wr_data),
+      .walk_crc_op_s1       (walk_crc_op_s1),
+      .set_crc_k            (set_crc_k),
+      .set_crc_bcast        (set_crc_bcast),
+      .set_crc_syndrome_init(set_crc_syndrome_init),
+      .set_crc_column_q     (set_crc_column_q),
+      .set_crc_check_q      (set_crc_check_q),
+      .set_crc_window_q     (set_crc_window_q),
+      .set_crc_inverse      (set_crc_inverse)
   );
 
   // Latch the job at start
@@ -222,135 +141,131 @@ module tk_crc
     end
   end
 
-  // Take the running slot's header one cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_prime_q <= '0;
-      bcast_q   <= 1'b0;
-    end else if (flush) begin
-      a_prime_q <= '0;
-      bcast_q   <= 1'b0;
-    end else if (init_q) begin
-      a_prime_q <= header_a_prime_q[run_select_q];
-      bcast_q   <= header_bcast_q[run_select_q];
+  assign crc_core_halt = running_q && early_term_q && !(|sort_crc_live);
+
+  // Decode the folds. A leaf or REP folds its one bit with its selection, a
+  // Rate-1 or SPC node folds its codeword in its commit chunk, and the
+  // selections of the node's steps only move path state.
+  assign leaf_fold = sort_core_select.valid && (walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP});
+  assign node_fold = walk_crc_op_s1.valid && !crc_core_halt &&
+      (walk_crc_op_s1.op inside {OP_RATE1, OP_SPC}) && (walk_crc_op_s1.phase == PH_COMMIT);
+  assign path_move = sort_core_select.valid;
+  assign state_write = path_move || node_fold;
+
+  // Rotate leaf order into bank order for the decided bits
+  assign leaf_offset = (walk_crc_op_s1.op == OP_SPC) ? BANK_W'(1) : '0;
+  assign bank_shift = leaf_offset - walk_crc_op_s1.info[BANK_W-1:0];
+
+  // Split the checked positions by their rule
+  assign parity_positions = set_crc_bcast ? '1 : {{(CRC_W - PARITY_FIRST) {1'b1}},
+                                                  {PARITY_FIRST{1'b0}}};
+  assign masked_positions = set_crc_bcast ? '0 : {{(CRC_W - PARITY_FIRST) {1'b0}},
+                                                  {PARITY_FIRST{1'b1}}};
+
+  // Fold the decided bits of every path and check its CRC bits
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_fold
+    logic [LIST_W-1:0] parent;
+    logic [FAST_SIZE_MAX-1:0] codeword;
+    logic [FAST_SIZE_MAX-1:0] leaves;
+    logic [FAST_SIZE_MAX-1:0] bank_bits;
+    logic [CRC_W-1:0] delta;
+    logic [CRC_W-1:0] checked;
+    logic [CRC_W-1:0] syndrome;
+    logic [RNTIS-1:0] cleared;
+    logic live;
+
+    assign parent = path_move ? sort_core_select.parent[l] : LIST_W'(l);
+    assign codeword = sort_core_node_x[l];
+    assign live = path_move ? sort_core_select.live[l] : sort_crc_live[l];
+
+    // Re-encode the codeword into its leaves
+    always_comb begin
+      leaves = codeword;
+      for (int half = 1; half < FAST_SIZE_MAX; half = half * 2) begin
+        for (int i = 0; i < FAST_SIZE_MAX; i++) begin
+          if ((i & half) == 0) begin
+            leaves[i] = leaves[i] ^ leaves[i|half];
+          end
+        end
+      end
     end
-  end
 
-  assign syndrome_init = header_bcast_q[run_select_q] ? '0 :
-      ONES_TABLE[header_a_prime_q[run_select_q]];
-
-  // Decode the information leaf chunks
-  assign info_read = walk_crc_op_s1.valid && (walk_crc_op_s1.op == OP_LEAF_INFO) &&
-      (walk_crc_op_s1.chunk == 3'd0);
-  assign info_decode = walk_crc_op_s1.valid && (walk_crc_op_s1.op == OP_LEAF_INFO) &&
-      (walk_crc_op_s1.chunk == 3'd1);
-  assign info_select = sort_core_select.valid && !crc_core_halt;
-
-  // Look up the bit's syndrome contribution. For a CRC bit the same index
-  // gives q = 23 - j, and x^q for q < 24 is the one-hot mask of bit q.
-  assign mark = mark_rd_word[8*walk_crc_op_s1.info[2:0]+:8];
-  assign pow_index = POW_INDEX_W'(a_prime_q) + POW_INDEX_W'(CRC_W - 1) - POW_INDEX_W'(mark);
-
-  always_comb begin
-    for (int r = 0; r < RNTIS; r++) begin
-      rnti_bits[r] = rnti_q[r][pow_index[3:0]];
+    // Form the syndrome change and the positions to check
+    always_comb begin
+      delta = '0;
+      checked = '0;
+      bank_bits = '0;
+      if (leaf_fold) begin
+        delta = sort_core_select.bit_value[l] ? set_crc_column_q[0] : '0;
+        checked = sort_core_select.erase[l] ? '0 : set_crc_check_q;
+        bank_bits = {FAST_SIZE_MAX{sort_core_select.bit_value[l]}};
+      end else if (node_fold) begin
+        for (int i = 0; i < FAST_SIZE_MAX; i++) begin
+          delta = delta ^ (codeword[i] ? set_crc_column_q[i] : '0);
+        end
+        checked = set_crc_check_q;
+        for (int b = 0; b < FAST_SIZE_MAX; b++) begin
+          bank_bits[b] = leaves[BANK_W'(b)+bank_shift];
+        end
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (info_decode) begin
-      payload_q <= (mark < a_prime_q);
-      parity_q <= bcast_q || (pow_index[4:0] >= 5'(RNTI_W));
-      check_bit_q <= pow_index[4:0];
-      pow_index_q <= pow_index;
-      rnti_bits_q <= rnti_bits;
-      mark_q <= mark;
-    end
-  end
-
-  // Check both candidates of every parent
-  for (genvar c = 0; c < CANDS; c++) begin : g_cand
-    localparam int PARENT = c / 2;
-    localparam logic BIT_VALUE = c[0];
-    logic [31:0] syndrome_wide;
-    logic check_value;
-
-    assign syndrome_wide = 32'(syndrome_q[PARENT]);
-    assign check_value   = syndrome_wide[check_bit_q] ^ BIT_VALUE;
+    // Check the CRC bits against the parity rule or the RNTIs
+    assign syndrome = syndrome_q[parent] ^ delta;
 
     always_comb begin
-      cand_mask[c] = mask_q[PARENT];
-      cand_fail[c] = 1'b0;
-      if (!payload_q) begin
-        if (parity_q) begin
-          cand_fail[c] = check_value;
-        end else begin
-          cand_mask[c] = mask_q[PARENT] & ~(rnti_bits_q ^{RNTIS{check_value}});
-          cand_fail[c] = ~|cand_mask[c];
+      for (int r = 0; r < RNTIS; r++) begin
+        cleared[r] = |((rnti_q[r] ^ syndrome[RNTI_W-1:0]) & masked_positions[RNTI_W-1:0] &
+                       checked[RNTI_W-1:0]);
+      end
+    end
+
+    assign syndrome_next[l] = syndrome;
+    assign mask_next[l] = mask_q[parent] & ~cleared;
+    assign fail_next[l] = live && (leaf_fold || node_fold) &&
+        ((|(syndrome & parity_positions & checked)) ||
+         ((|(masked_positions & checked)) && !(|mask_next[l])));
+
+    // Write the node's bits in decoding order
+    always_comb begin
+      for (int k = 0; k < K_MAX; k++) begin
+        decided_next[l][k] = decided_q[parent][k];
+        if ((leaf_fold || node_fold) && set_crc_window_q[k]) begin
+          decided_next[l][k] = bank_bits[k%FAST_SIZE_MAX];
         end
       end
     end
   end
 
-  // Look up the syndrome contribution and the decided bit in time for the path-state copy
-  assign delta = pow_index_q[POW_INDEX_W-1] ? '0 : POW_TABLE[pow_index_q[K_W-1:0]];
-
-  always_comb begin
-    mark_onehot = '0;
-    mark_onehot[mark_q] = 1'b1;
-  end
-
-  // Hold the selection for one cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_q <= 1'b0;
-    end else if (flush) begin
-      select_q <= 1'b0;
-    end else begin
-      select_q <= info_select;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (info_select) begin
-      cand_fail_q <= cand_fail;
-      select_live_q <= sort_core_select.live;
-      select_parent_q <= sort_core_select.parent;
-      select_bit_q <= sort_core_select.bit_value;
-    end
-  end
-
-  // Copy path state one cycle after the select edge, to keep the selection
-  // off these wide copies. The next leaf reads them in its chunk 2 at the
-  // earliest, and the winner two cycles after the last operation. The masks
-  // of the candidates are still those of the selection at the copy.
+  // Update path state at the selection edge or the node's commit edge
   always_ff @(posedge clk) begin
     if (init_q) begin
       for (int l = 0; l < LIST_MAX; l++) begin
-        syndrome_q[l] <= syndrome_init;
+        syndrome_q[l] <= set_crc_syndrome_init;
         mask_q[l] <= rnti_mask_q;
         decided_q[l] <= '0;
       end
-    end else if (select_q) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        syndrome_q[l] <= syndrome_q[select_parent_q[l]] ^ ({CRC_W{select_bit_q[l]}} & delta);
-        mask_q[l] <= cand_mask[{select_parent_q[l], select_bit_q[l]}];
-        decided_q[l] <= (decided_q[select_parent_q[l]] & ~mark_onehot) |
-            ({K_MAX{select_bit_q[l]}} & mark_onehot);
-      end
+    end else if (state_write) begin
+      syndrome_q <= syndrome_next;
+      mask_q <= mask_next;
+      decided_q <= decided_next;
     end
   end
 
-  // Fail the selected paths in the cycle after the select edge
-  always_comb begin
-    for (int l = 0; l < LIST_MAX; l++) begin
-      crc_sort_fail[l] = select_q && select_live_q[l] &&
-          cand_fail_q[{select_parent_q[l], select_bit_q[l]}];
+  // Fail the checked paths in the cycle after the fold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q <= '0;
+    end else if (flush || core_crc_start) begin
+      fail_q <= '0;
+    end else begin
+      fail_q <= fail_next;
     end
   end
-  assign crc_core_halt = running_q && early_term_q && !(|sort_crc_live);
 
-  // Pick the winner when the walk ends
+  assign crc_sort_fail = fail_q;
+
+  // Pick the winner a cycle after the walk ends, once the last fails are pruned
   always_comb begin
     for (int i = 0; i < LIST_MAX; i++) begin
       winner[i] = sort_crc_live[i];
@@ -379,7 +294,7 @@ module tk_crc
       found_q <= 1'b0;
       win_metric_q <= '0;
       win_norm_q <= '0;
-    end else if (walk_crc_end) begin
+    end else if (end_d1_q) begin
       winner_q <= winner;
       found_q <= |sort_crc_live;
       win_metric_q <= '0;
@@ -392,15 +307,18 @@ module tk_crc
     end
   end
 
-  // Form the result
+  // Form the result, message bits through the inverted marks
   always_comb begin
-    win_bits = '0;
+    win_decided = '0;
     win_mask = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
       if (winner_q[l]) begin
-        win_bits = win_bits | decided_q[l];
+        win_decided = win_decided | decided_q[l];
         win_mask = win_mask | mask_q[l];
       end
+    end
+    for (int m = 0; m < K_MAX; m++) begin
+      win_bits[m] = (K_W'(m) < set_crc_k) && win_decided[set_crc_inverse[m]];
     end
     win_rnti = '0;
     for (int r = RNTIS - 1; r >= 0; r--) begin
@@ -424,9 +342,9 @@ module tk_crc
       rnti_index_q <= '0;
       rel_metric_q <= '0;
       bits_q <= '0;
-    end else if (end_d1_q) begin
+    end else if (end_d2_q) begin
       found_r_q <= found_q;
-      rnti_index_q <= (found_q && !bcast_q) ? win_rnti : '0;
+      rnti_index_q <= (found_q && !set_crc_bcast) ? win_rnti : '0;
       rel_metric_q <= found_q ? rel_metric : '0;
       bits_q <= found_q ? win_bits : '0;
     end
