@@ -3,36 +3,51 @@
 module tk_core_check
   import tk_pkg::*;
 #(
-    localparam int PSUM_TOP = CODE_MAX + CODE_MAX / 2
+    localparam int PSUM_TOP = CODE_MAX + CODE_MAX / 2,
+    localparam int SORT_STATE_W = LIST_MAX * (1 + PM_W + 1 + FAST_SIZE_MAX) + NORM_W,
+    localparam int CRC_STATE_W = LIST_MAX * (CRC_W + RNTIS + K_MAX)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          flush,
-    input logic                          sched_core_start_valid,
-    input logic                          core_sched_start_ready,
-    input logic       [             1:0] job_list_log,
-    input logic                          job_early_term,
-    input logic       [      COST_W-1:0] job_predicted,
-    input logic                          core_out_done_valid,
-    input logic       [      COST_W-1:0] result_measured,
-    input logic                          core_sched_busy,
-    input logic                          op_valid,
-    input tk_op_e                        op_kind,
-    input logic                          op_first,
-    input logic                          op_last,
-    input logic       [CODE_LOG_MAX-1:0] op_leaf,
-    input logic       [             3:0] op_stage,
-    input logic       [             2:0] op_chunk,
-    input logic                          op_right,
-    input logic       [         K_W-1:0] op_info,
-    input logic       [             3:0] walk_core_code_log,
-    input logic                          walk_core_end,
-    input tk_select_t                    sort_core_select,
-    input logic       [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
-    input logic       [    LIST_MAX-1:0] sort_crc_live,
-    input logic                          crc_core_halt,
-    input logic       [    PSUM_TOP-1:2] psum_bits             [LIST_MAX],
-    input logic       [      LIST_W-1:0] psum_pointer          [LIST_MAX][1:CODE_LOG_MAX]
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic sched_core_start_valid,
+    input logic core_sched_start_ready,
+    input logic [1:0] job_list_log,
+    input logic job_early_term,
+    input logic [COST_W-1:0] job_predicted,
+    input logic core_out_done_valid,
+    input logic [COST_W-1:0] result_measured,
+    input logic core_sched_busy,
+    input logic op_valid,
+    input tk_op_e op_kind,
+    input logic op_first,
+    input logic op_last,
+    input logic [CODE_LOG_MAX-1:0] op_leaf,
+    input logic [3:0] op_stage,
+    input logic [CHUNK_W-1:0] op_chunk,
+    input tk_phase_e op_phase,
+    input logic [STEP_W-1:0] op_step,
+    input logic op_crc,
+    input logic op_right,
+    input logic [3:0] walk_core_code_log,
+    input logic walk_core_end,
+    input tk_select_t sort_core_select,
+    input logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
+    input logic [LIST_MAX-1:0] sort_crc_live,
+    input logic [LIST_MAX-1:0][PM_W-1:0] sort_crc_metric,
+    input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
+    input logic [LIST_MAX-1:0] crc_sort_fail,
+    input logic crc_core_halt,
+    input logic result_found,
+    input logic [RNTI_IDX_W-1:0] result_rnti_index,
+    input logic [REL_W-1:0] result_metric,
+    input logic [K_MAX-1:0] result_bits,
+    input logic winner_pick,
+    input logic [LIST_MAX-1:0] winner,
+    input logic [SORT_STATE_W-1:0] sort_state,
+    input logic [CRC_STATE_W-1:0] crc_state,
+    input logic [PSUM_TOP-1:2] psum_bits[LIST_MAX],
+    input logic [LIST_W-1:0] psum_pointer[LIST_MAX][1:CODE_LOG_MAX]
 );
 
   logic start;
@@ -42,12 +57,28 @@ module tk_core_check
   logic early_term_q;
   logic [LIST_MAX-1:0] slot_allowed_q;
   logic leaf_op;
-  logic leaf_end;
+  logic fast_op;
+  logic node_op;
+  logic node_end;
+  logic identity_select;
+  logic fold;
+  logic fold_q;
+  logic halt_q;
+  logic [SORT_STATE_W-1:0] sort_state_q;
+  logic [CRC_STATE_W-1:0] crc_state_q;
   logic reset_active;
 
   assign start = sched_core_start_valid && core_sched_start_ready;
   assign leaf_op = op_valid && (op_kind inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
-  assign leaf_end = leaf_op && op_last;
+  assign fast_op = op_valid && (op_kind inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
+  assign node_op = leaf_op || fast_op;
+  assign node_end = node_op && op_last;
+  assign identity_select = sort_core_select.valid &&
+      (((op_kind inside {OP_LEAF_INFO, OP_REP}) && op_crc) ||
+       ((op_kind == OP_SPC) && (op_step == '0)));
+  assign fold = (sort_core_select.valid && (op_kind inside {OP_LEAF_INFO, OP_REP})) ||
+      (op_valid && !crc_core_halt && (op_kind inside {OP_RATE1, OP_SPC}) &&
+       (op_phase == PH_COMMIT));
   assign reset_active = !rst_n || flush;
 
   // Track the running attempt
@@ -129,35 +160,127 @@ module tk_core_check
   assert property (@(posedge clk) disable iff (reset_active)
     crc_core_halt |-> running_q && early_term_q);
 
-  // Pruning and normalization land in the cycle after a leaf
-  a_leaf_gap :
-  assert property (@(posedge clk) disable iff (reset_active) leaf_end |=> !leaf_op);
+  // A halted core holds its selection idle and writes no path state
+  always_ff @(posedge clk) begin
+    halt_q <= crc_core_halt && !reset_active && !start;
+    sort_state_q <= sort_state;
+    crc_state_q <= crc_state;
+  end
+
+  a_halt_select_idle :
+  assert property (@(posedge clk) disable iff (reset_active)
+    crc_core_halt |-> !sort_core_select.valid);
+
+  a_halt_no_write :
+  assert property (@(posedge clk) disable iff (reset_active)
+    halt_q |-> (sort_state == sort_state_q) && (crc_state == crc_state_q));
+
+  // Steps that split nothing keep every slot where it is
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_identity
+    a_identity_parent :
+    assert property (@(posedge clk) disable iff (reset_active)
+      identity_select |->
+        ((sort_core_select.parent[l] == LIST_W'(l)) && (sort_core_select.live == sort_crc_live)));
+  end
+
+  a_erase_only_crc_leaf :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (sort_core_select.valid && !((op_kind == OP_LEAF_INFO) && op_crc)) |->
+      (sort_core_select.erase == '0));
+
+  // Fails come only in the cycle after a fold, from live paths, and never
+  // meet the forming of candidates or a metric write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_q <= 1'b0;
+    end else begin
+      fold_q <= fold && !flush;
+    end
+  end
+
+  a_fail_after_fold :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (crc_sort_fail != '0) |-> fold_q && ((crc_sort_fail & ~sort_crc_live) == '0));
+
+  a_fail_not_in_candidates :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (crc_sort_fail != '0) |->
+      !(op_valid && ((op_phase inside {PH_CAND, PH_SEL, PH_COMMIT}) || (op_kind == OP_LEAF_FROZEN))));
+
+  // Pruning and normalization land in the cycle after a leaf or a node
+  a_node_gap :
+  assert property (@(posedge clk) disable iff (reset_active) node_end |=> !node_op);
+
+  // The winner is the live path of least metric, the lower slot on a tie
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_winner
+    a_winner_best :
+    assert property (@(posedge clk) disable iff (reset_active)
+      (winner_pick && winner[l]) |->
+        sort_crc_live[l] && ($countones(
+        winner
+    ) == 1));
+
+    for (genvar j = 0; j < LIST_MAX; j++) begin : g_other
+      if (j < l) begin : g_lower
+        a_winner_lower :
+        assert property (@(posedge clk) disable iff (reset_active)
+          (winner_pick && winner[l] && sort_crc_live[j]) |->
+            (sort_crc_metric[j] > sort_crc_metric[l]));
+      end else if (j > l) begin : g_upper
+        a_winner_upper :
+        assert property (@(posedge clk) disable iff (reset_active)
+          (winner_pick && winner[l] && sort_crc_live[j]) |->
+            (sort_crc_metric[j] >= sort_crc_metric[l]));
+      end
+    end
+  end
+
+  a_winner_found :
+  assert property (@(posedge clk) disable iff (reset_active)
+    winner_pick |-> ((winner != '0) == (sort_crc_live != '0)));
+
+  // A result that was not found carries nothing
+  a_not_found_empty :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (core_out_done_valid && !result_found) |->
+      ((result_rnti_index == '0) && (result_metric == '0) && (result_bits == '0)));
 
   // Operation stream
   a_op_first :
   assert property (@(posedge clk) disable iff (reset_active)
-    op_valid |-> (op_first == (op_chunk == 3'd0)));
+    op_valid |-> (op_first == (op_chunk == '0)));
 
   a_op_chunks :
   assert property (@(posedge clk) disable iff (reset_active)
     (op_valid && !op_last && !start) |=>
-      (op_valid && (op_kind == $past(op_kind)) && (op_stage == $past(op_stage))
-       && (op_chunk == $past(op_chunk) + 3'd1)));
+      (op_valid && (op_kind == $past(
+      op_kind
+  )) && (op_stage == $past(
+      op_stage
+  )) && (op_chunk == $past(
+      op_chunk
+  ) + CHUNK_W'(1))));
 
   a_op_stage :
   assert property (@(posedge clk) disable iff (reset_active)
     op_valid |->
       ((op_kind inside {OP_F, OP_G}) ? ((op_stage >= 4'd1) && (op_stage <= walk_core_code_log)) :
-       (op_kind == OP_COMBINE) ? ((op_stage >= 4'd1) && (op_stage < walk_core_code_log)) :
+       (op_kind inside {OP_COMBINE, OP_RATE0}) ?
+         ((op_stage >= 4'd1) && (op_stage < walk_core_code_log)) :
+       (op_kind inside {OP_REP, OP_RATE1}) ?
+         ((op_stage >= 4'd1) && (op_stage <= 4'(FAST_STAGE_MAX)) &&
+          (op_stage < walk_core_code_log)) :
+       (op_kind == OP_SPC) ?
+         ((op_stage >= 4'd2) && (op_stage <= 4'(FAST_STAGE_MAX)) &&
+          (op_stage < walk_core_code_log)) :
        (op_kind inside {OP_LEAF_FROZEN, OP_LEAF_INFO}) ? (op_stage == 4'd0) : 1'b0));
 
-  a_leaf_fields :
+  a_crc_kind :
   assert property (@(posedge clk) disable iff (reset_active)
-    (op_valid && !leaf_op) |-> ((op_leaf == '0) && (op_info == '0)));
+    (op_valid && op_crc) |-> (op_kind inside {OP_LEAF_INFO, OP_REP, OP_RATE1}));
 
   a_leaf_right :
-  assert property (@(posedge clk) disable iff (reset_active)
-    leaf_op |-> (op_right == op_leaf[0]));
+  assert property (@(posedge clk) disable iff (reset_active) leaf_op |-> (op_right == op_leaf[0]));
 
   a_code_log :
   assert property (@(posedge clk) disable iff (reset_active)
@@ -185,6 +308,8 @@ module tk_core_check
     return result;
   endfunction
 
+  // Follow the decided leaves: a leaf or REP decides with its selection, a
+  // Rate-1 or SPC node in its commit chunk, and a node step only moves paths
   always_ff @(posedge clk) begin
     if (start) begin
       for (int l = 0; l < LIST_MAX; l++) begin
@@ -193,13 +318,43 @@ module tk_core_check
     end else if (sort_core_select.valid) begin
       for (int l = 0; l < LIST_MAX; l++) begin
         decided_q[l] <= decided_q[sort_core_select.parent[l]];
-        decided_q[l][op_leaf] <= sort_core_select.bit_value[l];
+        if (op_kind == OP_LEAF_INFO) begin
+          decided_q[l][op_leaf] <= sort_core_select.bit_value[l];
+        end else if (op_kind == OP_REP) begin
+          decided_q[l][int'(op_leaf)+(1<<op_stage)-1] <= sort_core_select.bit_value[l];
+        end
+      end
+    end else if (op_valid && !crc_core_halt && (op_kind inside {OP_RATE1, OP_SPC}) &&
+                 (op_phase == PH_COMMIT)) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        automatic
+        logic [CODE_MAX-1:0]
+        leaves = polar_encode(
+            CODE_MAX'(sort_core_node_x[l]), 1 << op_stage
+        );
+        for (int i = 0; i < (1 << op_stage); i++) begin
+          decided_q[l][int'(op_leaf)+i] <= leaves[i];
+        end
+      end
+    end
+  end
+
+  // Every SPC codeword keeps even parity and leaves its first leaf frozen
+  always_ff @(posedge clk) begin
+    if (!reset_active && op_valid && !crc_core_halt && (op_kind == OP_SPC) &&
+        (op_phase == PH_COMMIT)) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        if (sort_crc_live[l]) begin
+          a_spc_parity :
+          assert (^sort_core_node_x[l] == 1'b0)
+          else $error("slot %0d leaf %0d: SPC codeword of odd parity", l, op_leaf);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!reset_active && running_q && !crc_core_halt && leaf_op && op_first) begin
+    if (!reset_active && running_q && !crc_core_halt && node_op && op_first) begin
       for (int l = 0; l < LIST_MAX; l++) begin
         for (int t = 1; t <= int'(walk_core_code_log); t++) begin
           if (sort_crc_live[l] && op_leaf[t-1]) begin
@@ -229,32 +384,45 @@ module tk_core_check
 endmodule : tk_core_check
 
 bind tk_core tk_core_check u_core_check (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .flush                 (flush),
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
     .sched_core_start_valid(sched_core_start_valid),
     .core_sched_start_ready(core_sched_start_ready),
-    .job_list_log          (sched_core_job.list_log),
-    .job_early_term        (sched_core_job.early_term),
-    .job_predicted         (sched_core_job.predicted),
-    .core_out_done_valid   (core_out_done_valid),
-    .result_measured       (core_out_result.measured),
-    .core_sched_busy       (core_sched_busy),
-    .op_valid              (walk_core_op_s1.valid),
-    .op_kind               (walk_core_op_s1.op),
-    .op_first              (walk_core_op_s1.first),
-    .op_last               (walk_core_op_s1.last),
-    .op_leaf               (walk_core_op_s1.leaf),
-    .op_stage              (walk_core_op_s1.stage),
-    .op_chunk              (walk_core_op_s1.chunk),
-    .op_right              (walk_core_op_s1.right),
-    .op_info               (walk_core_op_s1.info),
-    .walk_core_code_log    (walk_core_code_log),
-    .walk_core_end         (walk_core_end),
-    .sort_core_select      (sort_core_select),
-    .sort_core_parent_hot  (sort_core_parent_hot),
-    .sort_crc_live         (sort_crc_live),
-    .crc_core_halt         (crc_core_halt),
-    .psum_bits             (u_psum.psum_q),
-    .psum_pointer          (u_psum.qptr_q)
+    .job_list_log(sched_core_job.list_log),
+    .job_early_term(sched_core_job.early_term),
+    .job_predicted(sched_core_job.predicted),
+    .core_out_done_valid(core_out_done_valid),
+    .result_measured(core_out_result.measured),
+    .core_sched_busy(core_sched_busy),
+    .op_valid(walk_core_op_s1.valid),
+    .op_kind(walk_core_op_s1.op),
+    .op_first(walk_core_op_s1.first),
+    .op_last(walk_core_op_s1.last),
+    .op_leaf(walk_core_op_s1.leaf),
+    .op_stage(walk_core_op_s1.stage),
+    .op_chunk(walk_core_op_s1.chunk),
+    .op_phase(walk_core_op_s1.phase),
+    .op_step(walk_core_op_s1.step),
+    .op_crc(walk_core_op_s1.crc),
+    .op_right(walk_core_op_s1.right),
+    .walk_core_code_log(walk_core_code_log),
+    .walk_core_end(walk_core_end),
+    .sort_core_select(sort_core_select),
+    .sort_core_parent_hot(sort_core_parent_hot),
+    .sort_crc_live(sort_crc_live),
+    .sort_crc_metric(sort_crc_metric),
+    .sort_core_node_x(sort_core_node_x),
+    .crc_sort_fail(crc_sort_fail),
+    .crc_core_halt(crc_core_halt),
+    .result_found(core_out_result.found),
+    .result_rnti_index(core_out_result.rnti_index),
+    .result_metric(core_out_result.metric),
+    .result_bits(core_out_result.bits),
+    .winner_pick(u_crc.end_d1_q),
+    .winner(u_crc.winner),
+    .sort_state({u_sort.live_q, u_sort.metric_q, u_sort.flipped_q, u_sort.x_q, u_sort.norm_q}),
+    .crc_state({u_crc.syndrome_q, u_crc.mask_q, u_crc.decided_q}),
+    .psum_bits(u_psum.psum_q),
+    .psum_pointer(u_psum.qptr_q)
 );
