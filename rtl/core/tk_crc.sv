@@ -99,6 +99,7 @@ module tk_crc
       .fset_core_wr_addr    (fset_core_wr_addr),
       .fset_core_wr_data    (fset_core_wr_data),
       .walk_crc_op_s1       (walk_crc_op_s1),
+      .crc_set_halt         (crc_core_halt),
       .set_crc_k            (set_crc_k),
       .set_crc_bcast        (set_crc_bcast),
       .set_crc_syndrome_init(set_crc_syndrome_init),

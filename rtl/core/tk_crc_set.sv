@@ -12,6 +12,7 @@ module tk_crc_set
     input  logic   [   SET_ADDR_W-1:0]            fset_core_wr_addr,
     input  logic   [             63:0]            fset_core_wr_data,
     input  tk_op_t                                walk_crc_op_s1,
+    input  logic                                  crc_set_halt,
     output logic   [          K_W-1:0]            set_crc_k,
     output logic                                  set_crc_bcast,
     output logic   [        CRC_W-1:0]            set_crc_syndrome_init,
@@ -212,9 +213,10 @@ module tk_crc_set
   assign set_crc_inverse = inverse_q[run_select_q];
 
   // Decode the node's run of information bits
-  assign node_read = walk_crc_op_s1.valid && walk_crc_op_s1.first &&
+  assign node_read = walk_crc_op_s1.valid && !crc_set_halt && walk_crc_op_s1.first &&
       (walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP, OP_RATE1, OP_SPC});
-  assign node_form = walk_crc_op_s1.valid && (walk_crc_op_s1.chunk == CHUNK_W'(1)) &&
+  assign node_form = walk_crc_op_s1.valid && !crc_set_halt &&
+      (walk_crc_op_s1.chunk == CHUNK_W'(1)) &&
       (walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP, OP_RATE1, OP_SPC});
 
   assign first_info = walk_crc_op_s1.info;
