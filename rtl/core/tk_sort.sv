@@ -80,18 +80,24 @@ module tk_sort
   logic [LIST_MAX-1:0] slot_free;
   logic [LIST_MAX-1:0][RANK_W-1:0] free_before;
   logic [LIST_MAX-1:0][RANK_W-1:0] pair_before;
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] take;
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] assign_hot;
+  logic [RANK_W-1:0] pair_total;
+  logic [LIST_MAX-1:0] assign_free;
+  logic [LIST_MAX-1:0] assign_pair;
+  logic [LIST_MAX-1:0] assign_self;
   logic [LIST_MAX-1:0] assign_live;
   logic [LIST_MAX-1:0] assign_bit;
   logic [LIST_MAX-1:0] assign_erase;
-  logic [LIST_MAX-1:0][LIST_W-1:0] assign_parent;
 
-  logic [LIST_MAX-1:0][LIST_MAX-1:0] select_hot_q;
+  logic [LIST_MAX-1:0] select_free_q;
+  logic [LIST_MAX-1:0] select_pair_q;
+  logic [LIST_MAX-1:0] select_self_q;
+  logic [LIST_MAX-1:0][RANK_W-1:0] free_before_q;
+  logic [LIST_MAX-1:0][RANK_W-1:0] pair_before_q;
   logic [LIST_MAX-1:0] select_live_q;
   logic [LIST_MAX-1:0] select_bit_q;
   logic [LIST_MAX-1:0] select_erase_q;
-  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent_q;
+  logic [LIST_MAX-1:0][LIST_MAX-1:0] select_hot;
+  logic [LIST_MAX-1:0][LIST_W-1:0] select_parent;
 
   logic [LIST_MAX-1:0][PM_W-1:0] select_metric;
   logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] select_x;
@@ -281,6 +287,7 @@ module tk_sort
 
   // Count free slots and double survivors below every slot
   always_comb begin
+    pair_total = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
       free_before[l] = '0;
       pair_before[l] = '0;
@@ -288,71 +295,88 @@ module tk_sort
         free_before[l] = free_before[l] + RANK_W'(slot_free[b]);
         pair_before[l] = pair_before[l] + RANK_W'(pair[b]);
       end
+      pair_total = pair_total + RANK_W'(pair[l]);
     end
   end
 
-  // Hand free slots to second survivors in order, both in ascending slot order
-  always_comb begin
-    for (int l = 0; l < LIST_MAX; l++) begin
-      for (int p = 0; p < LIST_MAX; p++) begin
-        take[l][p] = slot_free[l] && pair[p] && (free_before[l] == pair_before[p]);
-      end
-    end
-  end
-
-  // Assign every slot its parent, or keep it as its own in a step that splits nothing
+  // Settle every slot's fate, or keep it as its own in a step that splits
+  // nothing. Free slots go to second survivors in order, so a free slot with
+  // fewer free slots below it than there are pairs is taken.
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin
       if (op_identity) begin
-        assign_hot[l]   = LIST_MAX'(1) << l;
+        assign_free[l]  = 1'b0;
+        assign_pair[l]  = 1'b0;
+        assign_self[l]  = 1'b1;
         assign_live[l]  = live_q[l];
         assign_bit[l]   = live_q[l] && decide_q[l];
         assign_erase[l] = live_q[l] && erasure_q[l];
       end else begin
-        assign_hot[l]   = (|take[l]) ? take[l] : (LIST_MAX'(1) << l);
-        assign_live[l]  = keep[l] || (|take[l]);
-        assign_bit[l]   = keep[l] ? !survive[2*l] : (|take[l]);
+        assign_free[l]  = slot_free[l];
+        assign_pair[l]  = pair[l];
+        assign_self[l]  = !(slot_free[l] && (free_before[l] < pair_total));
+        assign_live[l]  = keep[l] || !assign_self[l];
+        assign_bit[l]   = keep[l] ? !survive[2*l] : !assign_self[l];
         assign_erase[l] = 1'b0;
       end
-      assign_parent[l] = '0;
+    end
+  end
+
+  // Register the slot assignment ahead of its cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_free_q  <= '0;
+      select_pair_q  <= '0;
+      select_self_q  <= '0;
+      select_live_q  <= '0;
+      select_bit_q   <= '0;
+      select_erase_q <= '0;
+    end else if (flush) begin
+      select_free_q  <= '0;
+      select_pair_q  <= '0;
+      select_self_q  <= '0;
+      select_live_q  <= '0;
+      select_bit_q   <= '0;
+      select_erase_q <= '0;
+    end else if (compare_phase) begin
+      select_free_q  <= assign_free;
+      select_pair_q  <= assign_pair;
+      select_self_q  <= assign_self;
+      select_live_q  <= assign_live;
+      select_bit_q   <= assign_bit;
+      select_erase_q <= assign_erase;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_phase) begin
+      free_before_q <= free_before;
+      pair_before_q <= pair_before;
+    end
+  end
+
+  // Match free slots with pairs of the same order, so that only an equality
+  // of two registered counts stands between the flops and the parent map
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      select_parent[l] = '0;
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (assign_hot[l][p]) begin
-          assign_parent[l] = assign_parent[l] | LIST_W'(p);
+        select_hot[l][p] = (select_free_q[l] && select_pair_q[p] &&
+                            (free_before_q[l] == pair_before_q[p])) ||
+            (select_self_q[l] && (p == l));
+        if (select_hot[l][p]) begin
+          select_parent[l] = select_parent[l] | LIST_W'(p);
         end
       end
     end
   end
 
-  // Register the selection ahead of its cycle, so that every unit applies it
-  // straight from these flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_hot_q <= '0;
-      select_live_q <= '0;
-      select_bit_q <= '0;
-      select_erase_q <= '0;
-      select_parent_q <= '0;
-    end else if (flush) begin
-      select_hot_q <= '0;
-      select_live_q <= '0;
-      select_bit_q <= '0;
-      select_erase_q <= '0;
-      select_parent_q <= '0;
-    end else if (compare_phase) begin
-      select_hot_q <= assign_hot;
-      select_live_q <= assign_live;
-      select_bit_q <= assign_bit;
-      select_erase_q <= assign_erase;
-      select_parent_q <= assign_parent;
-    end
-  end
-
   assign sort_core_select.valid = select_phase;
   assign sort_core_select.live = select_live_q;
-  assign sort_core_select.parent = select_parent_q;
+  assign sort_core_select.parent = select_parent;
   assign sort_core_select.bit_value = select_bit_q;
   assign sort_core_select.erase = select_erase_q;
-  assign sort_core_parent_hot = select_hot_q;
+  assign sort_core_parent_hot = select_hot;
 
   // Take each slot's metric, x and flip state from its parent's chosen candidate
   always_comb begin
@@ -361,7 +385,7 @@ module tk_sort
       select_x[l] = '0;
       select_flipped[l] = 1'b0;
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (select_hot_q[l][p]) begin
+        if (select_hot[l][p]) begin
           select_metric[l] = select_metric[l] | cand_metric_q[2*p+int'(select_bit_q[l])];
           select_x[l] = select_x[l] | (x_q[p] ^ (select_bit_q[l] ? flip_q[p] : '0));
           select_flipped[l] = select_flipped[l] | flipped_q[p];
