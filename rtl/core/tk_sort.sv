@@ -64,6 +64,8 @@ module tk_sort
   logic [LIST_MAX-1:0] erasure;
   logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] flip;
 
+  logic [CANDS-1:0][SUM_W-1:0] cand_sum;
+  logic [CANDS-1:0] cand_full;
   logic [CANDS-1:0][PM_W-1:0] cand_metric;
   logic [CANDS-1:0] cand_valid;
   logic [CANDS-1:0][CANDS-1:0] ahead;
@@ -233,19 +235,27 @@ module tk_sort
       endcase
     end
 
-    assign cand_metric[2*l] = add_sat(metric_q[l], cost_zero[l]);
-    assign cand_metric[2*l+1] = add_sat(metric_q[l], cost_one[l]);
+    assign cand_sum[2*l] = {1'b0, metric_q[l]} + {1'b0, cost_zero[l]};
+    assign cand_sum[2*l+1] = {1'b0, metric_q[l]} + {1'b0, cost_one[l]};
     assign cand_valid[2*l] = live_q[l] && slot_enable[l];
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
   end
 
-  // Compare every candidate pair, ties to the lower index
+  // Saturate the candidate metrics
+  for (genvar i = 0; i < CANDS; i++) begin : g_saturate
+    assign cand_full[i]   = (cand_sum[i] >= SUM_W'(PM_MAX));
+    assign cand_metric[i] = cand_full[i] ? PM_W'(PM_MAX) : cand_sum[i][PM_W-1:0];
+  end
+
+  // Compare every candidate pair, ties to the lower index. The sums are
+  // compared before saturation, with a saturated sum equal to every other,
+  // to keep the saturation select off the comparators.
   for (genvar i = 0; i < CANDS; i++) begin : g_ahead_row
     for (genvar j = 0; j < CANDS; j++) begin : g_ahead_col
       if (j < i) begin : g_lower
-        assign ahead[i][j] = cand_valid[j] && (cand_metric[j] <= cand_metric[i]);
+        assign ahead[i][j] = cand_valid[j] && ((cand_sum[j] <= cand_sum[i]) || cand_full[i]);
       end else if (j > i) begin : g_upper
-        assign ahead[i][j] = cand_valid[j] && (cand_metric[j] < cand_metric[i]);
+        assign ahead[i][j] = cand_valid[j] && (cand_sum[j] < cand_sum[i]) && !cand_full[j];
       end else begin : g_self
         assign ahead[i][j] = 1'b0;
       end
