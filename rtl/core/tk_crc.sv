@@ -88,7 +88,8 @@ module tk_crc
 
   assign unused_inputs = ^{core_crc_job.mode, core_crc_job.list_log, core_crc_job.predicted,
       walk_crc_op_s1.first, walk_crc_op_s1.last, walk_crc_op_s1.right, walk_crc_op_s1.leaf,
-      walk_crc_op_s1.step, walk_crc_op_s1.stage, walk_crc_op_s1.chunk};
+      walk_crc_op_s1.step, walk_crc_op_s1.stage, walk_crc_op_s1.chunk,
+      sort_core_select.live};
 
   tk_crc_set u_set (
       .clk                  (clk),
@@ -173,11 +174,9 @@ module tk_crc
     logic [CRC_W-1:0] checked;
     logic [CRC_W-1:0] syndrome;
     logic [RNTIS-1:0] cleared;
-    logic live;
 
-    assign parent = path_move ? sort_core_select.parent[l] : LIST_W'(l);
+    assign parent   = path_move ? sort_core_select.parent[l] : LIST_W'(l);
     assign codeword = sort_core_node_x[l];
-    assign live = path_move ? sort_core_select.live[l] : sort_crc_live[l];
 
     // Re-encode the codeword into its leaves
     always_comb begin
@@ -191,16 +190,17 @@ module tk_crc
       end
     end
 
-    // Form the syndrome change and the positions to check
+    // Form the syndrome change and the positions to check from the operation
+    // alone, so that the fold enables only gate the result
     always_comb begin
       delta = '0;
       checked = '0;
       bank_bits = '0;
-      if (leaf_fold) begin
+      if (walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP}) begin
         delta = sort_core_select.bit_value[l] ? set_crc_column_q[0] : '0;
         checked = sort_core_select.erase[l] ? '0 : set_crc_check_q;
         bank_bits = {FAST_SIZE_MAX{sort_core_select.bit_value[l]}};
-      end else if (node_fold) begin
+      end else begin
         for (int i = 0; i < FAST_SIZE_MAX; i++) begin
           delta = delta ^ (codeword[i] ? set_crc_column_q[i] : '0);
         end
@@ -211,8 +211,10 @@ module tk_crc
       end
     end
 
-    // Check the CRC bits against the parity rule or the RNTIs
-    assign syndrome = syndrome_q[parent] ^ delta;
+    // Check the CRC bits against the parity rule or the RNTIs. A check comes
+    // only with a selection that keeps every slot or with a commit, so it
+    // reads the path's own state and stays off the parent select.
+    assign syndrome = syndrome_q[l] ^ delta;
 
     always_comb begin
       for (int r = 0; r < RNTIS; r++) begin
@@ -221,11 +223,11 @@ module tk_crc
       end
     end
 
-    assign syndrome_next[l] = syndrome;
+    assign syndrome_next[l] = syndrome_q[parent] ^ delta;
     assign mask_next[l] = mask_q[parent] & ~cleared;
-    assign fail_next[l] = live && (leaf_fold || node_fold) &&
+    assign fail_next[l] = sort_crc_live[l] && (leaf_fold || node_fold) &&
         ((|(syndrome & parity_positions & checked)) ||
-         ((|(masked_positions & checked)) && !(|mask_next[l])));
+         ((|(masked_positions & checked)) && !(|(mask_q[l] & ~cleared))));
 
     // Write the node's bits in decoding order
     always_comb begin
