@@ -49,7 +49,8 @@ module tk_crc
   logic path_move;
   logic state_write;
   logic [BANK_W-1:0] leaf_offset;
-  logic [BANK_W-1:0] bank_shift;
+  logic single_q;
+  logic [BANK_W-1:0] bank_shift_q;
   logic [CRC_W-1:0] parity_positions;
   logic [CRC_W-1:0] masked_positions;
 
@@ -154,9 +155,16 @@ module tk_crc
   assign path_move = sort_core_select.valid;
   assign state_write = path_move || node_fold;
 
-  // Rotate leaf order into bank order for the decided bits
+  // Note the node kind and the rotation from leaf order into bank order at
+  // the node's first chunk, to keep the operation off the wide state writes
   assign leaf_offset = (walk_crc_op_s1.op == OP_SPC) ? BANK_W'(1) : '0;
-  assign bank_shift = leaf_offset - walk_crc_op_s1.info[BANK_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (walk_crc_op_s1.valid && walk_crc_op_s1.first) begin
+      single_q <= walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP};
+      bank_shift_q <= leaf_offset - walk_crc_op_s1.info[BANK_W-1:0];
+    end
+  end
 
   // Split the checked positions by their rule
   assign parity_positions = set_crc_bcast ? '1 : {{(CRC_W - PARITY_FIRST) {1'b1}},
@@ -196,7 +204,7 @@ module tk_crc
       delta = '0;
       checked = '0;
       bank_bits = '0;
-      if (walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP}) begin
+      if (single_q) begin
         delta = sort_core_select.bit_value[l] ? set_crc_column_q[0] : '0;
         checked = sort_core_select.erase[l] ? '0 : set_crc_check_q;
         bank_bits = {FAST_SIZE_MAX{sort_core_select.bit_value[l]}};
@@ -206,7 +214,7 @@ module tk_crc
         end
         checked = set_crc_check_q;
         for (int b = 0; b < FAST_SIZE_MAX; b++) begin
-          bank_bits[b] = leaves[BANK_W'(b)+bank_shift];
+          bank_bits[b] = leaves[BANK_W'(b)+bank_shift_q];
         end
       end
     end
@@ -223,19 +231,18 @@ module tk_crc
       end
     end
 
-    assign syndrome_next[l] = syndrome_q[parent] ^ delta;
+    assign syndrome_next[l] = syndrome_q[parent] ^ ((leaf_fold || node_fold) ? delta : '0);
     assign mask_next[l] = mask_q[parent] & ~cleared;
     assign fail_next[l] = sort_crc_live[l] && (leaf_fold || node_fold) &&
         ((|(syndrome & parity_positions & checked)) ||
          ((|(masked_positions & checked)) && !(|(mask_q[l] & ~cleared))));
 
-    // Write the node's bits in decoding order
+    // Write the node's bits in decoding order. The selections of a node's
+    // steps write its window too, and the commit overwrites it for every slot.
     always_comb begin
       for (int k = 0; k < K_MAX; k++) begin
-        decided_next[l][k] = decided_q[parent][k];
-        if ((leaf_fold || node_fold) && set_crc_window_q[k]) begin
-          decided_next[l][k] = bank_bits[k%FAST_SIZE_MAX];
-        end
+        decided_next[l][k] = set_crc_window_q[k] ? bank_bits[k%FAST_SIZE_MAX] :
+            decided_q[parent][k];
       end
     end
   end
