@@ -79,7 +79,11 @@ module tk_crc_set
   logic [MARKS_PER_WORD-1:0][K_W-1:0] mark_q;
   logic [MARKS_PER_WORD-1:0][CRC_W-1:0] mark_column;
   logic [MARKS_PER_WORD-1:0][K_W-1:0] mark_info;
-  logic [MARKS_PER_WORD-1:0] mark_used;
+  logic [MARKS_PER_WORD-1:0] mark_used_q;
+  logic [MARK_INDEX_W-1:0] wr_index;
+  logic [MARKS_PER_WORD-1:0][POW_INDEX_W-1:0] wr_pow_index;
+  logic [MARKS_PER_WORD-1:0] wr_used;
+  logic [MARKS_PER_WORD-1:0][POW_INDEX_W-1:0] pow_index_q;
   logic [GROUP_W-1:0] mark_group;
   logic [ADDR_W-1:0] mark_addr;
   logic [SLOTS-1:0][K_MAX-1:0][K_W-1:0] inverse_q;
@@ -156,24 +160,31 @@ module tk_crc_set
     end
   end
 
+  // Form each bit's table index and whether it is below K with the word, so
+  // that only the table lookup is left for the next cycle
+  assign wr_index = MARK_INDEX_W'(fset_core_wr_addr - SET_ADDR_W'(SET_WORD_MARKS));
+
+  for (genvar i = 0; i < MARKS_PER_WORD; i++) begin : g_mark
+    assign wr_pow_index[i] = POW_INDEX_W'(header_a_prime_q[fill_select_q]) +
+        POW_INDEX_W'(CRC_W - 1) - POW_INDEX_W'(fset_core_wr_data[8*i+:8]);
+    assign wr_used[i] = {wr_index, 3'(i)} < header_k_q[fill_select_q];
+    assign mark_info[i] = {mark_index_q, 3'(i)};
+  end
+
   always_ff @(posedge clk) begin
     if (fset_core_wr_valid) begin
       mark_slot_q <= fill_select_q;
-      mark_index_q <= MARK_INDEX_W'(fset_core_wr_addr - SET_ADDR_W'(SET_WORD_MARKS));
+      mark_index_q <= wr_index;
       mark_q <= fset_core_wr_data;
+      pow_index_q <= wr_pow_index;
+      mark_used_q <= wr_used;
     end
   end
 
   // Look up the syndrome column of every information bit of the word. A CRC
   // bit's index gives q = 23 - j, and x^q for q < 24 is the one-hot of bit q.
-  for (genvar i = 0; i < MARKS_PER_WORD; i++) begin : g_mark
-    logic [POW_INDEX_W-1:0] pow_index;
-
-    assign pow_index = POW_INDEX_W'(header_a_prime_q[mark_slot_q]) + POW_INDEX_W'(CRC_W - 1) -
-        POW_INDEX_W'(mark_q[i]);
-    assign mark_column[i] = pow_index[POW_INDEX_W-1] ? '0 : POW_TABLE[pow_index[K_W-1:0]];
-    assign mark_info[i] = {mark_index_q, 3'(i)};
-    assign mark_used[i] = mark_info[i] < header_k_q[mark_slot_q];
+  for (genvar i = 0; i < MARKS_PER_WORD; i++) begin : g_column
+    assign mark_column[i] = pow_index_q[i][POW_INDEX_W-1] ? '0 : POW_TABLE[pow_index_q[i][K_W-1:0]];
   end
 
   // Store the columns in banks by information index modulo the bank count,
@@ -202,7 +213,7 @@ module tk_crc_set
     if (mark_valid_q) begin
       for (int m = 0; m < K_MAX; m++) begin
         for (int i = 0; i < MARKS_PER_WORD; i++) begin
-          if (mark_used[i] && (mark_q[i] == K_W'(m))) begin
+          if (mark_used_q[i] && (mark_q[i] == K_W'(m))) begin
             inverse_q[mark_slot_q][m] <= mark_info[i];
           end
         end
