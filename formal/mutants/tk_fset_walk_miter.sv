@@ -69,7 +69,7 @@ module tk_fset_walk_miter
       u.high_cut_q, u.prefreeze_q, u.issue_q, u.row_q, u.remaining_q, \
       u.valid_w1, u.valid_w2, u.valid_w3, u.valid_w4, u.valid_w5, u.pos_w1, u.in_code_w2, \
       u.prefrozen_w2, u.block_w2, u.low_w2, u.pos_w2, u.usable_w3, u.pos_w3, u.usable_w4, \
-      u.prefix_w4, u.count_w4, u.pos_w4, u.take_w5, u.pos_w5, u.frozen_q, u.word}
+      u.prefix_w4, u.count_w4, u.pos_w4, u.take_w5, u.pos_w5, u.frozen_q, u.word, u.nodes_start_q}
   `define TK_MARKS_STATE(u) {u.u_marks.running_q, u.u_marks.issue_q, u.u_marks.row_q, \
       u.u_marks.bcast_q, u.u_marks.k_q, u.u_marks.offset_q, u.u_marks.valid_m1, \
       u.u_marks.valid_m2, u.u_marks.keep_m1, u.u_marks.value_m1, u.u_marks.count_m2, \

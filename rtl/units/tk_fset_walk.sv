@@ -123,7 +123,8 @@ module tk_fset_walk
   logic           [     K_MAX-1:0]              crc_order;
 
   // Node pass
-  logic                                         nodes_start;
+  logic                                         nodes_ready;
+  logic                                         nodes_start_q;
   logic                                         nodes_done;
   logic           [  CODE_MAX-1:0]              crc_map;
   logic           [  CODE_MAX-1:0]              rate0_map;
@@ -224,7 +225,7 @@ module tk_fset_walk
           end
         end
         WALK_RUN: begin
-          if (nodes_start) begin
+          if (nodes_start_q) begin
             state_q <= WALK_NODES;
           end
         end
@@ -472,13 +473,24 @@ module tk_fset_walk
   );
 
   // Classify the nodes once the frozen map and the CRC order are final
-  assign nodes_start = state_q == WALK_RUN && walk_end && marks_done;
+  // Start the node pass from a register, because its start clears every map
+  assign nodes_ready = state_q == WALK_RUN && walk_end && marks_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nodes_start_q <= 1'b0;
+    end else if (flush || stop || start) begin
+      nodes_start_q <= 1'b0;
+    end else begin
+      nodes_start_q <= nodes_ready && !nodes_start_q;
+    end
+  end
 
   tk_fset_nodes u_nodes (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .start(nodes_start),
+      .start(nodes_start_q),
       .stop(stop || start),
       .code_log(code_log_q),
       .frozen(frozen_q),
