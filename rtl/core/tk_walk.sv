@@ -27,20 +27,24 @@ module tk_walk
   localparam int STEP_COUNT_W = STEP_W + 1;
 
   // Set slots
-  logic                                       fill_sel_q;
-  logic                                       run_sel_q;
-  logic           [             3:0]          slot_code_log_q[SLOTS];
-  logic           [    CODE_MAX-1:0]          slot_frozen_q  [SLOTS];
-  logic           [    CODE_MAX-1:0]          slot_crc_q     [SLOTS];
-  logic           [    CODE_MAX-1:0]          slot_rate0_q   [SLOTS];
-  logic           [    CODE_MAX-1:0][    1:0] slot_class_q   [SLOTS];
+  logic                     fill_sel_q;
+  logic                     run_sel_q;
+  logic [         3:0]      slot_code_log_q[SLOTS];
+  logic [CODE_MAX-1:0]      slot_frozen_q  [SLOTS];
+  logic [CODE_MAX-1:0]      slot_crc_q     [SLOTS];
+  logic [CODE_MAX-1:0]      slot_rate0_q   [SLOTS];
+  logic [CODE_MAX-1:0][1:0] slot_class_q   [SLOTS];
 
-  // Node column at the next first leaf, one entry per stage
-  logic                                       column_sel;
-  logic           [      LEAF_W-1:0]          column_leaf;
-  logic           [      STAGES-1:0]          column_whole;
-  tk_op_e         [      STAGES-1:0]          column_kind;
-  logic           [      STAGES-1:0]          column_crc;
+  // Nodes whose first leaf is the next one, one entry per stage
+  typedef struct packed {
+    logic [STAGES-1:0]   whole;
+    tk_op_e [STAGES-1:0] kind;
+    logic [STAGES-1:0]   crc;
+  } column_t;
+
+  column_t                                    column_running;
+  column_t                                    column_first;
+  column_t                                    column_d;
   logic           [      STAGES-1:0]          column_whole_q;
   tk_op_e         [      STAGES-1:0]          column_kind_q;
   logic           [      STAGES-1:0]          column_crc_q;
@@ -169,6 +173,48 @@ module tk_walk
     return op;
   endfunction
 
+  // Class, operation and CRC flag of every node that starts at a leaf
+  function automatic column_t node_column(
+      input logic [CODE_MAX-1:0] frozen, input logic [CODE_MAX-1:0] crc,
+      input logic [CODE_MAX-1:0] rate0_map, input logic [CODE_MAX-1:0][1:0] class_map,
+      input logic [LEAF_W-1:0] leaf);
+    column_t               column;
+    logic     [LEAF_W-1:0] last_leaf;
+    logic                  rate0;
+    tk_fast_e              kind;
+    int                    field;
+
+    column.whole = '0;
+    column.crc   = '0;
+    for (int s = 0; s < STAGES; s++) begin
+      column.kind[s] = OP_LEAF_FROZEN;
+    end
+
+    column.whole[0] = 1'b1;
+    column.kind[0]  = frozen[leaf] ? OP_LEAF_FROZEN : OP_LEAF_INFO;
+    column.crc[0]   = crc[leaf];
+
+    for (int s = 1; s < STAGES; s++) begin
+      last_leaf = leaf | LEAF_W'((1 << s) - 1);
+      field = node_offset(s) + (int'(leaf) >> s);
+      rate0 = rate0_map[field];
+      kind = FAST_NONE;
+      if (s <= FAST_STAGE_MAX) begin
+        kind = tk_fast_e'(class_map[field]);
+      end
+      column.whole[s] = rate0 || (kind != FAST_NONE);
+      case (kind)
+        FAST_REP: column.kind[s] = OP_REP;
+        FAST_RATE1: column.kind[s] = OP_RATE1;
+        FAST_SPC: column.kind[s] = OP_SPC;
+        default: column.kind[s] = OP_RATE0;
+      endcase
+      if (rate0) column.kind[s] = OP_RATE0;
+      column.crc[s] = !rate0 && (kind inside {FAST_REP, FAST_RATE1}) && crc[last_leaf];
+    end
+    return column;
+  endfunction
+
   // Take the code length from the header word
   assign header = tk_set_header_t'(fset_core_wr_data);
   assign unused_header = ^{header.reserved, header.predicted, header.bcast, header.rm_mode,
@@ -231,47 +277,25 @@ module tk_walk
   end
 
   // Classify every node whose first leaf is the next one
-  // At the start the column comes from the slot being started, because a
-  // one-chunk F at the root enters its left child in the next cycle.
-  assign column_sel  = core_walk_start ? fill_sel_q : run_sel_q;
-  assign column_leaf = core_walk_start ? '0 : leaf_next_q;
-
-  always_comb begin
-    logic     [LEAF_W-1:0] last_leaf;
-    logic                  rate0;
-    tk_fast_e              kind;
-    int                    field;
-
-    column_whole = '0;
-    column_crc   = '0;
-    for (int s = 0; s < STAGES; s++) begin
-      column_kind[s] = OP_LEAF_FROZEN;
-    end
-
-    column_whole[0] = 1'b1;
-    column_kind[0]  = slot_frozen_q[column_sel][column_leaf] ? OP_LEAF_FROZEN : OP_LEAF_INFO;
-    column_crc[0]   = slot_crc_q[column_sel][column_leaf];
-
-    for (int s = 1; s < STAGES; s++) begin
-      last_leaf = column_leaf | LEAF_W'((1 << s) - 1);
-      field = node_offset(s) + (int'(column_leaf) >> s);
-      rate0 = slot_rate0_q[column_sel][field];
-      kind = FAST_NONE;
-      if (s <= FAST_STAGE_MAX) begin
-        kind = tk_fast_e'(slot_class_q[column_sel][field]);
-      end
-      column_whole[s] = rate0 || (kind != FAST_NONE);
-      case (kind)
-        FAST_REP: column_kind[s] = OP_REP;
-        FAST_RATE1: column_kind[s] = OP_RATE1;
-        FAST_SPC: column_kind[s] = OP_SPC;
-        default: column_kind[s] = OP_RATE0;
-      endcase
-      if (rate0) column_kind[s] = OP_RATE0;
-      column_crc[s] = !rate0 && (kind inside {FAST_REP, FAST_RATE1})
-                      && slot_crc_q[column_sel][last_leaf];
-    end
-  end
+  // The first column of a walk is looked up at leaf 0 of the slot being
+  // started, because a one-chunk F at the root enters its left child in the
+  // next cycle. The start only picks between the two lookups, so that it stays
+  // off the lookup path.
+  assign column_running = node_column(
+      slot_frozen_q[run_sel_q],
+      slot_crc_q[run_sel_q],
+      slot_rate0_q[run_sel_q],
+      slot_class_q[run_sel_q],
+      leaf_next_q
+  );
+  assign column_first = node_column(
+      slot_frozen_q[fill_sel_q],
+      slot_crc_q[fill_sel_q],
+      slot_rate0_q[fill_sel_q],
+      slot_class_q[fill_sel_q],
+      '0
+  );
+  assign column_d = core_walk_start ? column_first : column_running;
 
   // Register the column one cycle ahead of its use
   // A node taken whole lasts at least one cycle before the G that enters the
@@ -284,9 +308,9 @@ module tk_walk
         column_kind_q[s] <= OP_LEAF_FROZEN;
       end
     end else begin
-      column_whole_q <= column_whole;
-      column_kind_q  <= column_kind;
-      column_crc_q   <= column_crc;
+      column_whole_q <= column_d.whole;
+      column_kind_q  <= column_d.kind;
+      column_crc_q   <= column_d.crc;
     end
   end
 
