@@ -155,7 +155,7 @@ module tk_llrpe_check
   a_alpha_known: assert property (@(posedge clk) disable iff (!armed_q)
     (op_leaf && !crc_llrpe_halt) |-> !$isunknown(llrpe_sort_alpha));
 
-  // Check that a fast node finds its LLRs in the own copy, written by the F or G before it
+  // Read the node through each slot's pointer
   logic [LIST_W-1:0] node_ptr [LIST_MAX];
 
   always_comb begin
@@ -165,11 +165,6 @@ module tk_llrpe_check
         if (op.stage == 4'(s)) node_ptr[l] = ptr_q[l][s];
       end
     end
-  end
-
-  for (genvar l = 0; l < LIST_MAX; l++) begin : g_node_copy
-    a_node_own_copy: assert property (@(posedge clk) disable iff (!armed_q)
-      (op_fast && (op.phase == PH_READ)) |-> (node_ptr[l] == LIST_W'(l)));
   end
 
 `ifndef FORMAL
@@ -241,6 +236,10 @@ module tk_llrpe_check
   end
 
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_node
+    // The F or G just before a fast node wrote its LLRs into the own copy, unless a halt stopped it
+    a_node_own_copy: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      (op_fast && (op.phase == PH_READ)) |-> (node_ptr[l] == LIST_W'(l)));
+
     a_node_hard: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
       (op_fast && (op.op != OP_RATE0) && (op.phase != PH_READ))
       |-> (llrpe_core_node_hard[l] == hard_q[l]));
@@ -268,7 +267,8 @@ module tk_llrpe_check
 
   assign unused_node = ^{llrpe_core_node_hard, llrpe_sort_node_pen0, llrpe_sort_node_pen1,
                          llrpe_sort_rel_mag, llrpe_sort_rel0_mag, llrpe_sort_rel_pos,
-                         llrpe_sort_rel0_pos, mem_q[0], sort_core_select.parent};
+                         llrpe_sort_rel0_pos, mem_q[0], sort_core_select.parent, node_ptr[0],
+                         op, op_fast, op_order};
 `endif
 
 endmodule : tk_llrpe_check
