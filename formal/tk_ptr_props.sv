@@ -14,7 +14,8 @@ module tk_ptr_props
   input logic                          rrec_core_wr_valid,
   input logic [4:0]                    rrec_core_wr_row,
   input logic [LANES-1:0][LLR_W-1:0]   rrec_core_wr_data,
-  input tk_select_t                    select
+  input tk_select_t                    select,
+  input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] node_x
 );
 
   localparam int STAGES = CODE_LOG_MAX;
@@ -28,6 +29,13 @@ module tk_ptr_props
   logic [LIST_MAX-1:0][LLR_W-1:0] alpha;
   tk_op_t op;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] parent_hot;
+  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] node_hard;
+  logic [LIST_MAX-1:0][PM_W-1:0] node_pen0;
+  logic [LIST_MAX-1:0][PM_W-1:0] node_pen1;
+  logic [LIST_MAX-1:0][FAST_REL_W-1:0] rel_mag;
+  logic [LIST_MAX-1:0][FAST_REL_W-1:0] rel0_mag;
+  logic [LIST_MAX-1:0][FAST_POS_W-1:0] rel_pos;
+  logic [LIST_MAX-1:0][FAST_POS_W-1:0] rel0_pos;
 
   // Give the parents also one-hot, as the sorter does
   always_comb begin
@@ -56,7 +64,14 @@ module tk_ptr_props
     .sort_core_select(select),
     .sort_core_parent_hot(parent_hot),
     .psum_llrpe_beta(beta),
-    .llrpe_sort_alpha(alpha)
+    .llrpe_sort_alpha(alpha),
+    .llrpe_core_node_hard(node_hard),
+    .llrpe_sort_node_pen0(node_pen0),
+    .llrpe_sort_node_pen1(node_pen1),
+    .llrpe_sort_rel_mag(rel_mag),
+    .llrpe_sort_rel0_mag(rel0_mag),
+    .llrpe_sort_rel_pos(rel_pos),
+    .llrpe_sort_rel0_pos(rel0_pos)
   );
 
   tk_psum u_psum (
@@ -69,6 +84,7 @@ module tk_ptr_props
     .crc_psum_halt(halt),
     .sort_core_select(select),
     .sort_core_parent_hot(parent_hot),
+    .sort_core_node_x(node_x),
     .psum_llrpe_beta(beta)
   );
 
@@ -139,35 +155,91 @@ module tk_ptr_props
 
   // Keep both operations in the walk's form. The build has one code length,
   // every F or G at N = 32 is a single chunk, and the registered operation is
-  // constrained too so that induction starts from a walk state.
+  // constrained too so that induction starts from a walk state. A fast node
+  // has its phases by chunk and at most one step per slot.
+  localparam int STEPS_MAX = LIST_MAX;
+
+  function automatic logic phase_form(input tk_op_t candidate);
+    logic ok;
+    int after;
+    case (candidate.op)
+      OP_LEAF_INFO: begin
+        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(2);
+        ok &= candidate.phase == ((candidate.chunk == '0) ? PH_CAND :
+                                  (candidate.chunk == CHUNK_W'(1)) ? PH_CMP : PH_SEL);
+        ok &= candidate.last == (candidate.chunk == CHUNK_W'(2));
+      end
+      OP_RATE0: begin
+        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(1);
+        ok &= candidate.phase == ((candidate.chunk == '0) ? PH_READ : PH_COMMIT);
+        ok &= candidate.last == (candidate.chunk == CHUNK_W'(1));
+      end
+      OP_REP: begin
+        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(3);
+        ok &= candidate.phase == ((candidate.chunk == '0) ? PH_READ :
+                                  (candidate.chunk == CHUNK_W'(1)) ? PH_CAND :
+                                  (candidate.chunk == CHUNK_W'(2)) ? PH_CMP : PH_SEL);
+        ok &= candidate.last == (candidate.chunk == CHUNK_W'(3));
+      end
+      OP_RATE1, OP_SPC: begin
+        ok = candidate.chunk <= CHUNK_W'(2 + 3 * STEPS_MAX);
+        ok &= candidate.last == (candidate.phase == PH_COMMIT);
+        if (candidate.chunk == '0) begin
+          ok &= candidate.phase == PH_READ && candidate.step == '0;
+        end else if (candidate.chunk == CHUNK_W'(1)) begin
+          ok &= candidate.phase == PH_WAIT && candidate.step == '0;
+        end else begin
+          after = int'(candidate.chunk) - 2;
+          if (candidate.phase == PH_COMMIT) begin
+            ok &= (after % 3) == 0 && int'(candidate.step) == after / 3;
+          end else begin
+            ok &= int'(candidate.step) == after / 3 && int'(candidate.step) < STEPS_MAX;
+            ok &= candidate.phase == (((after % 3) == 0) ? PH_CAND :
+                                      ((after % 3) == 1) ? PH_CMP : PH_SEL);
+          end
+        end
+      end
+      default: begin
+        ok = candidate.phase == PH_PLAIN && candidate.step == '0 && candidate.chunk == '0;
+        ok &= candidate.last;
+      end
+    endcase
+    return ok;
+  endfunction
+
   function automatic logic op_form(input tk_op_t candidate, input logic [3:0] length);
     logic ok;
-    ok = candidate.op inside {OP_F, OP_G, OP_COMBINE, OP_LEAF_FROZEN, OP_LEAF_INFO};
-    ok &= candidate.first == (candidate.chunk == 3'd0);
-    if (candidate.op == OP_LEAF_INFO) begin
-      ok &= candidate.stage == 4'd0 && candidate.chunk <= 3'(COST_LEAF_INFO - 1);
-      ok &= candidate.last == (candidate.chunk == 3'(COST_LEAF_INFO - 1));
-    end else begin
-      ok &= candidate.chunk == 3'd0 && candidate.last;
-    end
+    ok = candidate.op inside {OP_F, OP_G, OP_COMBINE, OP_LEAF_FROZEN, OP_LEAF_INFO, OP_RATE0,
+                              OP_REP, OP_RATE1, OP_SPC};
+    ok &= candidate.first == (candidate.chunk == '0);
+    ok &= phase_form(candidate);
     if (candidate.op inside {OP_F, OP_G}) ok &= candidate.stage >= 4'd1 && candidate.stage <= length;
-    if (candidate.op == OP_COMBINE) ok &= candidate.stage >= 4'd1 && candidate.stage < length;
-    if (candidate.op == OP_LEAF_FROZEN) ok &= candidate.stage == 4'd0;
+    if (candidate.op inside {OP_COMBINE, OP_RATE0, OP_REP, OP_RATE1}) begin
+      ok &= candidate.stage >= 4'd1 && candidate.stage < length;
+    end
+    if (candidate.op == OP_SPC) ok &= candidate.stage >= 4'd2 && candidate.stage < length;
+    if (candidate.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO}) ok &= candidate.stage == 4'd0;
     return !candidate.valid || ok;
   endfunction
 
   // Follow the walk's order of operations, with any frozen set
   function automatic logic op_order(input tk_op_t current, input tk_op_t next);
     if (!current.valid) return !next.valid;
-    if (!current.last) return next.valid && next.op == current.op && next.chunk == current.chunk + 3'd1;
+    if (!current.last) begin
+      return next.valid && next.op == current.op && next.stage == current.stage
+             && next.right == current.right && next.chunk == current.chunk + CHUNK_W'(1);
+    end
     if (!next.valid) return 1'b1;
     case (current.op)
       OP_F, OP_G: begin
         if (current.stage == 4'd1) return next.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO};
-        return next.op == OP_F && next.stage == current.stage - 4'd1;
+        return next.op inside {OP_F, OP_RATE0, OP_REP, OP_RATE1, OP_SPC}
+               && next.stage == current.stage - 4'd1;
       end
       OP_LEAF_FROZEN, OP_LEAF_INFO: return next.op inside {OP_G, OP_COMBINE} && next.stage == 4'd1;
-      OP_COMBINE: return next.op inside {OP_G, OP_COMBINE} && next.stage == current.stage + 4'd1;
+      OP_COMBINE, OP_RATE0, OP_REP, OP_RATE1, OP_SPC: begin
+        return next.op inside {OP_G, OP_COMBINE} && next.stage == current.stage + 4'd1;
+      end
       default: return 1'b0;
     endcase
   endfunction
@@ -189,6 +261,8 @@ module tk_ptr_props
   logic leaf;
   logic info_leaf;
   logic combine;
+  logic fill;
+  logic node_write;
   logic select_now;
   logic psum_write;
   logic clear;
@@ -197,8 +271,10 @@ module tk_ptr_props
   assign leaf = op.valid && op.last && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
   assign info_leaf = leaf && op.op == OP_LEAF_INFO;
   assign combine = op.valid && op.op == OP_COMBINE;
-  assign select_now = op.valid && op.op == OP_LEAF_INFO && op.last && !halt;
-  assign psum_write = (leaf || combine) && !halt;
+  assign fill = op.valid && op.phase == PH_SEL && (op.op inside {OP_LEAF_INFO, OP_REP});
+  assign node_write = op.valid && op.phase == PH_COMMIT && (op.op inside {OP_RATE0, OP_RATE1, OP_SPC});
+  assign select_now = op.valid && op.phase == PH_SEL && !halt;
+  assign psum_write = (leaf || combine || fill || node_write) && !halt;
   assign clear = flush || start;
 
   // Record the stage of each write, checked after the update
@@ -287,8 +363,8 @@ module tk_ptr_props
       logic [HALF-1:0] row;
       logic row_known;
 
-      // Start from the parent's sums at an information leaf
-      source = info_leaf ? select.parent[l] : slot_t'(l);
+      // Start from the parent's sums at a selection
+      source = select_now ? select.parent[l] : slot_t'(l);
       sum_next[l] = sum_copy_q[source];
       low_next[l] = sum_low_known_q[source];
       high_next[l] = sum_high_known_q[source];
@@ -296,8 +372,10 @@ module tk_ptr_props
       // Form the half that the write replaces
       row = '0;
       row_known = 1'b1;
-      if (leaf) begin
-        row[0] = info_leaf && select.bit_value[l];
+      if (leaf || fill) begin
+        row = {HALF{(info_leaf || (op.op == OP_REP)) && select.bit_value[l]}};
+      end else if (node_write) begin
+        for (int k = 0; k < HALF; k++) row[k] = (op.op != OP_RATE0) && node_x[l][k];
       end else begin
         for (int s = 1; s < STAGES; s++) begin
           if (op.stage == 4'(s)) begin
@@ -312,7 +390,7 @@ module tk_ptr_props
 
       // Write it into half right of the target stage
       for (int t = 1; t <= STAGES; t++) begin
-        if (leaf ? t == 1 : op.stage == 4'(t - 1)) begin
+        if (psum_write && (leaf ? t == 1 : op.stage == 4'(t - 1))) begin
           for (int k = 0; k < (1 << (t - 1)); k++) begin
             if (!op.right) sum_next[l][(1 << t) + k] = row[k];
             else if (t < STAGES) sum_next[l][(1 << t) + (1 << (t - 1)) + k] = row[k];
@@ -335,7 +413,7 @@ module tk_ptr_props
         sum_low_known_q[l] <= '0;
         sum_high_known_q[l] <= '0;
       end
-    end else if (psum_write) begin
+    end else if (psum_write || select_now) begin
       for (int l = 0; l < LIST_MAX; l++) begin
         sum_low_known_q[l] <= low_next[l];
         sum_high_known_q[l] <= high_next[l];
@@ -344,7 +422,7 @@ module tk_ptr_props
   end
 
   always_ff @(posedge clk) begin
-    if (psum_write) begin
+    if (psum_write || select_now) begin
       for (int l = 0; l < LIST_MAX; l++) sum_copy_q[l] <= sum_next[l];
     end
   end
@@ -407,32 +485,31 @@ module tk_ptr_props
     if (rst_n && !init_q) begin
       if (CHECK_PTR && CHECK_LLR) begin
         assert (u_llrpe.fg_q == (op.valid && (op.op inside {OP_F, OP_G})));
-        assert (u_llrpe.select_q == (op.valid && op.op == OP_LEAF_INFO && op.last));
+        assert (u_llrpe.select_q == (op.valid && op.phase == PH_SEL));
         for (int s = 1; s <= STAGES; s++) assert (u_llrpe.stage_hot_q[s-1] == (op.stage == 4'(s)));
         if (fg) assert (u_llrpe.g_q == (op.op == OP_G));
         for (int l = 0; l < LIST_MAX; l++) begin
           for (int s = 1; s < STAGES; s++) begin
-            if (fg && op.stage == 4'(s)) assert (u_llrpe.path_hot_q[l] == LIST_MAX'(1) << ptr[l][s]);
+            if (op.valid && op.stage == 4'(s)) assert (u_llrpe.path_hot_q[l] == LIST_MAX'(1) << ptr[l][s]);
           end
         end
       end
       if (CHECK_PTR && CHECK_SUM) begin
         assert (u_psum.leaf_q == leaf);
         assert (u_psum.combine_q == combine);
-        if (leaf) assert (u_psum.info_q == (op.op == OP_LEAF_INFO));
-        if (leaf || combine) assert (u_psum.right_q == op.right);
+        assert (u_psum.fill_q == fill);
+        assert ((u_psum.node_q || u_psum.zero_q) == node_write);
+        assert (u_psum.select_q == (op.valid && op.phase == PH_SEL));
+        if (op.valid) assert (u_psum.right_q == op.right);
         for (int t = 1; t <= STAGES; t++) begin
           assert (u_psum.stage_hot_q[t-1] == (op.stage == 4'(t)));
-          if (leaf || combine) assert (u_psum.target_hot_q[t-1] == (leaf ? t == 1 : op.stage == 4'(t - 1)));
+          if (op.valid) assert (u_psum.target_hot_q[t-1] == (leaf ? t == 1 : op.stage == 4'(t - 1)));
         end
         for (int l = 0; l < LIST_MAX; l++) begin
           for (int t = 1; t <= STAGES; t++) begin
-            if (op.valid && (op.op inside {OP_G, OP_COMBINE}) && op.stage == 4'(t)) begin
-              assert (u_psum.read_hot_q[l] == LIST_MAX'(1) << qptr[l][t]);
-            end
-            if (combine && op.stage == 4'(t - 1)) assert (u_psum.other_hot_q[l] == LIST_MAX'(1) << qptr[l][t]);
+            if (op.valid && op.stage == 4'(t)) assert (u_psum.read_hot_q[l] == LIST_MAX'(1) << qptr[l][t]);
+            if (op.valid && op.stage == 4'(t - 1)) assert (u_psum.other_hot_q[l] == LIST_MAX'(1) << qptr[l][t]);
           end
-          if (leaf) assert (u_psum.other_hot_q[l] == LIST_MAX'(1) << qptr[l][1]);
         end
       end
     end
