@@ -11,7 +11,8 @@ module tk_psum_miter
   input tk_op_t                            walk_psum_step_s0,
   input logic                              crc_psum_halt,
   input tk_select_t                        sort_core_select,
-  input logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot
+  input logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
+  input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x
 );
 
   logic [LIST_MAX-1:0][PE_PER_PATH-1:0] gold_beta;
@@ -27,6 +28,7 @@ module tk_psum_miter
     .crc_psum_halt(crc_psum_halt),
     .sort_core_select(sort_core_select),
     .sort_core_parent_hot(sort_core_parent_hot),
+    .sort_core_node_x(sort_core_node_x),
     .psum_llrpe_beta(gold_beta)
   );
 
@@ -40,6 +42,7 @@ module tk_psum_miter
     .crc_psum_halt(crc_psum_halt),
     .sort_core_select(sort_core_select),
     .sort_core_parent_hot(sort_core_parent_hot),
+    .sort_core_node_x(sort_core_node_x),
     .psum_llrpe_beta(mutant_beta)
   );
 
