@@ -13,6 +13,9 @@ module tk_out_check
   input logic                beat_first,
   input logic [ CYCLE_W-1:0] sched_all_now,
   input logic [ CYCLE_W-1:0] head_release_cycle,
+  input logic [ CYCLE_W-1:0] now_q,
+  input logic [ CYCLE_W-1:0] now_ahead_q,
+  input logic [ CYCLE_W-1:0] now_lead_q,
   input logic                store_read,
   input logic                store_write,
   input logic [         2:0] fifo_count,
@@ -76,6 +79,11 @@ module tk_out_check
   assert property (@(posedge clk) disable iff (!checks_on)
       $past(checks_on) |-> sched_all_now == $past(sched_all_now) + 1'b1);
 
+  // Stream counters run three and four ahead of the registered cycle counter
+  leads_count_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      $past(checks_on, 3) |-> now_ahead_q == now_q + 32'd3 && now_lead_q == now_q + 32'd4);
+
   // Store port and result FIFO
   store_port_a :
   assert property (@(posedge clk) disable iff (!checks_on) !(store_read && store_write));
@@ -99,7 +107,10 @@ bind tk_out tk_out_check u_out_check (
   .res_tlast          (res_tlast),
   .beat_first         (u_stream.beat_hot[0]),
   .sched_all_now      (sched_all_now),
-  .head_release_cycle (u_stream.head_record.compare_cycle + 32'd3),
+  .head_release_cycle (u_stream.head_record.release_cycle),
+  .now_q              (u_stream.now_q),
+  .now_ahead_q        (u_stream.now_ahead_q),
+  .now_lead_q         (u_stream.now_lead_q),
   .store_read         (store_read_s1),
   .store_write        (store_write),
   .fifo_count         (fifo_count),

@@ -8,6 +8,8 @@ module tk_out_stream
   input  logic                                   flush,
   input  logic                                   regs_all_hold,
   input  logic [     CYCLE_W-1:0]                sched_all_now,
+  input  logic                                   out_stream_valid_s3,
+  input  logic [     CYCLE_W-1:0]                out_stream_release_cycle_s3,
   input  logic                                   out_stream_valid_s4,
   input  logic [RECORD_BEATS-1:0][RECORD_W-1:0]  out_stream_beats_s4,
   input  logic [     CYCLE_W-1:0]                out_stream_release_cycle_s4,
@@ -31,10 +33,10 @@ module tk_out_stream
   localparam int RECORD_SLOTS = 3;
   localparam int SLOT_PTR_W = 2;
 
-  // Queued record, timed by the cycle counter registered three cycles before its release
+  // Queued record
   typedef struct packed {
     logic [RECORD_BEATS-1:0][RECORD_W-1:0] beats;
-    logic [CYCLE_W-1:0] compare_cycle;
+    logic [CYCLE_W-1:0] release_cycle;
     logic list_last;
     logic detected;
     logic [CARRIER_W-1:0] carrier;
@@ -43,10 +45,61 @@ module tk_out_stream
   localparam int QUEUED_W = $bits(queued_record_t);
   localparam logic [CYCLE_W-1:0] COMPARE_LEAD = 3;
 
+  // Check whether a cycle has been reached
+  // The sign of the difference comes from two half-width subtractions and a select, because
+  // a full-width borrow chain does not fit in a cycle.
+  localparam int HALF_W = CYCLE_W / 2;
+
+  function automatic logic cycle_reached(input logic [CYCLE_W-1:0] now,
+                                         input logic [CYCLE_W-1:0] cycle);
+    logic [HALF_W:0] low;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] high_borrow;
+    low = {1'b0, now[HALF_W-1:0]} - {1'b0, cycle[HALF_W-1:0]};
+    high = now[CYCLE_W-1:HALF_W] - cycle[CYCLE_W-1:HALF_W];
+    high_borrow = now[CYCLE_W-1:HALF_W] + ~cycle[CYCLE_W-1:HALF_W];
+    return !(low[HALF_W] ? high_borrow[HALF_W-1] : high[HALF_W-1]);
+  endfunction
+
+  // Count ahead of the cycle counter
+  // A due flag is read a cycle after it is set from a counter value that is already a cycle
+  // old, and a record must start one cycle before its release cycle. Records are therefore
+  // compared with now_ahead_q, which runs COMPARE_LEAD ahead of now_q. The arriving record is
+  // compared in s3 with now_lead_q, which holds the value of now_ahead_q in s4.
+  logic [CYCLE_W-1:0] now_q;
+  logic [CYCLE_W-1:0] now_ahead_q;
+  logic [CYCLE_W-1:0] now_lead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      now_ahead_q <= '0;
+      now_lead_q <= '0;
+    end else begin
+      now_q <= sched_all_now;
+      now_ahead_q <= now_q + COMPARE_LEAD + 32'd1;
+      now_lead_q <= now_q + COMPARE_LEAD + 32'd2;
+    end
+  end
+
+  // Compare the arriving record a stage early
+  logic arrival_due_s4;
+  logic arrival_on_time_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_due_s4 <= 1'b0;
+      arrival_on_time_s4 <= 1'b0;
+    end else if (out_stream_valid_s3) begin
+      arrival_due_s4 <= cycle_reached(now_lead_q, out_stream_release_cycle_s3);
+      arrival_on_time_s4 <= now_lead_q == out_stream_release_cycle_s3;
+    end
+  end
+
   queued_record_t record_in;
 
   assign record_in.beats = out_stream_beats_s4;
-  assign record_in.compare_cycle = out_stream_release_cycle_s4 - COMPARE_LEAD;
+  assign record_in.release_cycle = out_stream_release_cycle_s4;
   assign record_in.list_last = out_stream_list_last_s4;
   assign record_in.detected = out_stream_detected_s4;
   assign record_in.carrier = out_stream_carrier_s4;
@@ -102,38 +155,19 @@ module tk_out_stream
   end
 
   // Time every queued record a cycle ahead
-  // The cycle counter advances by one every cycle. A flag is read a cycle after it is set
-  // from a counter value that is already a cycle old, and a record must start one cycle
-  // before its release cycle, so the record is compared at its release cycle minus three.
-  logic [CYCLE_W-1:0] now_q;
-  logic [CYCLE_W-1:0] arrival_wait;
-  logic [RECORD_SLOTS-1:0][CYCLE_W-1:0] slot_wait;
   logic [RECORD_SLOTS-1:0] slot_due_next;
   logic [RECORD_SLOTS-1:0] slot_on_time_next;
   logic [RECORD_SLOTS-1:0] slot_due;
   logic [RECORD_SLOTS-1:0] slot_on_time;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= sched_all_now;
-    end
-  end
-
-  // Compare the arriving record and every queued one, then pick
-  // The pick follows the subtraction so that the write select stays off the carry chain.
-  assign arrival_wait = now_q - record_in.compare_cycle;
-
   always_comb begin
     for (int i = 0; i < RECORD_SLOTS; i++) begin
-      slot_wait[i] = now_q - queue[i].compare_cycle;
       if (out_stream_valid_s4 && queue_write_hot[i]) begin
-        slot_due_next[i] = !arrival_wait[CYCLE_W-1];
-        slot_on_time_next[i] = arrival_wait == '0;
+        slot_due_next[i] = arrival_due_s4;
+        slot_on_time_next[i] = arrival_on_time_s4;
       end else begin
-        slot_due_next[i] = !slot_wait[i][CYCLE_W-1];
-        slot_on_time_next[i] = slot_wait[i] == '0;
+        slot_due_next[i] = cycle_reached(now_ahead_q, queue[i].release_cycle);
+        slot_on_time_next[i] = now_ahead_q == queue[i].release_cycle;
       end
     end
   end
@@ -268,6 +302,6 @@ module tk_out_stream
 
   // Unused fields
   logic unused_fields;
-  assign unused_fields = ^{start_source.compare_cycle, start_source.beats};
+  assign unused_fields = ^{start_source.release_cycle, start_source.beats};
 
 endmodule
