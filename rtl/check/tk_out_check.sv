@@ -18,6 +18,10 @@ module tk_out_check
   input logic [ CYCLE_W-1:0] now_lead_q,
   input logic                store_read,
   input logic                store_write,
+  input logic [STORE_ADDR_W-1:0] store_read_addr,
+  input logic [STORE_ADDR_W-1:0] store_write_addr,
+  input logic                    sched_out_ctx_valid,
+  input logic [   CARRIER_W-1:0] sched_out_ctx_carrier,
   input logic [         2:0] fifo_count,
   input logic [         1:0] core_out_done_valid,
   input logic                reject_release,
@@ -91,6 +95,32 @@ module tk_out_check
   assert property (@(posedge clk) disable iff (!checks_on)
       32'(fifo_count) + 32'(core_out_done_valid[0]) + 32'(core_out_done_valid[1]) <= FIFO_DEPTH);
 
+  // Follow which result-store entries hold this list's outcome
+  // Admission clears the carrier's entries, and each store write marks its entry.
+  logic [STORE_ENTRIES-1:0] entry_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_written <= '0;
+    end else if (flush) begin
+      entry_written <= '0;
+    end else begin
+      for (int entry = 0; entry < STORE_ENTRIES; entry++) begin
+        if (store_write && store_write_addr == STORE_ADDR_W'(entry)) begin
+          entry_written[entry] <= 1'b1;
+        end else if (sched_out_ctx_valid &&
+                     entry / ATTEMPT_MAX == int'(sched_out_ctx_carrier)) begin
+          entry_written[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Release reads only outcomes of this list
+  store_read_written_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      store_read |-> entry_written[store_read_addr]);
+
   // A rejection record has its entry
   reject_entry_a :
   assert property (@(posedge clk) disable iff (!checks_on) reject_release |-> reject_waiting);
@@ -113,6 +143,10 @@ bind tk_out tk_out_check u_out_check (
   .now_lead_q         (u_stream.now_lead_q),
   .store_read         (store_read_s1),
   .store_write        (store_write),
+  .store_read_addr    (read_addr_s1),
+  .store_write_addr   (fifo_entries[fifo_read_ptr].addr),
+  .sched_out_ctx_valid  (sched_out_ctx_valid),
+  .sched_out_ctx_carrier(sched_out_ctx_carrier),
   .fifo_count         (fifo_count),
   .core_out_done_valid(core_out_done_valid),
   .reject_release     (valid_s1 && cmd_s1.reject),

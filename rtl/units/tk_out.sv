@@ -156,7 +156,9 @@ module tk_out
   logic [STORE_W-1:0] store_wdata;
   logic [STORE_ADDR_W-1:0] store_addr_mux;
 
-  assign store_read_s1 = valid_s1 && !cmd_s1.reject;
+  // Read the store only for attempts that were decoded
+  // An invalid attempt's record shows no outcome, and its entry is never written.
+  assign store_read_s1 = valid_s1 && !cmd_s1.reject && cmd_s1.fields.invalid_reason == REASON_NONE;
   assign store_addr_mux = store_read_s1 ? read_addr_s1 : fifo_entries[fifo_read_ptr].addr;
   assign store_wdata = STORE_W'(fifo_entries[fifo_read_ptr].outcome);
 
