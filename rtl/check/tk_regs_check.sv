@@ -1,6 +1,8 @@
 // Turku-SCL register block checks
 
-module tk_regs_check (
+module tk_regs_check
+  import tk_pkg::*;
+(
   input logic        clk,
   input logic        rst_n,
   input logic        s_axil_awvalid,
@@ -22,7 +24,17 @@ module tk_regs_check (
   input logic [ 1:0] s_axil_rresp,
   input logic        regs_all_hold,
   input logic        regs_all_flush,
-  input logic        out_regs_idle
+  input logic        out_regs_idle,
+  input logic        write_do,
+  input logic        write_refused,
+  input logic [CARRIERS-1:0] write_carrier,
+  input logic [CARRIERS-1:0] commit_pending,
+  input logic [CARRIERS-1:0] swap,
+  input logic [CARRIERS-1:0] swap_hold,
+  input logic [CARRIERS-1:0] shadow_enable,
+  input logic [CARRIERS-1:0][1:0] shadow_window_base,
+  input logic [CARRIERS-1:0][2:0] shadow_window_count,
+  input tk_carrier_cfg_t [CARRIERS-1:0] regs_all_cfg
 );
 
   // Gate the checks with a flopped reset to keep rst_n out of synchronous logic
@@ -116,6 +128,53 @@ module tk_regs_check (
   legal_rresp_a :
   assert property (@(posedge clk) disable iff (!checks_on) s_axil_rvalid |-> !s_axil_rresp[0]);
 
+  // Settings writes refused while a commit waits or on a shared quarter
+  refused_slverr_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      write_do && write_refused |=> s_axil_bresp == 2'b10);
+
+  // Held swaps and committed shadows
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
+    swap_not_held_a :
+    assert property (@(posedge clk) disable iff (!checks_on) swap[c] |-> !swap_hold[c]);
+    commit_kept_a :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        commit_pending[c] && !swap[c] |=> commit_pending[c]);
+    shadow_frozen_a :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        write_carrier[c] |-> !commit_pending[c]);
+  end
+
+  // Enabled windows of different carriers share no quarter, in either copy
+  function automatic logic [3:0] window_quarters(input logic enable, input logic [1:0] base,
+                                                 input logic [2:0] count);
+    logic [3:0] quarters;
+    for (int q = 0; q < 4; q++) begin
+      quarters[q] = enable && 3'(q) >= {1'b0, base} && 3'(q) < {1'b0, base} + count;
+    end
+    return quarters;
+  endfunction
+
+  logic windows_apart;
+
+  always_comb begin
+    logic [CARRIERS-1:0][3:0] held;
+    for (int c = 0; c < CARRIERS; c++) begin
+      held[c] = window_quarters(shadow_enable[c], shadow_window_base[c], shadow_window_count[c]) |
+          window_quarters(regs_all_cfg[c].enable, regs_all_cfg[c].window_base,
+                          regs_all_cfg[c].window_count);
+    end
+    windows_apart = 1'b1;
+    for (int c = 0; c < CARRIERS; c++) begin
+      for (int other = c + 1; other < CARRIERS; other++) begin
+        if ((held[c] & held[other]) != '0) windows_apart = 1'b0;
+      end
+    end
+  end
+
+  windows_apart_a :
+  assert property (@(posedge clk) disable iff (!checks_on) windows_apart);
+
   // Soft-reset sequence
   flush_when_idle_a :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -148,5 +207,15 @@ bind tk_regs tk_regs_check u_regs_check (
   .s_axil_rresp  (s_axil_rresp),
   .regs_all_hold (regs_all_hold),
   .regs_all_flush(regs_all_flush),
-  .out_regs_idle (out_regs_idle)
+  .out_regs_idle (out_regs_idle),
+  .write_do      (write_do),
+  .write_refused (write_committed || write_overlap),
+  .write_carrier (write_carrier),
+  .commit_pending(commit_pending),
+  .swap          (swap),
+  .swap_hold     (swap_hold),
+  .shadow_enable (shadow_enable),
+  .shadow_window_base(shadow_window_base),
+  .shadow_window_count(shadow_window_count),
+  .regs_all_cfg  (regs_all_cfg)
 );

@@ -30,6 +30,7 @@ module tk_regs
   input  logic            [        CAND_W-1:0] sched_regs_cand_index,
   output tk_cand_t                             regs_sched_cand,
   input  logic            [      CARRIERS-1:0] sched_regs_expanding,
+  input  logic            [      CARRIERS-1:0] llrbuf_regs_region_open,
   input  logic                                 sched_regs_slot_start,
   input  logic            [              31:0] sched_regs_slot_count,
   input  logic            [       CYCLE_W-1:0] sched_regs_slot_cycle,
@@ -80,6 +81,7 @@ module tk_regs
   localparam logic [2:0] GROUP_REJECT = 3'd6;
 
   // Carrier word indices (offset from the carrier base / 4)
+  localparam logic [CARRIER_WORD_W-1:0] WORD_MODE = 7'd0;
   localparam logic [CARRIER_WORD_W-1:0] WORD_WINDOW = 7'd1;
   localparam logic [CARRIER_WORD_W-1:0] WORD_SIZES = 7'd4;
 
@@ -138,6 +140,9 @@ module tk_regs
     return decoded;
   endfunction
 
+  // Commit pending per carrier, read back as CTRL.COMMIT
+  logic [CARRIERS-1:0] commit_pending;
+
   // Write channel
   logic aw_full;
   logic w_full;
@@ -191,18 +196,81 @@ module tk_regs
     end
   end
 
+  // Quarters of a window
+  function automatic logic [WINDOW_QUARTERS-1:0] window_quarters(input logic [1:0] base,
+                                                                input logic [2:0] count);
+    logic [WINDOW_QUARTERS-1:0] quarters;
+    for (int q = 0; q < WINDOW_QUARTERS; q++) begin
+      quarters[q] = 3'(q) >= {1'b0, base} && 3'(q) < {1'b0, base} + count;
+    end
+    return quarters;
+  endfunction
+
+  // Quarters that each carrier's enabled shadow and active copies hold
+  logic [CARRIERS-1:0] shadow_enable;
+  logic [CARRIERS-1:0][1:0] shadow_window_base;
+  logic [CARRIERS-1:0][2:0] shadow_window_count;
+  logic [CARRIERS-1:0][WINDOW_QUARTERS-1:0] held_quarters;
+  logic [CARRIERS-1:0][WINDOW_QUARTERS-1:0] others_quarters;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      held_quarters[c] = '0;
+      if (shadow_enable[c]) begin
+        held_quarters[c] = held_quarters[c] |
+            window_quarters(shadow_window_base[c], shadow_window_count[c]);
+      end
+      if (regs_all_cfg[c].enable) begin
+        held_quarters[c] = held_quarters[c] |
+            window_quarters(regs_all_cfg[c].window_base, regs_all_cfg[c].window_count);
+      end
+    end
+    for (int c = 0; c < CARRIERS; c++) begin
+      others_quarters[c] = '0;
+      for (int other = 0; other < CARRIERS; other++) begin
+        if (other != c) begin
+          others_quarters[c] = others_quarters[c] | held_quarters[other];
+        end
+      end
+    end
+  end
+
   // Decode the write
   logic window_bad;
   logic [2:0] window_end;
   logic write_ok;
   logic write_global;
   logic [CARRIERS-1:0] write_carrier;
+  logic write_settings;
+  logic write_committed;
+  logic write_new_enable;
+  logic [1:0] write_new_base;
+  logic [2:0] write_new_count;
+  logic write_overlap;
 
   assign write_reg = decode_addr(write_addr[15:2]);
   assign window_end = {1'b0, write_data[1:0]} + write_data[4:2];
   assign window_bad = write_data[4:2] > 3'(WINDOW_QUARTERS) || window_end > 3'(WINDOW_QUARTERS);
+
+  // Refuse a shadow write while the carrier's commit waits, so the swap takes what was committed
+  assign write_settings = !write_reg.is_global && !write_reg.active;
+  assign write_committed = write_settings && commit_pending[write_reg.carrier];
+
+  // Refuse a MODE or WINDOW write that leaves the shadow enabled on another carrier's quarter
+  assign write_new_enable = write_reg.carrier_word == WORD_MODE ? write_data[0] :
+      shadow_enable[write_reg.carrier];
+  assign write_new_base = write_reg.carrier_word == WORD_WINDOW ? write_data[1:0] :
+      shadow_window_base[write_reg.carrier];
+  assign write_new_count = write_reg.carrier_word == WORD_WINDOW ? write_data[4:2] :
+      shadow_window_count[write_reg.carrier];
+  assign write_overlap = write_settings && write_new_enable &&
+      (write_reg.carrier_word == WORD_MODE || write_reg.carrier_word == WORD_WINDOW) &&
+      (window_quarters(write_new_base, write_new_count) &
+       others_quarters[write_reg.carrier]) != '0;
+
   assign write_error = !write_reg.mapped || !write_reg.writable || write_reg.active ||
-      (!write_reg.is_global && write_reg.carrier_word == WORD_WINDOW && window_bad);
+      (!write_reg.is_global && write_reg.carrier_word == WORD_WINDOW && window_bad) ||
+      write_committed || write_overlap;
   assign write_ok = write_do && !write_error;
   assign write_global = write_ok && write_reg.is_global;
 
@@ -245,10 +313,10 @@ module tk_regs
   end
 
   // Commit and swap
-  logic [CARRIERS-1:0] commit_pending;
   logic [CARRIERS-1:0] commit_waiting;
   logic [CARRIERS-1:0] commit_write;
   logic [CARRIERS-1:0] commit_due;
+  logic [CARRIERS-1:0] swap_hold;
   logic [CARRIERS-1:0] swap;
 
   assign commit_write = write_ctrl ? write_data[7:4] : '0;
@@ -256,7 +324,9 @@ module tk_regs
   assign commit_due = commit_waiting |
       (sched_regs_slot_start ? (commit_pending | commit_write) : '0) |
       (sched_regs_slot_seen ? '0 : commit_pending);
-  assign swap = commit_due & ~sched_regs_expanding;
+  // Hold the swap from a region's first beat to the end of its expansion
+  assign swap_hold = llrbuf_regs_region_open | sched_regs_expanding;
+  assign swap = commit_due & ~swap_hold;
 
   // A COMMIT written during a delayed swap stays pending for the next slot start.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -520,6 +590,9 @@ module tk_regs
     .regs_settings_read_word_s1   (read_reg_s1.carrier_word),
     .settings_regs_read_data_s2   (settings_value_s2),
     .regs_all_cfg                 (regs_all_cfg),
+    .settings_regs_shadow_enable  (shadow_enable),
+    .settings_regs_shadow_window_base(shadow_window_base),
+    .settings_regs_shadow_window_count(shadow_window_count),
     .sched_regs_cand_carrier      (sched_regs_cand_carrier),
     .sched_regs_cand_index        (sched_regs_cand_index),
     .regs_sched_cand              (regs_sched_cand)

@@ -15,6 +15,9 @@ module tk_regs_settings
   input  logic            [               6:0] regs_settings_read_word_s1,
   output logic            [              31:0] settings_regs_read_data_s2,
   output tk_carrier_cfg_t [      CARRIERS-1:0] regs_all_cfg,
+  output logic            [      CARRIERS-1:0] settings_regs_shadow_enable,
+  output logic            [      CARRIERS-1:0][1:0] settings_regs_shadow_window_base,
+  output logic            [      CARRIERS-1:0][2:0] settings_regs_shadow_window_count,
   input  logic            [     CARRIER_W-1:0] sched_regs_cand_carrier,
   input  logic            [        CAND_W-1:0] sched_regs_cand_index,
   output tk_cand_t                             regs_sched_cand
@@ -192,6 +195,15 @@ module tk_regs_settings
       regs_all_cfg[c].sizes = active_settings[c].sizes;
       regs_all_cfg[c].rnti_enable = active_settings[c].rnti_enable;
       regs_all_cfg[c].rnti = active_settings[c].rnti;
+    end
+  end
+
+  // Shadow windows for the overlap check
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      settings_regs_shadow_enable[c] = shadow_settings[c].enable;
+      settings_regs_shadow_window_base[c] = shadow_settings[c].window_base;
+      settings_regs_shadow_window_count[c] = shadow_settings[c].window_count;
     end
   end
 
