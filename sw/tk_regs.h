@@ -184,5 +184,6 @@
 #define TK_REC_REASON_CCE_RANGE       9u
 #define TK_REC_REASON_AL              10u
 #define TK_REC_REASON_SIZE            11u
+#define TK_REC_REASON_INCOMPLETE      12u
 
 #endif
