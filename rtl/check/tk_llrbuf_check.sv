@@ -28,7 +28,20 @@ module tk_llrbuf_check
     input logic                      write_valid_s1,
     input logic                      write_bank_s1,
     input logic [               1:0] write_quarter_s1,
-    input logic [QUARTER_ADDR_W-1:0] write_addr_s1
+    input logic [QUARTER_ADDR_W-1:0] write_addr_s1,
+    input logic                      trigger_valid_s1,
+    input logic [     CARRIER_W-1:0] trigger_carrier_s1,
+    input logic                      trigger_bank_s1,
+    input logic [               1:0] llrbuf_sched_trigger_window_base,
+    input logic [               2:0] llrbuf_sched_trigger_window_count,
+    input logic                      llrbuf_sched_region_valid,
+    input logic [     CARRIER_W-1:0] llrbuf_sched_region_carrier,
+    input logic [         BANKS-1:0][QUARTERS*QUARTER_CCES-1:0] llrbuf_sched_complete,
+    input logic [      CARRIERS-1:0] llrbuf_regs_region_open,
+    input tk_carrier_cfg_t [CARRIERS-1:0] regs_all_cfg,
+    input tk_own_e [      CARRIERS-1:0][BANKS-1:0] own_q,
+    input logic [      CARRIERS-1:0][QUARTERS-1:0] window_quarters_q,
+    input logic [      CARRIERS-1:0][BANKS-1:0][QUARTERS-1:0] bank_quarters
 );
 
   // Start checking the cycle after reset ends
@@ -101,8 +114,13 @@ module tk_llrbuf_check
 
   a_trigger_flips_bank :
   assert property (@(posedge clk) disable iff (!checking_q || flush)
+    trigger_valid_s1 |-> llrbuf_regs_write_bank[trigger_carrier_s1] != trigger_bank_s1);
+
+  a_trigger_window_fits :
+  assert property (@(posedge clk) disable iff (!checking_q)
     llrbuf_sched_trigger_valid
-    |-> llrbuf_regs_write_bank[llrbuf_sched_trigger_carrier] != llrbuf_sched_trigger_bank);
+    |-> 3'(llrbuf_sched_trigger_window_base) + llrbuf_sched_trigger_window_count
+        <= 3'(QUARTERS));
 
   a_done_on_searched_bank :
   assert property (@(posedge clk) disable iff (!checking_q || flush)
@@ -123,6 +141,111 @@ module tk_llrbuf_check
 
   a_input_error_bound :
   assert property (@(posedge clk) disable iff (!checking_q) input_error_total <= 4'd2);
+
+  // Windows
+  // Two carriers never hold the same quarter, either as the window that beats are checked
+  // against or as the quarters of banks in WRITE or SEARCH with the same bank index.
+  logic [BANKS-1:0][QUARTERS-1:0] held_quarters;
+  logic windows_apart;
+  logic banks_apart;
+
+  always_comb begin
+    windows_apart = 1'b1;
+    banks_apart = 1'b1;
+    held_quarters = '0;
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      for (int other = carrier + 1; other < CARRIERS; other++) begin
+        if ((window_quarters_q[carrier] & window_quarters_q[other]) != '0) begin
+          windows_apart = 1'b0;
+        end
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (own_q[carrier][bank] != OWN_FREE && own_q[other][bank] != OWN_FREE
+              && (bank_quarters[carrier][bank] & bank_quarters[other][bank]) != '0) begin
+            banks_apart = 1'b0;
+          end
+        end
+      end
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (own_q[carrier][bank] != OWN_FREE) begin
+          held_quarters[bank] = held_quarters[bank] | bank_quarters[carrier][bank];
+        end
+      end
+    end
+  end
+
+  a_windows_apart :
+  assert property (@(posedge clk) disable iff (!checking_q) windows_apart);
+
+  a_banks_apart :
+  assert property (@(posedge clk) disable iff (!checking_q) banks_apart);
+
+  a_write_in_bank_window :
+  assert property (@(posedge clk) disable iff (!checking_q || flush)
+    write_valid_s1 |-> bank_quarters[write_carrier_s1][write_bank_s1][write_quarter_s1]);
+
+  // Complete flags only in quarters of banks in WRITE or SEARCH
+  logic flags_held;
+
+  always_comb begin
+    flags_held = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+        if (llrbuf_sched_complete[bank][quarter*QUARTER_CCES+:QUARTER_CCES] != '0
+            && !held_quarters[bank][quarter]) begin
+          flags_held = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_flags_held :
+  assert property (@(posedge clk) disable iff (!checking_q) flags_held);
+
+  // Region hold
+  // A region whose carrier was disabled while it was open may end without the hold.
+  logic [CARRIERS-1:0] carrier_enable;
+  logic [CARRIERS-1:0] region_cut_q;
+
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      carrier_enable[carrier] = regs_all_cfg[carrier].enable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_cut_q <= '0;
+    end else if (flush) begin
+      region_cut_q <= '0;
+    end else begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+        if (llrbuf_sched_region_valid && llrbuf_sched_region_carrier == CARRIER_W'(carrier)) begin
+          region_cut_q[carrier] <= 1'b0;
+        end else if (llrbuf_regs_region_open[carrier] && !carrier_enable[carrier]) begin
+          region_cut_q[carrier] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_region_opens :
+  assert property (@(posedge clk) disable iff (!checking_q || flush)
+    llrbuf_sched_region_valid && !flush
+    |=> llrbuf_regs_region_open[$past(llrbuf_sched_region_carrier)]);
+
+  for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_region
+    a_region_held :
+    assert property (@(posedge clk) disable iff (!checking_q || flush)
+      llrbuf_regs_region_open[carrier] && carrier_enable[carrier] && !flush
+      && !(llrbuf_sched_trigger_valid && llrbuf_sched_trigger_carrier == CARRIER_W'(carrier))
+      |=> llrbuf_regs_region_open[carrier]);
+
+    a_trigger_in_region :
+    assert property (@(posedge clk) disable iff (!checking_q || flush)
+      llrbuf_sched_trigger_valid && llrbuf_sched_trigger_carrier == CARRIER_W'(carrier)
+      && !region_cut_q[carrier]
+      |-> llrbuf_regs_region_open[carrier]);
+  end
 
   // Macro access
   a_no_macro_clash :
@@ -166,5 +289,18 @@ bind tk_llrbuf tk_llrbuf_check u_llrbuf_check (
     .write_valid_s1(write_valid_s1),
     .write_bank_s1(write_bank_s1),
     .write_quarter_s1(write_quarter_s1),
-    .write_addr_s1(write_addr_s1)
+    .write_addr_s1(write_addr_s1),
+    .trigger_valid_s1(trigger_valid_s1),
+    .trigger_carrier_s1(trigger_carrier_s1),
+    .trigger_bank_s1(trigger_bank_s1),
+    .llrbuf_sched_trigger_window_base(llrbuf_sched_trigger_window_base),
+    .llrbuf_sched_trigger_window_count(llrbuf_sched_trigger_window_count),
+    .llrbuf_sched_region_valid(llrbuf_sched_region_valid),
+    .llrbuf_sched_region_carrier(llrbuf_sched_region_carrier),
+    .llrbuf_sched_complete(llrbuf_sched_complete),
+    .llrbuf_regs_region_open(llrbuf_regs_region_open),
+    .regs_all_cfg(regs_all_cfg),
+    .own_q(own_q),
+    .window_quarters_q(window_quarters_q),
+    .bank_quarters(bank_quarters)
 );
