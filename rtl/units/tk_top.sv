@@ -72,12 +72,18 @@ module tk_top
   logic                               llrbuf_sched_trigger_valid;
   logic [CARRIER_W-1:0]               llrbuf_sched_trigger_carrier;
   logic                               llrbuf_sched_trigger_bank;
+  logic [1:0]                         llrbuf_sched_trigger_window_base;
+  logic [2:0]                         llrbuf_sched_trigger_window_count;
+  logic                               llrbuf_sched_region_valid;
+  logic [CARRIER_W-1:0]               llrbuf_sched_region_carrier;
+  logic [BANKS-1:0][QUARTERS*QUARTER_CCES-1:0] llrbuf_sched_complete;
   logic                               sched_llrbuf_done_valid;
   logic [CARRIER_W-1:0]               sched_llrbuf_done_carrier;
   logic                               sched_llrbuf_done_bank;
   logic [CARRIERS-1:0]                llrbuf_regs_overrun;
   logic [CARRIERS-1:0][1:0]           llrbuf_regs_input_error;
   logic [CARRIERS-1:0]                llrbuf_regs_write_bank;
+  logic [CARRIERS-1:0]                llrbuf_regs_region_open;
   logic                               rrec_llrbuf_rd_valid;
   logic                               rrec_llrbuf_rd_bank;
   logic [1:0]                         rrec_llrbuf_rd_quarter;
@@ -100,7 +106,7 @@ module tk_top
   logic                               fset_sched_pred_valid;
   logic [3:0]                         fset_sched_pred_code_log;
   tk_rm_e                             fset_sched_pred_rm;
-  logic [COST_W-1:0]                  fset_sched_pred_cycles;
+  logic [LIST_LOGS-1:0][COST_W-1:0]   fset_sched_pred_cycles;
   logic [1:0]                         fset_sched_pred_entry;
   logic                               fset_sched_pred_pinned;
   logic                               sched_fset_unpin_valid;
@@ -113,7 +119,7 @@ module tk_top
   logic                               sched_fset_load_pinned;
   logic                               fset_sched_load_done;
   logic [CORES-1:0]                   fset_core_wr_valid;
-  logic [4:0]                         fset_core_wr_addr;
+  logic [SET_ADDR_W-1:0]              fset_core_wr_addr;
   logic [63:0]                        fset_core_wr_data;
 
   // Cores
@@ -196,6 +202,7 @@ module tk_top
     .llrbuf_regs_overrun     (llrbuf_regs_overrun),
     .llrbuf_regs_input_error (llrbuf_regs_input_error),
     .llrbuf_regs_write_bank  (llrbuf_regs_write_bank),
+    .llrbuf_regs_region_open (llrbuf_regs_region_open),
     .sched_regs_reject       (sched_regs_reject),
     .sched_regs_decode       (sched_regs_decode),
     .out_regs_record         (out_regs_record),
@@ -206,30 +213,36 @@ module tk_top
 
   // Soft-bit buffer
   tk_llrbuf u_llrbuf (
-    .clk                          (clk),
-    .rst_n                        (rst_sync_n),
-    .flush                        (regs_all_flush),
-    .llr_tvalid                   (llr_tvalid),
-    .llr_tready                   (llr_tready),
-    .llr_tdata                    (llr_tdata),
-    .llr_tuser                    (llr_tuser),
-    .llr_tlast                    (llr_tlast),
-    .regs_all_cfg                 (regs_all_cfg),
-    .regs_all_hold                (regs_all_hold),
-    .llrbuf_sched_trigger_valid   (llrbuf_sched_trigger_valid),
-    .llrbuf_sched_trigger_carrier (llrbuf_sched_trigger_carrier),
-    .llrbuf_sched_trigger_bank    (llrbuf_sched_trigger_bank),
-    .sched_llrbuf_done_valid      (sched_llrbuf_done_valid),
-    .sched_llrbuf_done_carrier    (sched_llrbuf_done_carrier),
-    .sched_llrbuf_done_bank       (sched_llrbuf_done_bank),
-    .llrbuf_regs_overrun          (llrbuf_regs_overrun),
-    .llrbuf_regs_input_error      (llrbuf_regs_input_error),
-    .llrbuf_regs_write_bank       (llrbuf_regs_write_bank),
-    .rrec_llrbuf_rd_valid         (rrec_llrbuf_rd_valid),
-    .rrec_llrbuf_rd_bank          (rrec_llrbuf_rd_bank),
-    .rrec_llrbuf_rd_quarter       (rrec_llrbuf_rd_quarter),
-    .rrec_llrbuf_rd_addr          (rrec_llrbuf_rd_addr),
-    .llrbuf_rrec_rd_data          (llrbuf_rrec_rd_data)
+    .clk                               (clk),
+    .rst_n                             (rst_sync_n),
+    .flush                             (regs_all_flush),
+    .llr_tvalid                        (llr_tvalid),
+    .llr_tready                        (llr_tready),
+    .llr_tdata                         (llr_tdata),
+    .llr_tuser                         (llr_tuser),
+    .llr_tlast                         (llr_tlast),
+    .regs_all_cfg                      (regs_all_cfg),
+    .regs_all_hold                     (regs_all_hold),
+    .llrbuf_sched_trigger_valid        (llrbuf_sched_trigger_valid),
+    .llrbuf_sched_trigger_carrier      (llrbuf_sched_trigger_carrier),
+    .llrbuf_sched_trigger_bank         (llrbuf_sched_trigger_bank),
+    .llrbuf_sched_trigger_window_base  (llrbuf_sched_trigger_window_base),
+    .llrbuf_sched_trigger_window_count (llrbuf_sched_trigger_window_count),
+    .llrbuf_sched_region_valid         (llrbuf_sched_region_valid),
+    .llrbuf_sched_region_carrier       (llrbuf_sched_region_carrier),
+    .llrbuf_sched_complete             (llrbuf_sched_complete),
+    .sched_llrbuf_done_valid           (sched_llrbuf_done_valid),
+    .sched_llrbuf_done_carrier         (sched_llrbuf_done_carrier),
+    .sched_llrbuf_done_bank            (sched_llrbuf_done_bank),
+    .llrbuf_regs_overrun               (llrbuf_regs_overrun),
+    .llrbuf_regs_input_error           (llrbuf_regs_input_error),
+    .llrbuf_regs_write_bank            (llrbuf_regs_write_bank),
+    .llrbuf_regs_region_open           (llrbuf_regs_region_open),
+    .rrec_llrbuf_rd_valid              (rrec_llrbuf_rd_valid),
+    .rrec_llrbuf_rd_bank               (rrec_llrbuf_rd_bank),
+    .rrec_llrbuf_rd_quarter            (rrec_llrbuf_rd_quarter),
+    .rrec_llrbuf_rd_addr               (rrec_llrbuf_rd_addr),
+    .llrbuf_rrec_rd_data               (llrbuf_rrec_rd_data)
   );
 
   // Rate recovery
@@ -281,74 +294,79 @@ module tk_top
 
   // Scheduler
   tk_sched u_sched (
-    .clk                          (clk),
-    .rst_n                        (rst_sync_n),
-    .flush                        (regs_all_flush),
-    .tb_strobe                    (tb_strobe),
-    .tb_count                     (tb_count),
-    .regs_all_cfg                 (regs_all_cfg),
-    .sched_regs_cand_carrier      (sched_regs_cand_carrier),
-    .sched_regs_cand_index        (sched_regs_cand_index),
-    .regs_sched_cand              (regs_sched_cand),
-    .sched_regs_expanding         (sched_regs_expanding),
-    .sched_regs_slot_start        (sched_regs_slot_start),
-    .sched_regs_slot_count        (sched_regs_slot_count),
-    .sched_regs_slot_cycle        (sched_regs_slot_cycle),
-    .sched_regs_slot_seen         (sched_regs_slot_seen),
-    .sched_all_now                (sched_all_now),
-    .sched_regs_in_flight         (sched_regs_in_flight),
-    .sched_regs_reject            (sched_regs_reject),
-    .sched_regs_decode            (sched_regs_decode),
-    .llrbuf_sched_trigger_valid   (llrbuf_sched_trigger_valid),
-    .llrbuf_sched_trigger_carrier (llrbuf_sched_trigger_carrier),
-    .llrbuf_sched_trigger_bank    (llrbuf_sched_trigger_bank),
-    .sched_llrbuf_done_valid      (sched_llrbuf_done_valid),
-    .sched_llrbuf_done_carrier    (sched_llrbuf_done_carrier),
-    .sched_llrbuf_done_bank       (sched_llrbuf_done_bank),
-    .sched_fset_pred_valid        (sched_fset_pred_valid),
-    .fset_sched_pred_ready        (fset_sched_pred_ready),
-    .sched_fset_pred_key          (sched_fset_pred_key),
-    .fset_sched_pred_valid        (fset_sched_pred_valid),
-    .fset_sched_pred_code_log     (fset_sched_pred_code_log),
-    .fset_sched_pred_rm           (fset_sched_pred_rm),
-    .fset_sched_pred_cycles       (fset_sched_pred_cycles),
-    .fset_sched_pred_entry        (fset_sched_pred_entry),
-    .fset_sched_pred_pinned       (fset_sched_pred_pinned),
-    .sched_fset_unpin_valid       (sched_fset_unpin_valid),
-    .sched_fset_unpin_entry       (sched_fset_unpin_entry),
-    .sched_fset_load_valid        (sched_fset_load_valid),
-    .fset_sched_load_ready        (fset_sched_load_ready),
-    .sched_fset_load_core         (sched_fset_load_core),
-    .sched_fset_load_key          (sched_fset_load_key),
-    .sched_fset_load_entry        (sched_fset_load_entry),
-    .sched_fset_load_pinned       (sched_fset_load_pinned),
-    .fset_sched_load_done         (fset_sched_load_done),
-    .sched_rrec_valid             (sched_rrec_valid),
-    .rrec_sched_ready             (rrec_sched_ready),
-    .sched_rrec_job               (sched_rrec_job),
-    .rrec_sched_done              (rrec_sched_done),
-    .sched_core_start_valid       (sched_core_start_valid),
-    .core_sched_start_ready       (core_sched_start_ready),
-    .sched_core_job               (sched_core_job),
-    .core_sched_busy              (core_sched_busy),
-    .sched_out_ctx_valid          (sched_out_ctx_valid),
-    .sched_out_ctx_carrier        (sched_out_ctx_carrier),
-    .sched_out_ctx                (sched_out_ctx),
-    .sched_out_reject_valid       (sched_out_reject_valid),
-    .sched_out_reject_carrier     (sched_out_reject_carrier),
-    .sched_out_reject_reason      (sched_out_reject_reason),
-    .sched_out_reject_timestamp   (sched_out_reject_timestamp),
-    .sched_out_reject_list_log    (sched_out_reject_list_log),
-    .sched_out_release_valid      (sched_out_release_valid),
-    .out_sched_release_ready      (out_sched_release_ready),
-    .sched_out_release_carrier    (sched_out_release_carrier),
-    .sched_out_release_attempt    (sched_out_release_attempt),
-    .sched_out_release_fields     (sched_out_release_fields),
-    .sched_out_release_last       (sched_out_release_last),
-    .sched_out_release_reject     (sched_out_release_reject),
-    .sched_out_release_cycle      (sched_out_release_cycle),
-    .out_sched_list_done_valid    (out_sched_list_done_valid),
-    .out_sched_list_done_carrier  (out_sched_list_done_carrier)
+    .clk                               (clk),
+    .rst_n                             (rst_sync_n),
+    .flush                             (regs_all_flush),
+    .tb_strobe                         (tb_strobe),
+    .tb_count                          (tb_count),
+    .regs_all_cfg                      (regs_all_cfg),
+    .sched_regs_cand_carrier           (sched_regs_cand_carrier),
+    .sched_regs_cand_index             (sched_regs_cand_index),
+    .regs_sched_cand                   (regs_sched_cand),
+    .sched_regs_expanding              (sched_regs_expanding),
+    .sched_regs_slot_start             (sched_regs_slot_start),
+    .sched_regs_slot_count             (sched_regs_slot_count),
+    .sched_regs_slot_cycle             (sched_regs_slot_cycle),
+    .sched_regs_slot_seen              (sched_regs_slot_seen),
+    .sched_all_now                     (sched_all_now),
+    .sched_regs_in_flight              (sched_regs_in_flight),
+    .sched_regs_reject                 (sched_regs_reject),
+    .sched_regs_decode                 (sched_regs_decode),
+    .llrbuf_sched_trigger_valid        (llrbuf_sched_trigger_valid),
+    .llrbuf_sched_trigger_carrier      (llrbuf_sched_trigger_carrier),
+    .llrbuf_sched_trigger_bank         (llrbuf_sched_trigger_bank),
+    .llrbuf_sched_trigger_window_base  (llrbuf_sched_trigger_window_base),
+    .llrbuf_sched_trigger_window_count (llrbuf_sched_trigger_window_count),
+    .llrbuf_sched_region_valid         (llrbuf_sched_region_valid),
+    .llrbuf_sched_region_carrier       (llrbuf_sched_region_carrier),
+    .llrbuf_sched_complete             (llrbuf_sched_complete),
+    .sched_llrbuf_done_valid           (sched_llrbuf_done_valid),
+    .sched_llrbuf_done_carrier         (sched_llrbuf_done_carrier),
+    .sched_llrbuf_done_bank            (sched_llrbuf_done_bank),
+    .sched_fset_pred_valid             (sched_fset_pred_valid),
+    .fset_sched_pred_ready             (fset_sched_pred_ready),
+    .sched_fset_pred_key               (sched_fset_pred_key),
+    .fset_sched_pred_valid             (fset_sched_pred_valid),
+    .fset_sched_pred_code_log          (fset_sched_pred_code_log),
+    .fset_sched_pred_rm                (fset_sched_pred_rm),
+    .fset_sched_pred_cycles            (fset_sched_pred_cycles),
+    .fset_sched_pred_entry             (fset_sched_pred_entry),
+    .fset_sched_pred_pinned            (fset_sched_pred_pinned),
+    .sched_fset_unpin_valid            (sched_fset_unpin_valid),
+    .sched_fset_unpin_entry            (sched_fset_unpin_entry),
+    .sched_fset_load_valid             (sched_fset_load_valid),
+    .fset_sched_load_ready             (fset_sched_load_ready),
+    .sched_fset_load_core              (sched_fset_load_core),
+    .sched_fset_load_key               (sched_fset_load_key),
+    .sched_fset_load_entry             (sched_fset_load_entry),
+    .sched_fset_load_pinned            (sched_fset_load_pinned),
+    .fset_sched_load_done              (fset_sched_load_done),
+    .sched_rrec_valid                  (sched_rrec_valid),
+    .rrec_sched_ready                  (rrec_sched_ready),
+    .sched_rrec_job                    (sched_rrec_job),
+    .rrec_sched_done                   (rrec_sched_done),
+    .sched_core_start_valid            (sched_core_start_valid),
+    .core_sched_start_ready            (core_sched_start_ready),
+    .sched_core_job                    (sched_core_job),
+    .core_sched_busy                   (core_sched_busy),
+    .sched_out_ctx_valid               (sched_out_ctx_valid),
+    .sched_out_ctx_carrier             (sched_out_ctx_carrier),
+    .sched_out_ctx                     (sched_out_ctx),
+    .sched_out_reject_valid            (sched_out_reject_valid),
+    .sched_out_reject_carrier          (sched_out_reject_carrier),
+    .sched_out_reject_reason           (sched_out_reject_reason),
+    .sched_out_reject_timestamp        (sched_out_reject_timestamp),
+    .sched_out_reject_list_log         (sched_out_reject_list_log),
+    .sched_out_release_valid           (sched_out_release_valid),
+    .out_sched_release_ready           (out_sched_release_ready),
+    .sched_out_release_carrier         (sched_out_release_carrier),
+    .sched_out_release_attempt         (sched_out_release_attempt),
+    .sched_out_release_fields          (sched_out_release_fields),
+    .sched_out_release_last            (sched_out_release_last),
+    .sched_out_release_reject          (sched_out_release_reject),
+    .sched_out_release_cycle           (sched_out_release_cycle),
+    .out_sched_list_done_valid         (out_sched_list_done_valid),
+    .out_sched_list_done_carrier       (out_sched_list_done_carrier)
   );
 
   // Decoder cores
