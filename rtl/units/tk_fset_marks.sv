@@ -35,43 +35,43 @@ module tk_fset_marks
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
 
   // Row issue
-  logic                                running_q;
-  logic                                issue_q;
-  logic [       ROW_W-1:0]             row_q;
-  logic                                bcast_q;
-  logic [         K_W-1:0]             k_q;
-  logic [         K_W-1:0]             offset_q;
+  logic                                    running_q;
+  logic                                    issue_q;
+  logic [       ROW_W-1:0]                 row_q;
+  logic                                    bcast_q;
+  logic [         K_W-1:0]                 k_q;
+  logic [         K_W-1:0]                 offset_q;
 
   // Lane select, stage m1
-  logic                                valid_m1;
-  logic [  STEP_LANES-1:0]             keep_m1;
-  logic [  STEP_LANES-1:0][MARK_W-1:0] value_m1;
-  logic [  STEP_LANES-1:0]             crc_m1;
+  logic                                    valid_m1;
+  logic [  STEP_LANES-1:0]                 keep_m1;
+  logic [  STEP_LANES-1:0][    MARK_W-1:0] value_m1;
+  logic [  STEP_LANES-1:0]                 crc_m1;
 
   // Compaction, stage m2
-  logic                                valid_m2;
-  logic [     COUNT_W-1:0]             count_m2;
-  logic [  STEP_LANES-1:0][MARK_W-1:0] packed_m2;
-  logic [  STEP_LANES-1:0]             crc_packed_m2;
+  logic                                    valid_m2;
+  logic [     COUNT_W-1:0]                 count_m2;
+  logic [  STEP_LANES-1:0][    MARK_W-1:0] packed_m2;
+  logic [  STEP_LANES-1:0]                 crc_packed_m2;
 
   // Word assembly, stage m3
-  logic [     STAGE_W-1:0]             staging_q;
-  logic [      LANE_W-1:0]             fill_q;
-  logic [WORD_INDEX_W-1:0]             word_q;
-  logic                                done_q;
-  logic [     ORDER_W-1:0]             crc_order_q;
+  logic [     STAGE_W-1:0]                 staging_q;
+  logic [      LANE_W-1:0]                 fill_q;
+  logic [WORD_INDEX_W-1:0]                 word_q;
+  logic                                    done_q;
+  logic [     ORDER_W-1:0]                 crc_order_q;
 
-  logic [  STEP_LANES-1:0]             keep_s0;
-  logic [  STEP_LANES-1:0][MARK_W-1:0] value_s0;
-  logic [  STEP_LANES-1:0]             crc_s0;
-  logic [  STEP_LANES-1:0][LANE_W-1:0] prefix_s1;
-  logic [     COUNT_W-1:0]             count_s1;
-  logic [  STEP_LANES-1:0][MARK_W-1:0] packed_s1;
-  logic [  STEP_LANES-1:0]             crc_packed_s1;
-  logic [  POSITION_W-1:0]             position;
-  logic [     STAGE_W-1:0]             appended_s2;
-  logic [       COUNT_W:0]             total_s2;
-  logic                                finish;
+  logic [  STEP_LANES-1:0]                 keep_s0;
+  logic [  STEP_LANES-1:0][    MARK_W-1:0] value_s0;
+  logic [  STEP_LANES-1:0]                 crc_s0;
+  logic [  STEP_LANES-1:0][STEP_LANES-1:0] slot_hot_s1;
+  logic [     COUNT_W-1:0]                 count_s1;
+  logic [  STEP_LANES-1:0][    MARK_W-1:0] packed_s1;
+  logic [  STEP_LANES-1:0]                 crc_packed_s1;
+  logic [  POSITION_W-1:0]                 position;
+  logic [     STAGE_W-1:0]                 appended_s2;
+  logic [       COUNT_W:0]                 total_s2;
+  logic                                    finish;
 
   // Pick the pattern entries of this row
   always_comb begin
@@ -95,19 +95,28 @@ module tk_fset_marks
   end
 
   // Compact the kept lanes to the low bytes
+  // Each lane carries its slot as a one-hot position, which a chain of
+  // shifts builds faster than a count followed by compares.
   always_comb begin
     logic [COUNT_W-1:0] running;
+    logic [STEP_LANES-1:0] hot;
     running = '0;
     for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
-      prefix_s1[lane] = running[LANE_W-1:0];
       running = running + COUNT_W'(keep_m1[lane]);
     end
     count_s1 = running;
+
+    hot = STEP_LANES'(1);
+    for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
+      slot_hot_s1[lane] = hot;
+      if (keep_m1[lane]) hot = hot << 1;
+    end
+
     for (int unsigned slot = 0; slot < STEP_LANES; slot++) begin
       packed_s1[slot] = '0;
       crc_packed_s1[slot] = 1'b0;
       for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
-        if (keep_m1[lane] && prefix_s1[lane] == LANE_W'(slot)) begin
+        if (keep_m1[lane] && slot_hot_s1[lane][slot]) begin
           packed_s1[slot] = packed_s1[slot] | value_m1[lane];
           crc_packed_s1[slot] = crc_packed_s1[slot] | crc_m1[lane];
         end
