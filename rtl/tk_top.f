@@ -26,6 +26,7 @@ rtl/units/tk_out_stream.sv
 rtl/units/tk_out.sv
 rtl/units/tk_regs_settings.sv
 rtl/units/tk_regs.sv
+rtl/units/tk_sched_base.sv
 rtl/units/tk_sched_list.sv
 rtl/units/tk_sched_expand.sv
 rtl/units/tk_sched_plan.sv

@@ -24,6 +24,11 @@ module tk_sched
   input  logic                                      llrbuf_sched_trigger_valid,
   input  logic [CARRIER_W-1:0]                      llrbuf_sched_trigger_carrier,
   input  logic                                      llrbuf_sched_trigger_bank,
+  input  logic [1:0]                                llrbuf_sched_trigger_window_base,
+  input  logic [2:0]                                llrbuf_sched_trigger_window_count,
+  input  logic                                      llrbuf_sched_region_valid,
+  input  logic [CARRIER_W-1:0]                      llrbuf_sched_region_carrier,
+  input  logic [BANKS-1:0][QUARTERS*QUARTER_CCES-1:0] llrbuf_sched_complete,
   output logic                                      sched_llrbuf_done_valid,
   output logic [CARRIER_W-1:0]                      sched_llrbuf_done_carrier,
   output logic                                      sched_llrbuf_done_bank,
@@ -33,7 +38,7 @@ module tk_sched
   input  logic                                      fset_sched_pred_valid,
   input  logic [3:0]                                fset_sched_pred_code_log,
   input  tk_rm_e                                    fset_sched_pred_rm,
-  input  logic [COST_W-1:0]                         fset_sched_pred_cycles,
+  input  logic [LIST_LOGS-1:0][COST_W-1:0]          fset_sched_pred_cycles,
   input  logic [1:0]                                fset_sched_pred_entry,
   input  logic                                      fset_sched_pred_pinned,
   output logic                                      sched_fset_unpin_valid,
@@ -85,39 +90,46 @@ module tk_sched
 
   localparam int unsigned WordW = $bits(word_t);
 
-  // Cycle counter, never flushed
+  // Timebase, region slots and list-done merge
   logic [CYCLE_W-1:0] now_q;
+  logic [CARRIERS-1:0] region_seen;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] region_cycle;
+  logic [CARRIERS-1:0][31:0] region_count;
+  logic list_top_done_valid;
+  logic [CARRIER_W-1:0] list_top_done_carrier;
+  logic list_top_done_bank;
+  logic dispatch_top_done_valid;
+  logic [CARRIER_W-1:0] dispatch_top_done_carrier;
+  logic dispatch_top_done_bank;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
+  tk_sched_base u_base (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .tb_strobe(tb_strobe),
+    .tb_count(tb_count),
+    .now(now_q),
+    .sched_regs_slot_start(sched_regs_slot_start),
+    .sched_regs_slot_count(sched_regs_slot_count),
+    .sched_regs_slot_cycle(sched_regs_slot_cycle),
+    .sched_regs_slot_seen(sched_regs_slot_seen),
+    .llrbuf_sched_region_valid(llrbuf_sched_region_valid),
+    .llrbuf_sched_region_carrier(llrbuf_sched_region_carrier),
+    .region_seen(region_seen),
+    .region_cycle(region_cycle),
+    .region_count(region_count),
+    .list_top_done_valid(list_top_done_valid),
+    .list_top_done_carrier(list_top_done_carrier),
+    .list_top_done_bank(list_top_done_bank),
+    .dispatch_top_done_valid(dispatch_top_done_valid),
+    .dispatch_top_done_carrier(dispatch_top_done_carrier),
+    .dispatch_top_done_bank(dispatch_top_done_bank),
+    .sched_llrbuf_done_valid(sched_llrbuf_done_valid),
+    .sched_llrbuf_done_carrier(sched_llrbuf_done_carrier),
+    .sched_llrbuf_done_bank(sched_llrbuf_done_bank)
+  );
 
   assign sched_all_now = now_q;
-
-  // Slot start, kept over a flush
-  logic slot_hit;
-
-  assign slot_hit = tb_strobe && tb_count[3:0] == 4'd0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_regs_slot_start <= 1'b0;
-      sched_regs_slot_count <= '0;
-      sched_regs_slot_cycle <= '0;
-      sched_regs_slot_seen <= 1'b0;
-    end else begin
-      sched_regs_slot_start <= slot_hit;
-      if (slot_hit) begin
-        sched_regs_slot_count <= tb_count;
-        sched_regs_slot_cycle <= now_q;
-        sched_regs_slot_seen <= 1'b1;
-      end
-    end
-  end
 
   // Attempt memory requesters, planner first and dispatch second
   logic plan_mem_req;
@@ -188,6 +200,7 @@ module tk_sched
   // Unit links
   logic [CARRIERS-1:0] release_list_busy;
   logic [CARRIERS-1:0] release_list_reject_waiting;
+  logic [CARRIERS-1:0] release_list_reject_held;
   logic release_list_overlap;
   logic release_list_gap_done;
   logic list_release_query_valid;
@@ -204,6 +217,8 @@ module tk_sched
   logic list_expand_walk;
   logic list_expand_unpin;
   logic [CARRIER_W-1:0] list_expand_carrier;
+  logic list_expand_bank;
+  logic [1:0] list_expand_window_base;
   logic [2:0] list_expand_window_count;
   logic expand_list_walk_done;
   logic expand_list_drained;
@@ -230,14 +245,6 @@ module tk_sched
   logic [ATTEMPT_MAX-1:0] list_dispatch_core_map;
   tk_list_ctx_t list_dispatch_ctx;
   logic list_dispatch_bank;
-  logic [1:0] list_dispatch_window_base;
-  logic list_top_done_req;
-  logic [CARRIER_W-1:0] list_top_done_carrier;
-  logic list_top_done_bank;
-  logic top_list_done_ack;
-  logic dispatch_top_done_valid;
-  logic [CARRIER_W-1:0] dispatch_top_done_carrier;
-  logic dispatch_top_done_bank;
   logic plan_check_valid;
   logic [CARRIER_W-1:0] plan_check_carrier;
   logic [ATTEMPT_W-1:0] plan_check_attempt;
@@ -249,9 +256,9 @@ module tk_sched
     .rst_n(rst_n),
     .flush(flush),
     .now(now_q),
-    .slot_seen(sched_regs_slot_seen),
-    .slot_count(sched_regs_slot_count),
-    .slot_cycle(sched_regs_slot_cycle),
+    .region_seen(region_seen),
+    .region_cycle(region_cycle),
+    .region_count(region_count),
     .regs_all_cfg(regs_all_cfg),
     .sched_regs_expanding(sched_regs_expanding),
     .sched_regs_in_flight(sched_regs_in_flight),
@@ -259,6 +266,8 @@ module tk_sched
     .llrbuf_sched_trigger_valid(llrbuf_sched_trigger_valid),
     .llrbuf_sched_trigger_carrier(llrbuf_sched_trigger_carrier),
     .llrbuf_sched_trigger_bank(llrbuf_sched_trigger_bank),
+    .llrbuf_sched_trigger_window_base(llrbuf_sched_trigger_window_base),
+    .llrbuf_sched_trigger_window_count(llrbuf_sched_trigger_window_count),
     .sched_out_ctx_valid(sched_out_ctx_valid),
     .sched_out_ctx_carrier(sched_out_ctx_carrier),
     .sched_out_ctx(sched_out_ctx),
@@ -272,6 +281,8 @@ module tk_sched
     .list_expand_walk(list_expand_walk),
     .list_expand_unpin(list_expand_unpin),
     .list_expand_carrier(list_expand_carrier),
+    .list_expand_bank(list_expand_bank),
+    .list_expand_window_base(list_expand_window_base),
     .list_expand_window_count(list_expand_window_count),
     .expand_list_walk_done(expand_list_walk_done),
     .expand_list_drained(expand_list_drained),
@@ -284,6 +295,7 @@ module tk_sched
     .expand_list_cfg(expand_list_cfg),
     .release_list_busy(release_list_busy),
     .release_list_reject_waiting(release_list_reject_waiting),
+    .release_list_reject_held(release_list_reject_held),
     .release_list_overlap(release_list_overlap),
     .release_list_gap_done(release_list_gap_done),
     .list_release_query_valid(list_release_query_valid),
@@ -311,11 +323,9 @@ module tk_sched
     .list_dispatch_core_map(list_dispatch_core_map),
     .list_dispatch_ctx(list_dispatch_ctx),
     .list_dispatch_bank(list_dispatch_bank),
-    .list_dispatch_window_base(list_dispatch_window_base),
-    .list_top_done_req(list_top_done_req),
+    .list_top_done_valid(list_top_done_valid),
     .list_top_done_carrier(list_top_done_carrier),
-    .list_top_done_bank(list_top_done_bank),
-    .top_list_done_ack(top_list_done_ack)
+    .list_top_done_bank(list_top_done_bank)
   );
 
   tk_sched_expand u_expand (
@@ -342,7 +352,10 @@ module tk_sched
     .list_expand_walk(list_expand_walk),
     .list_expand_unpin(list_expand_unpin),
     .list_expand_carrier(list_expand_carrier),
+    .list_expand_bank(list_expand_bank),
+    .list_expand_window_base(list_expand_window_base),
     .list_expand_window_count(list_expand_window_count),
+    .llrbuf_sched_complete(llrbuf_sched_complete),
     .expand_list_walk_done(expand_list_walk_done),
     .expand_list_drained(expand_list_drained),
     .expand_list_too_many(expand_list_too_many),
@@ -400,7 +413,6 @@ module tk_sched
     .list_dispatch_core_map(list_dispatch_core_map),
     .list_dispatch_ctx(list_dispatch_ctx),
     .list_dispatch_bank(list_dispatch_bank),
-    .list_dispatch_window_base(list_dispatch_window_base),
     .dispatch_mem_req(dispatch_mem_req),
     .dispatch_mem_addr(dispatch_mem_addr),
     .mem_dispatch_grant(mem_dispatch_grant),
@@ -447,6 +459,7 @@ module tk_sched
     .release_list_gap_done(release_list_gap_done),
     .release_list_busy(release_list_busy),
     .release_list_reject_waiting(release_list_reject_waiting),
+    .release_list_reject_held(release_list_reject_held),
     .release_mem_req(release_mem_req),
     .release_mem_addr(release_mem_addr),
     .mem_release_grant(mem_release_grant),
@@ -462,30 +475,6 @@ module tk_sched
     .out_sched_list_done_valid(out_sched_list_done_valid),
     .out_sched_list_done_carrier(out_sched_list_done_carrier)
   );
-
-  // List-done merge, dispatch first because it cannot wait
-  assign top_list_done_ack = list_top_done_req && !dispatch_top_done_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_llrbuf_done_valid <= 1'b0;
-      sched_llrbuf_done_carrier <= '0;
-      sched_llrbuf_done_bank <= 1'b0;
-    end else if (flush) begin
-      sched_llrbuf_done_valid <= 1'b0;
-      sched_llrbuf_done_carrier <= '0;
-      sched_llrbuf_done_bank <= 1'b0;
-    end else begin
-      sched_llrbuf_done_valid <= dispatch_top_done_valid || list_top_done_req;
-      if (dispatch_top_done_valid) begin
-        sched_llrbuf_done_carrier <= dispatch_top_done_carrier;
-        sched_llrbuf_done_bank <= dispatch_top_done_bank;
-      end else if (list_top_done_req) begin
-        sched_llrbuf_done_carrier <= list_top_done_carrier;
-        sched_llrbuf_done_bank <= list_top_done_bank;
-      end
-    end
-  end
 
   // Signals only the bound checker reads
   logic unused_check;

@@ -7,9 +7,9 @@ module tk_sched_list
   input  logic                             rst_n,
   input  logic                             flush,
   input  logic [CYCLE_W-1:0]               now,
-  input  logic                             slot_seen,
-  input  logic [31:0]                      slot_count,
-  input  logic [CYCLE_W-1:0]               slot_cycle,
+  input  logic [CARRIERS-1:0]              region_seen,
+  input  logic [CARRIERS-1:0][CYCLE_W-1:0] region_cycle,
+  input  logic [CARRIERS-1:0][31:0]        region_count,
   input  tk_carrier_cfg_t [CARRIERS-1:0]   regs_all_cfg,
   output logic [CARRIERS-1:0]              sched_regs_expanding,
   output logic [CARRIERS-1:0]              sched_regs_in_flight,
@@ -17,6 +17,8 @@ module tk_sched_list
   input  logic                             llrbuf_sched_trigger_valid,
   input  logic [CARRIER_W-1:0]             llrbuf_sched_trigger_carrier,
   input  logic                             llrbuf_sched_trigger_bank,
+  input  logic [1:0]                       llrbuf_sched_trigger_window_base,
+  input  logic [2:0]                       llrbuf_sched_trigger_window_count,
   output logic                             sched_out_ctx_valid,
   output logic [CARRIER_W-1:0]             sched_out_ctx_carrier,
   output tk_list_ctx_t                     sched_out_ctx,
@@ -30,6 +32,8 @@ module tk_sched_list
   output logic                             list_expand_walk,
   output logic                             list_expand_unpin,
   output logic [CARRIER_W-1:0]             list_expand_carrier,
+  output logic                             list_expand_bank,
+  output logic [1:0]                       list_expand_window_base,
   output logic [2:0]                       list_expand_window_count,
   input  logic                             expand_list_walk_done,
   input  logic                             expand_list_drained,
@@ -42,6 +46,7 @@ module tk_sched_list
   input  tk_carrier_cfg_t                  expand_list_cfg,
   input  logic [CARRIERS-1:0]              release_list_busy,
   input  logic [CARRIERS-1:0]              release_list_reject_waiting,
+  input  logic [CARRIERS-1:0]              release_list_reject_held,
   input  logic                             release_list_overlap,
   input  logic                             release_list_gap_done,
   output logic                             list_release_query_valid,
@@ -69,16 +74,15 @@ module tk_sched_list
   output logic [ATTEMPT_MAX-1:0]           list_dispatch_core_map,
   output tk_list_ctx_t                     list_dispatch_ctx,
   output logic                             list_dispatch_bank,
-  output logic [1:0]                       list_dispatch_window_base,
-  output logic                             list_top_done_req,
+  output logic                             list_top_done_valid,
   output logic [CARRIER_W-1:0]             list_top_done_carrier,
-  output logic                             list_top_done_bank,
-  input  logic                             top_list_done_ack
+  output logic                             list_top_done_bank
 );
 
   localparam int unsigned TrigDepth = 2 * CARRIERS;
   localparam int unsigned TrigPtrW = $clog2(TrigDepth);
   localparam logic [CYCLE_W-1:0] ReleaseLead = RELEASE_LEAD;
+  localparam int unsigned HalfW = CYCLE_W / 2;
 
   // Queued trigger, checked on arrival
   typedef struct packed {
@@ -121,21 +125,23 @@ module tk_sched_list
     end
   end
 
-  // Register every cycle the trigger's offset and lead past the slot start
+  // Register the trigger with its carrier's offset and region slot
   logic arrive_valid_q;
   logic [CARRIER_W-1:0] arrive_carrier_q;
   logic arrive_bank_q;
   logic [CYCLE_W-1:0] arrive_offset_q;
-  logic [CYCLE_W-1:0] arrive_slot_cycle_q;
-  logic [CYCLE_W-1:0] arrive_since_q;
+  logic [CYCLE_W-1:0] arrive_cycle_q;
+  logic [CYCLE_W-1:0] arrive_lead_q;
   logic [31:0] arrive_timestamp_q;
   logic [1:0] arrive_list_log_q;
   logic [1:0] arrive_window_base_q;
   logic [2:0] arrive_window_count_q;
   logic arrive_seen_q;
   tk_carrier_cfg_t arrive_cfg;
+  logic arrive_region_seen;
 
   assign arrive_cfg = regs_all_cfg[llrbuf_sched_trigger_carrier];
+  assign arrive_region_seen = region_seen[llrbuf_sched_trigger_carrier];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,61 +158,85 @@ module tk_sched_list
       arrive_carrier_q <= '0;
       arrive_bank_q <= 1'b0;
       arrive_offset_q <= '0;
-      arrive_slot_cycle_q <= '0;
-      arrive_since_q <= '0;
+      arrive_cycle_q <= '0;
+      arrive_lead_q <= '0;
       arrive_timestamp_q <= '0;
       arrive_list_log_q <= '0;
       arrive_window_base_q <= '0;
       arrive_window_count_q <= '0;
       arrive_seen_q <= 1'b0;
-    end else begin
+    end else if (llrbuf_sched_trigger_valid) begin
       arrive_carrier_q <= llrbuf_sched_trigger_carrier;
       arrive_bank_q <= llrbuf_sched_trigger_bank;
       arrive_offset_q <= arrive_cfg.deadline_offset;
-      arrive_slot_cycle_q <= slot_cycle;
-      arrive_since_q <= lead_q - slot_cycle;
-      arrive_timestamp_q <= slot_seen ? slot_count : 32'd0;
+      arrive_cycle_q <= region_cycle[llrbuf_sched_trigger_carrier];
+      arrive_lead_q <= lead_q;
+      arrive_timestamp_q <= arrive_region_seen ? region_count[llrbuf_sched_trigger_carrier]
+                            : 32'd0;
       arrive_list_log_q <= arrive_cfg.list_log;
-      arrive_window_base_q <= arrive_cfg.window_base;
-      arrive_window_count_q <= arrive_cfg.window_count;
-      arrive_seen_q <= slot_seen;
+      arrive_window_base_q <= llrbuf_sched_trigger_window_base;
+      arrive_window_count_q <= llrbuf_sched_trigger_window_count;
+      arrive_seen_q <= arrive_region_seen;
     end
   end
 
-  // Check the trigger a cycle after it arrives
+  // Add the deadline and the late margin in two halves over two cycles, so that no carry runs
+  // through 32 bits in one cycle. The margin D - lead is the carry-save sum of the slot cycle,
+  // the offset and the inverted lead, plus one.
   logic [CARRIERS-1:0][1:0] queued_q;
-  logic push_valid_q;
-  trigger_t push_entry_q;
-  logic push_behind_q;
-  logic push_differ_q;
-  logic push_late;
-  logic push_in_flight_q;
-  trigger_t push_entry;
-  logic [CYCLE_W-1:0] arrive_margin;
+  logic sum_valid_q;
+  logic [HalfW:0] sum_deadline_low_q;
+  logic sum_margin_low_carry_q;
+  logic [HalfW-1:0] sum_cycle_high_q;
+  logic [HalfW-1:0] sum_offset_high_q;
+  logic [HalfW-1:0] sum_save_high_q;
+  logic [HalfW-1:0] sum_carry_high_q;
+  logic sum_in_flight_q;
+  trigger_t sum_entry_q;
+  logic [CYCLE_W-1:0] margin_save;
+  logic [CYCLE_W-1:0] margin_carry;
+  logic [HalfW:0] margin_low;
 
-  assign arrive_margin = arrive_since_q - arrive_offset_q;
+  assign margin_save = arrive_cycle_q ^ arrive_offset_q ^ ~arrive_lead_q;
+  assign margin_carry = {(arrive_cycle_q[CYCLE_W-2:0] & arrive_offset_q[CYCLE_W-2:0])
+                         | (arrive_cycle_q[CYCLE_W-2:0] & ~arrive_lead_q[CYCLE_W-2:0])
+                         | (arrive_offset_q[CYCLE_W-2:0] & ~arrive_lead_q[CYCLE_W-2:0]), 1'b1};
+  assign margin_low = {1'b0, margin_save[HalfW-1:0]} + {1'b0, margin_carry[HalfW-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_valid_q <= 1'b0;
+      sum_valid_q <= 1'b0;
     end else if (flush) begin
-      push_valid_q <= 1'b0;
+      sum_valid_q <= 1'b0;
     end else begin
-      push_valid_q <= arrive_valid_q;
+      sum_valid_q <= arrive_valid_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_entry_q <= '0;
-      push_behind_q <= 1'b1;
-      push_differ_q <= 1'b0;
-      push_in_flight_q <= 1'b0;
+      sum_deadline_low_q <= '0;
+      sum_margin_low_carry_q <= 1'b0;
+      sum_cycle_high_q <= '0;
+      sum_offset_high_q <= '0;
+      sum_save_high_q <= '0;
+      sum_carry_high_q <= '0;
+      sum_in_flight_q <= 1'b0;
+      sum_entry_q <= '0;
     end else if (arrive_valid_q) begin
-      push_entry_q <= '{
+      sum_deadline_low_q <= {1'b0, arrive_cycle_q[HalfW-1:0]}
+                            + {1'b0, arrive_offset_q[HalfW-1:0]};
+      sum_margin_low_carry_q <= margin_low[HalfW];
+      sum_cycle_high_q <= arrive_cycle_q[CYCLE_W-1:HalfW];
+      sum_offset_high_q <= arrive_offset_q[CYCLE_W-1:HalfW];
+      sum_save_high_q <= margin_save[CYCLE_W-1:HalfW];
+      sum_carry_high_q <= margin_carry[CYCLE_W-1:HalfW];
+      sum_in_flight_q <= release_list_busy[arrive_carrier_q]
+                         || queued_q[arrive_carrier_q] != 2'd0;
+      sum_entry_q <= '{
         carrier: arrive_carrier_q,
         bank: arrive_bank_q,
-        deadline: arrive_slot_cycle_q + arrive_offset_q,
+        deadline: '0,
         timestamp: arrive_timestamp_q,
         list_log: arrive_list_log_q,
         window_base: arrive_window_base_q,
@@ -214,16 +244,47 @@ module tk_sched_list
         seen: arrive_seen_q,
         reason: REASON_NONE
       };
-      push_behind_q <= arrive_margin[CYCLE_W-1];
-      push_differ_q <= arrive_since_q != arrive_offset_q;
-      push_in_flight_q <= release_list_busy[arrive_carrier_q]
-                          || queued_q[arrive_carrier_q] != 2'd0;
     end
   end
 
-  // Split the signed margin test into its sign and a separate equality so that the comparison
-  // does not follow the subtractor's carry chain.
-  assign push_late = !push_behind_q && push_differ_q;
+  // Finish both sums and check the trigger
+  logic push_valid_q;
+  trigger_t push_entry_q;
+  logic push_late_q;
+  logic push_in_flight_q;
+  trigger_t push_entry;
+  trigger_t push_next;
+  logic [HalfW-1:0] margin_high;
+
+  assign margin_high = sum_save_high_q + sum_carry_high_q + HalfW'(sum_margin_low_carry_q);
+
+  always_comb begin
+    push_next = sum_entry_q;
+    push_next.deadline = {sum_cycle_high_q + sum_offset_high_q + HalfW'(sum_deadline_low_q[HalfW]),
+                          sum_deadline_low_q[HalfW-1:0]};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+    end else if (flush) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_entry_q <= '0;
+      push_late_q <= 1'b0;
+      push_in_flight_q <= 1'b0;
+    end else if (sum_valid_q) begin
+      push_entry_q <= push_next;
+      push_late_q <= margin_high[HalfW-1];
+      push_in_flight_q <= sum_in_flight_q;
+    end
+  end
 
   // Take the first reason in the order of the specification
   always_comb begin
@@ -232,7 +293,7 @@ module tk_sched_list
       push_entry.reason = REJECT_NO_SLOT;
     end else if (push_in_flight_q) begin
       push_entry.reason = REJECT_IN_FLIGHT;
-    end else if (push_late) begin
+    end else if (push_late_q) begin
       push_entry.reason = REJECT_LATE_TRIGGER;
     end
   end
@@ -296,10 +357,38 @@ module tk_sched_list
     end
   end
 
+  // Hold each carrier's swap from its trigger until its list has been expanded or its trigger
+  // rejected. A carrier has at most one trigger per bank open.
+  logic [CARRIERS-1:0][1:0] hold_q;
+  logic hold_drop;
+  logic [CARRIER_W-1:0] hold_drop_carrier;
+
+  assign hold_drop = (trig_take && trig_head.reason != REASON_NONE)
+                     || (state_q == LIST_DRAIN && expand_list_drained);
+  assign hold_drop_carrier = state_q == LIST_IDLE ? trig_head.carrier : cur_q.carrier;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else if (flush) begin
+      hold_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        case ({llrbuf_sched_trigger_valid && llrbuf_sched_trigger_carrier == CARRIER_W'(c),
+               hold_drop && hold_drop_carrier == CARRIER_W'(c)})
+          2'b10: hold_q[c] <= hold_q[c] + 2'd1;
+          2'b01: hold_q[c] <= hold_q[c] - 2'd1;
+          default: hold_q[c] <= hold_q[c];
+        endcase
+      end
+    end
+  end
+
   for (genvar c = 0; c < CARRIERS; c++) begin : g_in_flight
     assign sched_regs_in_flight[c] = release_list_busy[c] || queued_q[c] != 2'd0;
-    assign sched_regs_expanding[c] = (state_q == LIST_LOAD || state_q == LIST_EXPAND)
-                                     && cur_q.carrier == CARRIER_W'(c);
+    assign sched_regs_expanding[c] = hold_q[c] != 2'd0
+                                     || (llrbuf_sched_trigger_valid
+                                         && llrbuf_sched_trigger_carrier == CARRIER_W'(c));
   end
 
   // Expansion control
@@ -308,6 +397,8 @@ module tk_sched_list
   assign list_expand_walk = state_q == LIST_EXPAND;
   assign list_expand_unpin = state_q == LIST_UNPIN;
   assign list_expand_carrier = cur_q.carrier;
+  assign list_expand_bank = cur_q.bank;
+  assign list_expand_window_base = cur_q.window_base;
   assign list_expand_window_count = cur_q.window_count;
 
   // A waiting rejection record can be taken between the decision and the notice. The notice then
@@ -316,11 +407,13 @@ module tk_sched_list
   logic plan_reject;
   logic notify;
   logic waiting;
+  logic reject_held;
 
   assign plan_admit = state_q == LIST_PLAN && plan_list_done && !plan_list_miss
                       && !release_list_overlap;
   assign plan_reject = state_q == LIST_PLAN && plan_list_done && !plan_admit;
   assign waiting = release_list_reject_waiting[cur_q.carrier];
+  assign reject_held = release_list_reject_held[cur_q.carrier];
   assign notify = state_q == LIST_NOTIFY && (gap_used_q || waiting);
   assign list_end = plan_admit || notify;
 
@@ -374,7 +467,11 @@ module tk_sched_list
           end
         end
         LIST_REJECT: begin
-          state_q <= waiting ? LIST_NOTIFY : LIST_GAP;
+          if (waiting) begin
+            state_q <= LIST_NOTIFY;
+          end else if (!reject_held) begin
+            state_q <= LIST_GAP;
+          end
         end
         LIST_GAP: begin
           if (release_list_gap_done) begin
@@ -415,7 +512,7 @@ module tk_sched_list
   assign list_release_query_valid = drain_to_plan;
   assign list_release_query_deadline = cur_q.deadline;
   assign list_release_query_count = expand_list_attempt_count;
-  assign list_release_gap_valid = state_q == LIST_REJECT && !waiting;
+  assign list_release_gap_valid = state_q == LIST_REJECT && !waiting && !reject_held;
   assign list_release_gap_deadline = cur_q.deadline;
   assign list_release_gap_seen = cur_q.seen;
   assign list_release_insert_list = plan_admit;
@@ -434,7 +531,9 @@ module tk_sched_list
     rnti_enable: expand_list_cfg.rnti_enable,
     rnti: expand_list_cfg.rnti,
     timestamp: cur_q.timestamp,
-    attempt_count: expand_list_attempt_count
+    attempt_count: expand_list_attempt_count,
+    window_base: cur_q.window_base,
+    window_count: cur_q.window_count
   };
 
   assign list_dispatch_admit = plan_admit && expand_list_valid_count != '0;
@@ -444,7 +543,6 @@ module tk_sched_list
   assign list_dispatch_core_map = plan_list_core_map;
   assign list_dispatch_ctx = ctx;
   assign list_dispatch_bank = cur_q.bank;
-  assign list_dispatch_window_base = cur_q.window_base;
 
   // Events to tk_out and the registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -490,32 +588,10 @@ module tk_sched_list
     end
   end
 
-  // Hold list-done requests until the merge takes them
-  logic done_now;
-
-  assign done_now = notify || (plan_admit && expand_list_valid_count == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_top_done_req <= 1'b0;
-    end else if (flush) begin
-      list_top_done_req <= 1'b0;
-    end else if (done_now) begin
-      list_top_done_req <= 1'b1;
-    end else if (top_list_done_ack) begin
-      list_top_done_req <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_top_done_carrier <= '0;
-      list_top_done_bank <= 1'b0;
-    end else if (done_now) begin
-      list_top_done_carrier <= cur_q.carrier;
-      list_top_done_bank <= cur_q.bank;
-    end
-  end
+  // List-done of a list that needs no read, taken by the merge in tk_sched_base
+  assign list_top_done_valid = notify || (plan_admit && expand_list_valid_count == '0);
+  assign list_top_done_carrier = cur_q.carrier;
+  assign list_top_done_bank = cur_q.bank;
 
   // Fields read elsewhere or not at all
   logic unused_fields;
@@ -524,7 +600,8 @@ module tk_sched_list
                            expand_list_cfg.window_base, expand_list_cfg.window_count,
                            expand_list_cfg.deadline_offset, expand_list_cfg.sizes,
                            arrive_cfg.enable, arrive_cfg.mode, arrive_cfg.early_term,
+                           arrive_cfg.window_base, arrive_cfg.window_count,
                            arrive_cfg.threshold, arrive_cfg.sizes, arrive_cfg.rnti_enable,
-                           arrive_cfg.rnti, cur_q.reason};
+                           arrive_cfg.rnti, cur_q.reason, margin_low[HalfW-1:0]};
 
 endmodule : tk_sched_list
