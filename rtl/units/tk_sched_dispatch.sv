@@ -14,7 +14,6 @@ module tk_sched_dispatch
   input  logic [ATTEMPT_MAX-1:0]           list_dispatch_core_map,
   input  tk_list_ctx_t                     list_dispatch_ctx,
   input  logic                             list_dispatch_bank,
-  input  logic [1:0]                       list_dispatch_window_base,
   output logic                             dispatch_mem_req,
   output logic [STORE_ADDR_W-1:0]          dispatch_mem_addr,
   input  logic                             mem_dispatch_grant,
@@ -114,7 +113,7 @@ module tk_sched_dispatch
         early_term: list_dispatch_ctx.early_term,
         rnti: list_dispatch_ctx.rnti,
         bank: list_dispatch_bank,
-        window_base: list_dispatch_window_base
+        window_base: list_dispatch_ctx.window_base
       };
     end
   end
@@ -505,7 +504,8 @@ module tk_sched_dispatch
 
   assign unused_fields = ^{list_dispatch_ctx.deadline, list_dispatch_ctx.threshold,
                            list_dispatch_ctx.rnti_enable, list_dispatch_ctx.timestamp,
-                           list_dispatch_ctx.attempt_count, mem_dispatch_attempt.cand_index,
+                           list_dispatch_ctx.attempt_count, list_dispatch_ctx.window_count,
+                           mem_dispatch_attempt.cand_index,
                            mem_dispatch_attempt.size_index, mem_dispatch_attempt.invalid_reason};
 
 endmodule : tk_sched_dispatch

@@ -16,7 +16,7 @@ module tk_sched_expand
   input  logic                             fset_sched_pred_valid,
   input  logic [3:0]                       fset_sched_pred_code_log,
   input  tk_rm_e                           fset_sched_pred_rm,
-  input  logic [COST_W-1:0]                fset_sched_pred_cycles,
+  input  logic [LIST_LOGS-1:0][COST_W-1:0] fset_sched_pred_cycles,
   input  logic [1:0]                       fset_sched_pred_entry,
   input  logic                             fset_sched_pred_pinned,
   output logic                             sched_fset_unpin_valid,
@@ -26,7 +26,10 @@ module tk_sched_expand
   input  logic                             list_expand_walk,
   input  logic                             list_expand_unpin,
   input  logic [CARRIER_W-1:0]             list_expand_carrier,
+  input  logic                             list_expand_bank,
+  input  logic [1:0]                       list_expand_window_base,
   input  logic [2:0]                       list_expand_window_count,
+  input  logic [BANKS-1:0][QUARTERS*QUARTER_CCES-1:0] llrbuf_sched_complete,
   output logic                             expand_list_walk_done,
   output logic                             expand_list_drained,
   output logic                             expand_list_too_many,
@@ -46,6 +49,7 @@ module tk_sched_expand
   input  logic                             mem_expand_grant
 );
 
+  localparam int unsigned WindowCces = QUARTERS * QUARTER_CCES;
   localparam int unsigned PendDepth = 8;
   localparam int unsigned PendPtrW = $clog2(PendDepth);
   localparam logic [7:0] SizeMax = 8'(A_MAX);
@@ -202,6 +206,30 @@ module tk_sched_expand
     end
   end
 
+  // Complete flags of the list's window, taken at the load. The LLR sink keeps them stable
+  // while the bank is searched.
+  logic [WindowCces-1:0] window_flags_q;
+  logic [CCE_W-1:0] window_shift;
+
+  assign window_shift = {list_expand_window_base, 5'd0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_flags_q <= '0;
+    end else if (list_expand_load) begin
+      window_flags_q <= llrbuf_sched_complete[list_expand_bank] >> window_shift;
+    end
+  end
+
+  // Flag a candidate range with a CCE that was not written completely
+  logic [QUARTER_CCES/2-1:0] span;
+  logic [WindowCces-1:0] span_mask;
+  logic emit_incomplete;
+
+  assign span = (QUARTER_CCES / 2)'((17'(1) << al_cces(cand_q.al_code)) - 1'b1);
+  assign span_mask = WindowCces'(span) << cand_q.first_cce;
+  assign emit_incomplete = (span_mask & ~window_flags_q) != '0;
+
   // Raw attempt register
   logic [CAND_W-1:0] x1_cand_q;
   logic [SIZE_W-1:0] x1_size_index_q;
@@ -209,6 +237,7 @@ module tk_sched_expand
   logic [2:0] x1_al_code_q;
   logic [7:0] x1_size_q;
   logic [RNTIS-1:0] x1_rnti_mask_q;
+  logic x1_incomplete_q;
   logic [RNTIS-1:0] emit_rnti;
   logic [SIZE_W-1:0] emit_size_index;
 
@@ -233,6 +262,7 @@ module tk_sched_expand
       x1_al_code_q <= '0;
       x1_size_q <= '0;
       x1_rnti_mask_q <= '0;
+      x1_incomplete_q <= 1'b0;
     end else if (walk_emit) begin
         x1_cand_q <= cand_index_q;
         x1_size_index_q <= emit_size_index;
@@ -241,6 +271,7 @@ module tk_sched_expand
         x1_size_q <= cfg_q.sizes[emit_size_index];
         x1_rnti_mask_q <= mode_q == MODE_BCAST ? '0
                           : mode_q == MODE_KNOWN ? lowest_rnti(emit_rnti) : emit_rnti;
+        x1_incomplete_q <= emit_incomplete;
     end
   end
 
@@ -268,6 +299,8 @@ module tk_sched_expand
       x1_reason = INVALID_CCE_RANGE;
     end else if ({2'b0, x1_k} > x1_e) begin
       x1_reason = INVALID_K_OVER_E;
+    end else if (x1_incomplete_q) begin
+      x1_reason = INVALID_INCOMPLETE;
     end
     x1_pending.valid = x1_reason == REASON_NONE;
     x1_pending.key = '{bcast: mode_q == MODE_BCAST, k: x1_k[K_W-1:0], e: x1_e};
@@ -328,7 +361,7 @@ module tk_sched_expand
       pred_mem_q[pred_wr_q[PendPtrW-1:0]] <= '{
         code_log: fset_sched_pred_code_log,
         rm: fset_sched_pred_rm,
-        cycles: fset_sched_pred_cycles,
+        cycles: fset_sched_pred_cycles[cfg_q.list_log],
         entry: fset_sched_pred_entry,
         pinned: fset_sched_pred_pinned
       };
