@@ -20,6 +20,7 @@ module tk_sched_release
   output logic                             release_list_gap_done,
   output logic [CARRIERS-1:0]              release_list_busy,
   output logic [CARRIERS-1:0]              release_list_reject_waiting,
+  output logic [CARRIERS-1:0]              release_list_reject_held,
   output logic                             release_mem_req,
   output logic [STORE_ADDR_W-1:0]          release_mem_addr,
   input  logic                             mem_release_grant,
@@ -532,9 +533,11 @@ module tk_sched_release
     end
   end
 
-  // A rejection record waits until its command is taken
+  // A rejection record waits until its command is taken, and its window stays in the table
+  // until its end
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
     assign release_list_busy[c] = list_open_q[c];
+    assign release_list_reject_held[c] = held_q[CARRIERS+c];
     assign release_list_reject_waiting[c] = valid_q[CARRIERS+c]
                                             && !(remove && head.slot == SlotW'(CARRIERS + c));
   end
