@@ -250,20 +250,23 @@ module tk_psum_mirror_check
 
 endmodule : tk_psum_mirror_check
 
-// A list-done request is never overwritten before the merge takes it
-module tk_sched_list_mirror_check (
-  input logic clk,
-  input logic rst_n,
-  input logic flush,
-  input logic done_now,
-  input logic list_top_done_req,
-  input logic top_list_done_ack
+// A list-done request never lands on a request of the same bank still waiting for the merge
+module tk_sched_base_mirror_check
+  import tk_pkg::*;
+(
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic                        flush,
+  input logic                        list_top_done_valid,
+  input logic [CARRIER_W-1:0]        list_top_done_carrier,
+  input logic                        list_top_done_bank,
+  input logic [CARRIERS*BANKS-1:0]   pending_q
 );
 
   a_done_request_kept: assert property (@(posedge clk) disable iff (!rst_n || flush)
-    done_now && list_top_done_req |-> top_list_done_ack);
+    list_top_done_valid |-> !pending_q[{list_top_done_carrier, list_top_done_bank}]);
 
-endmodule : tk_sched_list_mirror_check
+endmodule : tk_sched_base_mirror_check
 
 // Record j of a list window is released for its start plus 5 j
 module tk_sched_release_mirror_check
@@ -322,13 +325,14 @@ bind tk_psum tk_psum_mirror_check u_psum_mirror_check (
   .psum_llrpe_beta(psum_llrpe_beta)
 );
 
-bind tk_sched_list tk_sched_list_mirror_check u_list_mirror_check (
+bind tk_sched_base tk_sched_base_mirror_check u_base_mirror_check (
   .clk(clk),
   .rst_n(rst_n),
   .flush(flush),
-  .done_now(done_now),
-  .list_top_done_req(list_top_done_req),
-  .top_list_done_ack(top_list_done_ack)
+  .list_top_done_valid(list_top_done_valid),
+  .list_top_done_carrier(list_top_done_carrier),
+  .list_top_done_bank(list_top_done_bank),
+  .pending_q(pending_q)
 );
 
 bind tk_sched_release tk_sched_release_mirror_check u_release_mirror_check (

@@ -10,6 +10,8 @@ module tk_sched_check
   input logic                                   llrbuf_sched_trigger_valid,
   input logic [CARRIER_W-1:0]                   llrbuf_sched_trigger_carrier,
   input logic                                   llrbuf_sched_trigger_bank,
+  input logic [CARRIERS-1:0]                    sched_regs_expanding,
+  input logic [CARRIERS-1:0]                    expanding_list,
   input logic                                   sched_llrbuf_done_valid,
   input logic [CARRIER_W-1:0]                   sched_llrbuf_done_carrier,
   input logic                                   sched_llrbuf_done_bank,
@@ -43,6 +45,7 @@ module tk_sched_check
   input logic [CARRIER_W-1:0]                   list_plan_carrier,
   input logic [ATTEMPT_MAX-1:0]                 list_plan_valid_map,
   input logic                                   list_release_insert_list,
+  input logic                                   list_release_insert_reject,
   input logic [CARRIER_W-1:0]                   list_release_carrier,
   input logic [ATTEMPT_W:0]                     list_release_query_count,
   input logic                                   sched_out_ctx_valid,
@@ -52,6 +55,7 @@ module tk_sched_check
   input logic                                   reject_window_new,
   input logic [2:0]                             release_queue_count,
   input logic [2*CARRIERS-1:0]                  window_valid,
+  input logic [2*CARRIERS-1:0]                  window_held,
   input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_start,
   input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_end,
   input logic [3:0]                             trigger_write,
@@ -108,16 +112,35 @@ module tk_sched_check
   assert property (@(posedge clk) disable iff (reset_active)
     trigger_write - trigger_read <= 4'(Slots));
 
-  // Windows never overlap
+  // Windows never overlap, and none leaves the table before its end
   for (genvar i = 0; i < Slots; i++) begin : g_window_i
     for (genvar j = i + 1; j < Slots; j++) begin : g_window_j
       a_window_disjoint :
       assert property (@(posedge clk) disable iff (reset_active)
-        window_valid[i] && window_valid[j]
+        window_held[i] && window_held[j]
         |-> !(is_before(window_start[i], window_end[j])
               && is_before(window_start[j], window_end[i])));
     end
   end
+
+  logic window_insert;
+  logic [$clog2(Slots)-1:0] window_insert_slot;
+
+  assign window_insert = list_release_insert_list || list_release_insert_reject;
+  assign window_insert_slot = {list_release_insert_reject, list_release_carrier};
+
+  a_window_insert_free :
+  assert property (@(posedge clk) disable iff (reset_active)
+    window_insert |-> !window_held[window_insert_slot] || window_end[window_insert_slot] == now);
+
+  // The swap of a carrier is held from its trigger to the end of its expansion
+  a_swap_hold_trigger :
+  assert property (@(posedge clk) disable iff (reset_active)
+    llrbuf_sched_trigger_valid |-> sched_regs_expanding[llrbuf_sched_trigger_carrier]);
+
+  a_swap_hold_expand :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (expanding_list & ~sched_regs_expanding) == '0);
 
   // Release commands in time order and never early
   logic release_fire;
@@ -331,6 +354,9 @@ bind tk_sched tk_sched_check u_sched_check (
   .llrbuf_sched_trigger_valid  (llrbuf_sched_trigger_valid),
   .llrbuf_sched_trigger_carrier(llrbuf_sched_trigger_carrier),
   .llrbuf_sched_trigger_bank   (llrbuf_sched_trigger_bank),
+  .sched_regs_expanding        (sched_regs_expanding),
+  .expanding_list              (u_list.list_expand_load || u_list.list_expand_walk
+                                ? CARRIERS'(1) << u_list.list_expand_carrier : '0),
   .sched_llrbuf_done_valid     (sched_llrbuf_done_valid),
   .sched_llrbuf_done_carrier   (sched_llrbuf_done_carrier),
   .sched_llrbuf_done_bank      (sched_llrbuf_done_bank),
@@ -364,6 +390,7 @@ bind tk_sched tk_sched_check u_sched_check (
   .list_plan_carrier           (list_plan_carrier),
   .list_plan_valid_map         (list_plan_valid_map),
   .list_release_insert_list    (list_release_insert_list),
+  .list_release_insert_reject  (list_release_insert_reject),
   .list_release_carrier        (list_release_carrier),
   .list_release_query_count    (list_release_query_count),
   .sched_out_ctx_valid         (sched_out_ctx_valid),
@@ -373,6 +400,7 @@ bind tk_sched tk_sched_check u_sched_check (
   .reject_window_new           (u_list.gap_used_q),
   .release_queue_count         (u_release.fifo_count_q),
   .window_valid                (u_release.valid_q),
+  .window_held                 (u_release.held_q),
   .window_start                (u_release.start_q),
   .window_end                  (u_release.end_q),
   .trigger_write               (u_list.trig_wr_q),
