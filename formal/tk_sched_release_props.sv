@@ -23,7 +23,6 @@ module tk_sched_release_props
 );
 
   localparam int SLOTS = 2 * CARRIERS;
-  localparam int SLOT_W = $clog2(SLOTS);
   localparam logic [CYCLE_W-1:0] RANGE = CYCLE_W'(1) << 24;
 
   logic [CYCLE_W-1:0] now;
@@ -31,6 +30,7 @@ module tk_sched_release_props
   logic release_list_gap_done;
   logic [CARRIERS-1:0] release_list_busy;
   logic [CARRIERS-1:0] release_list_reject_waiting;
+  logic [CARRIERS-1:0] release_list_reject_held;
   logic release_mem_req;
   logic [STORE_ADDR_W-1:0] release_mem_addr;
   logic sched_out_release_valid;
@@ -49,24 +49,25 @@ module tk_sched_release_props
 
   tk_sched_release u_release (.*);
 
+  // Start from reset
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
 `ifdef FORMAL
 
   function automatic logic is_before(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
     return $signed(a - b) < 0;
   endfunction
 
-  // Start from reset
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk) init_q <= 1'b0;
-
   always_comb begin
     if (init_q) assume (!rst_n);
   end
 
   // Follow the list controller: one request at a time, an admission at least four cycles after
-  // its query and only without overlap, a rejection window only after its gap search. An
-  // admitted deadline is never earlier than the release lead.
+  // its query and only without overlap, a rejection window only after its gap search and once
+  // the carrier's last rejection window has ended. An admitted deadline is never earlier than
+  // the release lead.
   typedef enum logic [1:0] {
     ENV_IDLE,
     ENV_QUERY,
@@ -132,6 +133,7 @@ module tk_sched_release_props
       if (list_release_gap_valid) begin
         assume (env_q == ENV_IDLE || (env_q == ENV_QUERY && !list_release_insert_list));
         assume (!release_list_reject_waiting[list_release_carrier]);
+        assume (!release_list_reject_held[list_release_carrier]);
         assume (list_release_gap_deadline - now < RANGE || now - list_release_gap_deadline < RANGE);
       end
       if (env_q != ENV_IDLE && !list_release_query_valid) assume (list_release_carrier == env_carrier_q);
@@ -144,106 +146,33 @@ module tk_sched_release_props
     end
   end
 
-  // Track the lists whose last command has fired
-  logic [SLOTS-1:0] window_open_q;
-  logic [SLOTS-1:0][ATTEMPT_W:0] next_q;
-  logic [SLOTS-1:0][ATTEMPT_W:0] count_q;
-  logic [SLOTS-1:0][CYCLE_W-1:0] start_q;
-  logic [CYCLE_W-1:0] query_deadline_q;
-  logic [ATTEMPT_W:0] query_count_q;
-  logic [CARRIERS-1:0] released_q;
-  logic fire;
-  logic insert;
-  logic [SLOT_W-1:0] fire_slot;
-  logic [SLOT_W-1:0] insert_slot;
-  logic fire_seen_q;
-  logic [CYCLE_W-1:0] fire_cycle_q;
-
-  assign fire = sched_out_release_valid && out_sched_release_ready;
-  assign fire_slot = {sched_out_release_reject, sched_out_release_carrier};
-  assign insert = list_release_insert_list || list_release_insert_reject;
-  assign insert_slot = {list_release_insert_reject, list_release_carrier};
-
-  always_ff @(posedge clk) begin
-    if (list_release_query_valid) begin
-      query_deadline_q <= list_release_query_deadline;
-      query_count_q <= list_release_query_count;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_open_q <= '0;
-      released_q <= '0;
-      fire_seen_q <= 1'b0;
-      fire_cycle_q <= '0;
-      next_q <= '0;
-      count_q <= '0;
-      start_q <= '0;
-    end else if (flush) begin
-      window_open_q <= '0;
-      released_q <= '0;
-      fire_seen_q <= 1'b0;
-    end else begin
-      if (fire) begin
-        fire_seen_q <= 1'b1;
-        fire_cycle_q <= sched_out_release_cycle;
-        next_q[fire_slot] <= next_q[fire_slot] + 1'b1;
-        if (sched_out_release_last) begin
-          window_open_q[fire_slot] <= 1'b0;
-          if (!sched_out_release_reject) released_q[sched_out_release_carrier] <= 1'b1;
-        end
-      end
-      if (out_sched_list_done_valid) released_q[out_sched_list_done_carrier] <= 1'b0;
-      if (insert) begin
-        window_open_q[insert_slot] <= 1'b1;
-        next_q[insert_slot] <= '0;
-        count_q[insert_slot] <= list_release_insert_list ? query_count_q : (ATTEMPT_W + 1)'(1);
-        start_q[insert_slot] <= query_deadline_q;
-      end
-    end
-  end
-
-  // The output unit ends a list only after its last release command
-  always_comb begin
-    if (rst_n && !flush && out_sched_list_done_valid) assume (released_q[out_sched_list_done_carrier]);
-  end
-
-  // Check that a window is inserted only where no command of an earlier one is left
-  always_comb begin
-    if (rst_n && !init_q && !flush && insert) assert (!window_open_q[insert_slot]);
-  end
-
-  // Check one command per attempt, in attempt and time order, none early
-  always_comb begin
-    if (rst_n && !init_q && !flush && fire) begin
-      assert (window_open_q[fire_slot]);
-      assert (sched_out_release_attempt == next_q[fire_slot][ATTEMPT_W-1:0]);
-      assert (sched_out_release_last == (next_q[fire_slot] + 1'b1 == count_q[fire_slot]));
-      if (!sched_out_release_reject) begin
-        assert (sched_out_release_cycle
-                == start_q[fire_slot] + CYCLE_W'({sched_out_release_attempt, 2'b00})
-                   + CYCLE_W'(sched_out_release_attempt));
-      end
-      assert (!is_before(now + CYCLE_W'(OUT_PREP), sched_out_release_cycle));
-      if (fire_seen_q) assert (is_before(fire_cycle_q, sched_out_release_cycle));
-    end
-  end
-
-  // Check that no two windows held in the table overlap
-  always_comb begin
-    if (rst_n && !init_q && !flush) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        for (int j = i + 1; j < SLOTS; j++) begin
-          if (u_release.held_q[i] && u_release.held_q[j]) begin
-            assert (!(is_before(u_release.start_q[i], u_release.end_q[j])
-                      && is_before(u_release.start_q[j], u_release.end_q[i])));
-          end
-        end
-      end
-    end
-  end
-
 `endif
+
+  // Check the release rules
+  tk_sched_release_rules u_rules (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .init(init_q),
+    .now(now),
+    .list_release_query_valid(list_release_query_valid),
+    .list_release_query_deadline(list_release_query_deadline),
+    .list_release_query_count(list_release_query_count),
+    .list_release_insert_list(list_release_insert_list),
+    .list_release_insert_reject(list_release_insert_reject),
+    .list_release_carrier(list_release_carrier),
+    .sched_out_release_valid(sched_out_release_valid),
+    .out_sched_release_ready(out_sched_release_ready),
+    .sched_out_release_carrier(sched_out_release_carrier),
+    .sched_out_release_attempt(sched_out_release_attempt),
+    .sched_out_release_last(sched_out_release_last),
+    .sched_out_release_reject(sched_out_release_reject),
+    .sched_out_release_cycle(sched_out_release_cycle),
+    .out_sched_list_done_valid(out_sched_list_done_valid),
+    .out_sched_list_done_carrier(out_sched_list_done_carrier),
+    .window_held(u_release.held_q),
+    .window_start(u_release.start_q),
+    .window_end(u_release.end_q)
+  );
 
 endmodule : tk_sched_release_props

@@ -70,7 +70,7 @@ module tk_llrpe_mirror_check
       for (int l = 0; l < LIST_MAX; l++) begin
         for (int s = 0; s < STAGES; s++) begin
           for (int i = 0; i < (1 << s); i++) begin
-            if (op.stage == 4'(s + 1) && op.chunk == 3'(i >> PE_LOG)) begin
+            if (op.stage == 4'(s + 1) && op.chunk == CHUNK_W'(i >> PE_LOG)) begin
               copy_q[l][(1 << s) + i] <= pe_out[l][i % PE_PER_PATH];
             end
           end
