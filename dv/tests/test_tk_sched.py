@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from tkmodel.construction import RM_CODES, construct
 from tkmodel.timing import (MASK32, RECORD_BEATS, RELEASE_LEAD, SET_GEN, SET_LOAD, TURNAROUND,
-                            Plan, before, rrec_cycles)
+                            Plan, before, decode_cycles, fast_walk_cycles, rrec_cycles)
 
 CLOCK_NS = 10
 CARRIERS = 4
@@ -21,6 +21,11 @@ ATTEMPT_MAX = 48
 OUT_PREP = 8
 DISPATCH_LEAD = 4
 ENTRIES = 4
+LIST_LOGS = 4
+COST_W = 14
+BANKS = 2
+WINDOW_CCES = 128
+ALL_COMPLETE = (1 << WINDOW_CCES) - 1
 
 # List-done of a list that needs no read, and after the last read otherwise
 DONE_PROMPT = 4
@@ -33,7 +38,8 @@ START_SLACK = int(os.environ.get("TK_START_SLACK", 0))
 
 MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
 REASONS = {"NO_SLOT": 1, "LATE_TRIGGER": 2, "DEADLINE": 3, "IN_FLIGHT": 4, "WINDOW": 5,
-           "EMPTY": 6, "TOO_MANY": 7, "K_OVER_E": 8, "CCE_RANGE": 9, "AL": 10, "SIZE": 11}
+           "EMPTY": 6, "TOO_MANY": 7, "K_OVER_E": 8, "CCE_RANGE": 9, "AL": 10, "SIZE": 11,
+           "INCOMPLETE": 12}
 REASON_NAMES = {v: k for k, v in REASONS.items()}
 
 # Packed layouts, most significant field first
@@ -42,7 +48,7 @@ CFG_FIELDS = [("enable", 1), ("mode", 2), ("list_log", 2), ("early_term", 1),
               ("threshold", 16), ("sizes", 32), ("rnti_enable", 8), ("rnti", 128)]
 CTX_FIELDS = [("mode", 2), ("list_log", 2), ("early_term", 1), ("deadline", 32),
               ("threshold", 16), ("rnti_enable", 8), ("rnti", 128), ("timestamp", 32),
-              ("attempt_count", 7)]
+              ("attempt_count", 7), ("window_base", 2), ("window_count", 3)]
 ATTEMPT_FIELDS = [("cand_index", 6), ("size_index", 2), ("first_cce", 7), ("al_code", 3),
                   ("payload_size", 8), ("rnti_mask", 8), ("invalid_reason", 4),
                   ("predicted", 14)]
@@ -114,8 +120,23 @@ def cfg_word(cfg):
     return pack(CFG_FIELDS, values)
 
 
-def expand(cfg, table):
-    """Attempts of one list in expansion order, or a rejection reason."""
+def plain_lengths(code):
+    """Decode length of a set for each list size, as the planning model counts the walk."""
+    return [decode_cycles(code.n, code.K, 1 << log) for log in range(LIST_LOGS)]
+
+
+def fast_lengths(code):
+    """Decode length for each list size with the fast nodes of the timing study."""
+    return [fast_walk_cycles([bool(f) for f in code.frozen], 1 << log) for log in range(LIST_LOGS)]
+
+
+def expand(cfg, table, window=None, complete=ALL_COMPLETE, lengths=plain_lengths):
+    """Attempts of one list in expansion order, or a rejection reason.
+
+    window is the (base, count) copied at the trigger and complete the flags of the list's
+    bank, bit 32 q + c for CCE c of quarter q.
+    """
+    base, count = window if window is not None else (cfg["window_base"], cfg["window_count"])
     mode = cfg["mode"]
     bcast = mode == MODE_BCAST
     picks = []
@@ -146,10 +167,12 @@ def expand(cfg, table):
             reason = "SIZE"
         elif entry["al_code"] > 4:
             reason = "AL"
-        elif entry["first_cce"] + al > 32 * cfg["window_count"]:
+        elif entry["first_cce"] + al > 32 * count:
             reason = "CCE_RANGE"
         elif k > e:
             reason = "K_OVER_E"
+        elif any(not complete >> (32 * base + entry["first_cce"] + i) & 1 for i in range(al)):
+            reason = "INCOMPLETE"
         else:
             reason = None
         attempt = dict(number=number, cand_index=index, size_index=s,
@@ -157,7 +180,8 @@ def expand(cfg, table):
                        rnti_mask=mask, invalid=reason, al=al, k=k, e=e, bcast=bcast)
         if reason is None:
             code = code_of(k, e, bcast)
-            attempt.update(key=key_word(bcast, k, e), cycles=int(code.predicted), code_log=code.n,
+            cycles = int(lengths(code)[cfg["list_log"]])
+            attempt.update(key=key_word(bcast, k, e), cycles=cycles, code_log=code.n,
                            rm=RM_CODES[code.rm], n_code=code.N)
         attempts.append(attempt)
     if len(attempts) > ATTEMPT_MAX:
@@ -182,6 +206,7 @@ class List:
         self.deadline = None
         self.left = None
         self.slot_count = 0
+        self.window = None
         self.plan = None
         self.items = []
         self.expanding = 0
@@ -225,10 +250,16 @@ class Bench:
         # neighbour settings
         self.pred_latency = lambda hit: self.rng.randint(2, 12)
         self.load_latency = lambda pinned: SET_LOAD if pinned else SET_GEN + SET_LOAD
+        self.rrec_latency = lambda attempt: rrec_cycles(attempt["al"], attempt["n_code"])
         self.release_ready_p = 1.0
         self.hold_ready = False
         self.sink_hold = False
         self.next_bank = [0] * CARRIERS
+        self.complete = [ALL_COMPLETE] * BANKS
+        self.lengths = plain_lengths
+        self.region_slot = [None] * CARRIERS
+        self.region_open = [False] * CARRIERS
+        self.pending_region = None
         self.reset_state()
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
@@ -289,6 +320,12 @@ class Bench:
         self.reject_events = [0] * CARRIERS
         self.decode_pulses = [0, 0]
         self.starts = [0, 0]
+        self.hold_first_low = {}
+        self.table_seen = [None] * (2 * CARRIERS)
+        self.table_read = True
+        self.table_held = 0
+        self.table_starts = self.table_ends = 0
+        self.merge_meets = 0
         self.reset_neighbours()
 
     def reset_neighbours(self):
@@ -326,14 +363,27 @@ class Bench:
         self.pending_strobe = ((count << 4) | symbol) & MASK32
         await self.step()
 
-    async def trigger(self, carrier, bank=None, at=None):
+    async def region(self, carrier):
+        """First beat of a carrier's region, which fixes the region's slot."""
+        self.pending_region = carrier
+        self.region_open[carrier] = True
+        await self.step()
+
+    async def trigger(self, carrier, bank=None, at=None, window=None):
+        """Last beat of a region. A region that was not opened opens the cycle before."""
+        lead = 0 if self.region_open[carrier] else 1
         if at is not None:
-            while before((self.now + 1) & MASK32, at):
+            while before((self.now + 1 + lead) & MASK32, at):
                 await self.step()
+        if lead:
+            await self.region(carrier)
         if bank is None:
             bank = self.next_bank[carrier]
         self.next_bank[carrier] = bank ^ 1
-        self.pending_trigger = (carrier, bank)
+        if window is None:
+            window = (self.cfg[carrier]["window_base"], self.cfg[carrier]["window_count"])
+        self.pending_trigger = (carrier, bank, window)
+        self.region_open[carrier] = False
         await self.step()
         return self.lists[-1]
 
@@ -361,7 +411,9 @@ class Bench:
     def idle_inputs(self):
         for name in ["flush", "tb_strobe", "tb_count", "table_we", "table_carrier", "table_index",
                      "table_data", "llrbuf_sched_trigger_valid", "llrbuf_sched_trigger_carrier",
-                     "llrbuf_sched_trigger_bank", "fset_sched_pred_ready",
+                     "llrbuf_sched_trigger_bank", "llrbuf_sched_trigger_window_base",
+                     "llrbuf_sched_trigger_window_count", "llrbuf_sched_region_valid",
+                     "llrbuf_sched_region_carrier", "fset_sched_pred_ready",
                      "fset_sched_pred_valid", "fset_sched_pred_code_log", "fset_sched_pred_rm",
                      "fset_sched_pred_cycles", "fset_sched_pred_entry", "fset_sched_pred_pinned",
                      "fset_sched_load_ready", "fset_sched_load_done", "rrec_sched_ready",
@@ -369,8 +421,12 @@ class Bench:
                      "out_sched_release_ready", "out_sched_list_done_valid",
                      "out_sched_list_done_carrier"]:
             self.put(name, 0)
+        self.put("llrbuf_sched_complete", self.complete_word())
         self.put("cfg_flat", sum(cfg_word(self.cfg[c]) << (CFG_W * c) for c in range(CARRIERS)))
         self.cfg_dirty = False
+
+    def complete_word(self):
+        return sum(flags << (WINDOW_CCES * bank) for bank, flags in enumerate(self.complete))
 
     async def step(self):
         await FallingEdge(self.dut.clk)
@@ -501,12 +557,23 @@ class Bench:
         else:
             self.put("table_we", 0)
 
-        # trigger
+        # region, complete flags and trigger
+        if self.pending_region is not None:
+            self.put("llrbuf_sched_region_valid", 1)
+            self.put("llrbuf_sched_region_carrier", self.pending_region)
+            self.region_now = self.pending_region
+            self.pending_region = None
+        else:
+            self.put("llrbuf_sched_region_valid", 0)
+            self.region_now = None
+        self.put("llrbuf_sched_complete", self.complete_word())
         if self.pending_trigger is not None:
-            carrier, bank = self.pending_trigger
+            carrier, bank, window = self.pending_trigger
             self.put("llrbuf_sched_trigger_valid", 1)
             self.put("llrbuf_sched_trigger_carrier", carrier)
             self.put("llrbuf_sched_trigger_bank", bank)
+            self.put("llrbuf_sched_trigger_window_base", window[0])
+            self.put("llrbuf_sched_trigger_window_count", window[1])
             self.trigger_now = self.pending_trigger
             self.pending_trigger = None
         else:
@@ -521,7 +588,9 @@ class Bench:
             self.put("fset_sched_pred_valid", 1)
             self.put("fset_sched_pred_code_log", answer["code_log"])
             self.put("fset_sched_pred_rm", answer["rm"])
-            self.put("fset_sched_pred_cycles", answer["cycles"])
+            self.put("fset_sched_pred_cycles",
+                     sum((c & ((1 << COST_W) - 1)) << (COST_W * log)
+                         for log, c in enumerate(answer["cycles"])))
             self.put("fset_sched_pred_entry", answer["entry"])
             self.put("fset_sched_pred_pinned", answer["pinned"])
             self.pred_pending = None
@@ -579,6 +648,8 @@ class Bench:
             self.apply_flush(now)
             return
         self.watch_timebase(now)
+        if self.region_now is not None:
+            self.region_slot[self.region_now] = (self.slot_seen, self.slot_cycle, self.slot_count)
         if self.trigger_now is not None:
             self.on_trigger(now, *self.trigger_now)
         self.watch_expanding(now)
@@ -589,6 +660,7 @@ class Bench:
         self.watch_release(now)
         self.watch_output(now)
         self.watch_in_flight(now)
+        self.watch_table(now)
 
     def apply_flush(self, now):
         self.log("flush")
@@ -599,6 +671,8 @@ class Bench:
         lists = self.lists
         self.reset_state()
         self.slot_seen, self.slot_cycle, self.slot_count = keep
+        if self.region_now is not None:
+            self.region_slot[self.region_now] = keep
         self.old_lists = lists
         self.flush_cycle = now
 
@@ -630,7 +704,7 @@ class Bench:
         if seen != int(self.slot_seen) and not lag:
             self.error(f"sched_regs_slot_seen {seen}, expected {int(self.slot_seen)}")
 
-    def on_trigger(self, now, carrier, bank):
+    def on_trigger(self, now, carrier, bank, window):
         lst = List(len(self.lists), carrier, bank, now)
         running = self.open_list(carrier)
         closed = self.closed_at[carrier]
@@ -640,10 +714,12 @@ class Bench:
         self.lists.append(lst)
         lst.cfg = copy.deepcopy(self.cfg[carrier])
         lst.table = list(self.table[carrier])
-        lst.slot_count = self.slot_count if self.slot_seen else 0
-        lst.deadline = (self.slot_cycle + lst.cfg["deadline_offset"]) & MASK32
-        reason, attempts = expand(lst.cfg, lst.table)
-        if not self.slot_seen:
+        lst.window = window
+        seen, slot_cycle, slot_count = self.region_slot[carrier]
+        lst.slot_count = slot_count if seen else 0
+        lst.deadline = (slot_cycle + lst.cfg["deadline_offset"]) & MASK32
+        reason, attempts = expand(lst.cfg, lst.table, window, self.complete[bank], self.lengths)
+        if not seen:
             lst.outcome = "NO_SLOT"
         elif running is not None:
             lst.outcome = "IN_FLIGHT"
@@ -668,6 +744,30 @@ class Bench:
                         and expanding >> lst.carrier & 1:
                     lst.expanding += 1
                     break
+
+        for lst in self.lists:
+            if lst.ident not in self.hold_first_low and not lst.flushed \
+                    and not expanding >> lst.carrier & 1:
+                self.hold_first_low[lst.ident] = now
+
+        # Hold the swap from the trigger, with no gap while the list waits or is expanded
+        if self.trigger_now is not None and not expanding >> self.trigger_now[0] & 1:
+            self.error(f"sched_regs_expanding[{self.trigger_now[0]}] low in the cycle of the "
+                       f"carrier's trigger")
+        for c in range(CARRIERS):
+            lists = [lst for lst in self.lists if lst.carrier == c and not lst.flushed]
+            expanding_list = next((lst for lst in lists if lst.resolved is None
+                                   and lst.outcome in (None, "TOO_MANY")
+                                   and len(lst.predictions) < len(lst.valid)), None)
+            if expanding_list is not None and not expanding >> c & 1:
+                self.error(f"sched_regs_expanding[{c}] low while {expanding_list.name()} waits "
+                           f"for its expansion ({len(expanding_list.predictions)} of "
+                           f"{len(expanding_list.valid)} predictions asked)")
+            settled = all(lst.event is not None and (now - lst.event) & MASK32 > FLAG_LAG
+                          for lst in lists)
+            if settled and expanding >> c & 1:
+                self.error(f"sched_regs_expanding[{c}] high with every list of the carrier "
+                           f"decided")
 
     # -- frozen-set generator
 
@@ -699,7 +799,8 @@ class Bench:
             code = code_of(fields["k"], fields["e"], bool(fields["bcast"]))
             latency = max(1, self.pred_latency(bool(pinned)))
             self.pred_pending = dict(at=(now + latency) & MASK32, code_log=code.n,
-                                     rm=RM_CODES[code.rm], cycles=int(code.predicted),
+                                     rm=RM_CODES[code.rm],
+                                     cycles=[int(c) for c in self.lengths(code)],
                                      entry=entry, pinned=pinned, key=key)
             if self.verbose:
                 self.log(f"prediction {key:#x} taken, answer at {self.pred_pending['at']} "
@@ -787,14 +888,14 @@ class Bench:
         self.rrec_ptr += 1
         a = item.attempt
         want = dict(core=item.planned.core, bank=item.list.bank,
-                    window_base=item.list.cfg["window_base"], first_cce=a["first_cce"],
+                    window_base=item.list.window[0], first_cce=a["first_cce"],
                     al_code=a["al_code"], code_log=a["code_log"], rm_mode=a["rm"], e=a["e"])
         for name, value in want.items():
             if job[name] != value:
                 self.error(f"rate-recovery job of {item.list.name()} attempt {a['number']}: "
                            f"{name} {job[name]}, expected {value}")
         self.check_fill_order(item, now, "rate recovery")
-        self.rrec_pending = (now + rrec_cycles(a["al"], a["n_code"])) & MASK32
+        self.rrec_pending = (now + max(1, self.rrec_latency(a))) & MASK32
         item.rrec_at = now
         item.rrec_done = self.rrec_pending
 
@@ -956,7 +1057,8 @@ class Bench:
                     deadline=lst.deadline, threshold=cfg["threshold"],
                     rnti_enable=cfg["rnti_enable"],
                     rnti=sum(r << (16 * i) for i, r in enumerate(cfg["rnti"])),
-                    timestamp=lst.slot_count, attempt_count=len(lst.attempts))
+                    timestamp=lst.slot_count, attempt_count=len(lst.attempts),
+                    window_base=lst.window[0], window_count=lst.window[1])
         for name, value in want.items():
             if ctx[name] != value:
                 self.error(f"context of {lst.name()}: {name} {ctx[name]:#x}, expected {value:#x}")
@@ -1183,6 +1285,35 @@ class Bench:
                 self.flag_wrong[c] = None
                 self.error(f"sched_regs_in_flight[{c}] {stretch[1]}, from {stretch[0]} for "
                            f"{(now - stretch[0]) & MASK32} cycles")
+
+    # -- window table and list-done merge, seen inside the scheduler
+
+    def watch_table(self, now):
+        # A window stays in the table, unchanged, until its end. The bounds are read only
+        # after an insertion, the only step that writes them.
+        release = self.dut.dut.u_release
+        held = int(release.held_q.value)
+        if self.table_read or held != self.table_held:
+            self.table_starts = int(release.start_q.value)
+            self.table_ends = int(release.end_q.value)
+        self.table_read = bool(int(release.insert.value))
+        self.table_held = held
+        for slot in range(2 * CARRIERS):
+            window = (self.table_starts >> (32 * slot) & MASK32,
+                      self.table_ends >> (32 * slot) & MASK32)
+            seen = self.table_seen[slot]
+            if seen is not None and before(now, seen[1]):
+                if not held >> slot & 1:
+                    self.error(f"window {seen} of table slot {slot} left before its end")
+                elif window != seen:
+                    self.error(f"window {seen} of table slot {slot} replaced by {window} "
+                               f"before its end")
+            self.table_seen[slot] = window if held >> slot & 1 else None
+
+        # Count list-done requests that wait for a dispatch done
+        base = self.dut.dut.u_base
+        if int(base.pending_q.value) and int(base.dispatch_top_done_valid.value):
+            self.merge_meets += 1
 
     # -- end of test
 
@@ -1707,4 +1838,203 @@ async def test_reject_waiting(dut):
     if missed.resolved != "DEADLINE" or fits.resolved != "admitted":
         bench.error(f"{missed.name()} resolved {missed.resolved} and {fits.name()} "
                     f"{fits.resolved}, expected DEADLINE then admission")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_region_slot(dut):
+    """Trigger checks, deadline and timestamps follow the slot latched at the region's first beat"""
+    bench = await start(dut, "region", 112, 120000)
+    small = [cand(first_cce=0, al_code=2, size_mask=0b0001)]
+    for c in range(CARRIERS):
+        bench.load_table(c, small)
+    bench.set_cfg(0, deadline_offset=9000)
+    bench.set_cfg(1, deadline_offset=9000)
+    bench.set_cfg(2, deadline_offset=300)
+    bench.set_cfg(3, deadline_offset=12000)
+    await bench.settle_tables()
+
+    bench.log("region opened before the first slot start, trigger after it")
+    await bench.region(0)
+    await slot(bench, 0xB00)
+    early = await bench.trigger(0)
+    await bench.run_until(lambda: early.resolved, 400, "the rejection")
+
+    bench.log("region in one slot, trigger after the next slot start")
+    await bench.run(20)
+    await bench.region(1)
+    first_slot = bench.slot_cycle
+    await bench.run(40)
+    await slot(bench, 0xB01)
+    old = await bench.trigger(1)
+
+    bench.log("trigger late for its region's slot, in time for the current one")
+    await bench.region(2)
+    await bench.run(300 - RELEASE_LEAD)
+    await slot(bench, 0xB02)
+    late = await bench.trigger(2)
+    await bench.drain(40000)
+
+    bench.log("region's first beat in the cycle of a slot start")
+    bench.pending_region = 3
+    bench.region_open[3] = True
+    await bench.slot_start(0xB03)
+    await bench.run(2)
+    same = await bench.trigger(3)
+    await bench.drain(40000)
+
+    if early.resolved != "NO_SLOT":
+        bench.error(f"{early.name()} resolved {early.resolved}, expected NO_SLOT")
+    if old.slot_count != 0xB00 << 4 or old.deadline != (first_slot + 9000) & MASK32 \
+            or old.resolved != "admitted":
+        bench.error(f"{old.name()}: slot {old.slot_count:#x}, D {old.deadline}, resolved "
+                    f"{old.resolved}, expected slot 0xb000 with D {first_slot + 9000}, admitted")
+    if late.resolved != "LATE_TRIGGER":
+        bench.error(f"{late.name()} resolved {late.resolved}, expected LATE_TRIGGER")
+    if same.slot_count != 0xB03 << 4 or same.resolved != "admitted":
+        bench.error(f"{same.name()}: slot {same.slot_count:#x}, resolved {same.resolved}, "
+                    f"expected slot 0xb030, admitted")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_swap_hold(dut):
+    """The swap hold runs without a gap from the trigger through the queue and the expansion"""
+    bench = await start(dut, "hold", 113, 160000)
+    long_table = [cand(first_cce=(4 * i) % 32, al_code=2 + i % 2, size_mask=0b0111)
+                  for i in range(10)]
+    bench.load_table(0, long_table)
+    bench.set_cfg(0, deadline_offset=60000)
+    bench.load_table(1, [cand(first_cce=0, al_code=2, size_mask=0b0011)])
+    bench.set_cfg(1, deadline_offset=62000)
+    bench.load_table(2, [])
+    await bench.settle_tables()
+
+    # Slow predictions keep the first list in its expansion while the others wait
+    bench.pred_latency = lambda hit: 60
+    await slot(bench, 0xC00)
+    first = await bench.trigger(0)
+    queued = await bench.trigger(1)
+    empty = await bench.trigger(2)
+    await bench.run(40)
+    again = await bench.trigger(0, bank=1)
+    await bench.drain(70000)
+
+    # The IN_FLIGHT trigger holds carrier 0 on until its own rejection
+    for lst, decided in ((first, again.event), (queued, queued.event)):
+        asked = max(p["at"] for p in lst.predictions)
+        low = bench.hold_first_low.get(lst.ident)
+        bench.log(f"{lst.name()}: hold from {lst.cycle} to {low}, last prediction asked at "
+                  f"{asked}, decided at {lst.event}")
+        if low is None or before(low, (asked + 1) & MASK32) \
+                or before((decided + FLAG_LAG) & MASK32, low):
+            bench.error(f"{lst.name()}: hold ended at {low}, expected after the last "
+                        f"prediction request at {asked} and by {decided}")
+    for lst in (empty, again):
+        low = bench.hold_first_low.get(lst.ident)
+        if low is None or before(low, (lst.cycle + 1) & MASK32) \
+                or before((lst.event + FLAG_LAG) & MASK32, low):
+            bench.error(f"{lst.name()}: hold ended at {low}, expected after the trigger and by "
+                        f"the rejection at {lst.event}")
+    if (queued.resolved, empty.resolved, again.resolved) != ("admitted", "EMPTY", "IN_FLIGHT"):
+        bench.error(f"outcomes {queued.resolved}, {empty.resolved}, {again.resolved}, expected "
+                    f"admitted, EMPTY and IN_FLIGHT")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_incomplete_and_window(dut):
+    """INCOMPLETE after the other rules, on the list's bank and the window copied at the trigger"""
+    bench = await start(dut, "incomplete", 114, 120000)
+    table = [cand(first_cce=0, al_code=2, size_mask=0b0001),
+             cand(first_cce=4, al_code=2, size_mask=0b0001),
+             cand(first_cce=30, al_code=2, size_mask=0b0001),
+             cand(first_cce=60, al_code=3, size_mask=0b0001),
+             cand(first_cce=5, al_code=0, size_mask=0b0100),
+             cand(first_cce=40, al_code=0, size_mask=0b0001),
+             cand(first_cce=36, al_code=1, size_mask=0b0001)]
+    bench.load_table(2, table)
+    bench.set_cfg(2, window_base=2, window_count=1, deadline_offset=40000)
+    await bench.settle_tables()
+
+    # Clear CCE 5 and 33 of the window in bank 0, and flags that no attempt may read
+    clear = [64 + 5, 64 + 33, 5, 40]
+    bench.complete = [ALL_COMPLETE & ~sum(1 << b for b in clear), ALL_COMPLETE & ~(1 << 64)]
+    await slot(bench, 0xD00)
+    wide = await bench.trigger(2, bank=0, window=(2, 2))
+    await bench.drain(60000)
+    reasons = [a["invalid"] for a in wide.attempts]
+    bench.log(f"{wide.name()} with window (2, 2): reasons {reasons}")
+    if reasons.count("INCOMPLETE") != 2 or "CCE_RANGE" not in reasons \
+            or "K_OVER_E" not in reasons:
+        bench.error(f"scenario needs two INCOMPLETE, one CCE_RANGE and one K_OVER_E attempt, "
+                    f"got {reasons}")
+
+    bench.log("window moved at the trigger, bank 1")
+    await slot(bench, 0xD01)
+    bench.complete = [ALL_COMPLETE, ALL_COMPLETE & ~(1 << (96 + 5))]
+    moved = await bench.trigger(2, bank=1, window=(3, 1))
+    await bench.drain(60000)
+    reasons = [a["invalid"] for a in moved.attempts]
+    bench.log(f"{moved.name()} with window (3, 1): reasons {reasons}")
+    if reasons.count("INCOMPLETE") != 1 or moved.resolved != "admitted":
+        bench.error(f"{moved.name()}: reasons {reasons}, resolved {moved.resolved}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reject_window_kept(dut):
+    """A rejection right after the last one's release command leaves that window in the table"""
+    bench = await start(dut, "rejkeep", 115, 80000)
+    bench.load_table(1, [])
+    bench.set_cfg(1, deadline_offset=2000)
+    await bench.settle_tables()
+    await slot(bench, 0xE00)
+    deadline = (bench.slot_cycle + 2000) & MASK32
+    handed = lambda: [r for r in bench.release_log if r["carrier"] == 1 and r["reject"]]
+
+    for offset in (0, 3, 6, 9, 12):
+        first = await bench.trigger(1)
+        await bench.run_until(lambda: handed() and handed()[-1]["list"] is first, 4000,
+                              "the rejection record's command")
+        fired = handed()[-1]["at"]
+        cycle = handed()[-1]["cycle"]
+        await bench.run(offset)
+        bench.log(f"rejection {offset} cycles after the command for cycle {cycle}")
+        second = await bench.trigger(1)
+        await bench.run_until(lambda: second.resolved, 400, "the second rejection")
+        await bench.run_until(lambda: handed() and handed()[-1]["list"] is second, 4000,
+                              "the second record's command")
+        bench.log(f"second rejection decided at {second.event}, command of the first at {fired}")
+    await bench.drain(40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_done_merge(dut):
+    """List-done requests of rejected lists wait while dispatch reports list-done"""
+    bench = await start(dut, "merge", 116, 100000)
+    one = [cand(first_cce=0, al_code=0, size_mask=0b0001)]
+    for c in range(3):
+        bench.load_table(c, one)
+        bench.set_cfg(c, deadline_offset=2600 + 200 * c, sizes=[20, 0, 0, 0])
+    bench.load_table(3, [])
+    bench.set_cfg(3, deadline_offset=600)
+    await bench.settle_tables()
+
+    # Rate recoveries far faster than RREC bring list-done events of dispatch close together
+    for latency in (1, 2, 3, 5, 8, 12):
+        bench.rrec_latency = lambda attempt, latency=latency: latency
+        await slot(bench, 0xF00 + latency)
+        await bench.trigger(0)
+        await bench.trigger(1)
+        await bench.trigger(3)
+        await bench.trigger(2)
+        await bench.run(latency)
+        await bench.trigger(3)
+        await bench.drain(20000)
+    bench.log(f"{bench.merge_meets} cycles with a waiting list-done request and a dispatch "
+              f"list-done")
+    if bench.merge_meets == 0:
+        bench.error("no list-done request of a rejected list met a dispatch list-done")
     bench.finish()
