@@ -113,6 +113,7 @@ module tk_sched_list
   trigger_t cur_q;
   tk_reason_e reason_q;
   logic gap_used_q;
+  logic [CARRIERS-1:0][1:0] queued_q;
 
   // Keep the release lead ahead of the counter
   logic [CYCLE_W-1:0] lead_q;
@@ -183,7 +184,6 @@ module tk_sched_list
   // Add the deadline and the late margin in two halves over two cycles, so that no carry runs
   // through 32 bits in one cycle. The margin D - lead is the carry-save sum of the slot cycle,
   // the offset and the inverted lead, plus one.
-  logic [CARRIERS-1:0][1:0] queued_q;
   logic sum_valid_q;
   logic [HalfW:0] sum_deadline_low_q;
   logic sum_margin_low_carry_q;
