@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from tkmodel.construction import RM_CODES, construct
 from tkmodel.timing import (MASK32, RECORD_BEATS, RELEASE_LEAD, SET_GEN, SET_LOAD, TURNAROUND,
-                            Plan, before, decode_cycles, fast_walk_cycles, rrec_cycles)
+                            Plan, before, rrec_cycles)
 
 CLOCK_NS = 10
 CARRIERS = 4
@@ -120,17 +120,12 @@ def cfg_word(cfg):
     return pack(CFG_FIELDS, values)
 
 
-def plain_lengths(code):
-    """Decode length of a set for each list size, as the planning model counts the walk."""
-    return [decode_cycles(code.n, code.K, 1 << log) for log in range(LIST_LOGS)]
+def model_lengths(code):
+    """Decode length of a set for each list size, from the model's walk."""
+    return [code.cycles(log) for log in range(LIST_LOGS)]
 
 
-def fast_lengths(code):
-    """Decode length for each list size with the fast nodes of the timing study."""
-    return [fast_walk_cycles([bool(f) for f in code.frozen], 1 << log) for log in range(LIST_LOGS)]
-
-
-def expand(cfg, table, window=None, complete=ALL_COMPLETE, lengths=plain_lengths):
+def expand(cfg, table, window=None, complete=ALL_COMPLETE, lengths=model_lengths):
     """Attempts of one list in expansion order, or a rejection reason.
 
     window is the (base, count) copied at the trigger and complete the flags of the list's
@@ -256,7 +251,7 @@ class Bench:
         self.sink_hold = False
         self.next_bank = [0] * CARRIERS
         self.complete = [ALL_COMPLETE] * BANKS
-        self.lengths = plain_lengths
+        self.lengths = model_lengths
         self.region_slot = [None] * CARRIERS
         self.region_open = [False] * CARRIERS
         self.pending_region = None
