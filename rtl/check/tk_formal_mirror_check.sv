@@ -24,6 +24,7 @@ module tk_llrpe_mirror_check
 
   tk_op_t op;
   logic armed_q;
+  logic reset_active;
   logic fg;
   logic select_now;
   logic [CODE_MAX-1:1][LLR_W-1:0] copy_q [LIST_MAX];
@@ -43,7 +44,8 @@ module tk_llrpe_mirror_check
 
   assign fg = op.valid && (op.op inside {OP_F, OP_G}) && !crc_llrpe_halt;
   assign unused = ^{op, sort_core_select};
-  assign select_now = op.valid && op.op == OP_LEAF_INFO && op.last && !crc_llrpe_halt;
+  assign reset_active = !armed_q || !rst_n;
+  assign select_now = op.valid && op.phase == PH_SEL && !crc_llrpe_halt;
 
   // Keep a private copy of every path's stages. A stage written in several chunks is checked
   // again only after its last chunk, because the pointer names the own copy from the first.
@@ -70,7 +72,7 @@ module tk_llrpe_mirror_check
       for (int l = 0; l < LIST_MAX; l++) begin
         for (int s = 0; s < STAGES; s++) begin
           for (int i = 0; i < (1 << s); i++) begin
-            if (op.stage == 4'(s + 1) && op.chunk == 3'(i >> PE_LOG)) begin
+            if (op.stage == 4'(s + 1) && op.chunk == CHUNK_W'(i >> PE_LOG)) begin
               copy_q[l][(1 << s) + i] <= pe_out[l][i % PE_PER_PATH];
             end
           end
@@ -91,7 +93,7 @@ module tk_llrpe_mirror_check
         end
       end
 
-      a_llr_view: assert property (@(posedge clk) disable iff (!armed_q || !rst_n)
+      a_llr_view: assert property (@(posedge clk) disable iff (reset_active)
         known_q[l][s] |-> seen == expected);
     end
   end
@@ -111,6 +113,7 @@ module tk_psum_mirror_check
   input tk_select_t                          sort_core_select,
   input logic [CODE_MAX+CODE_MAX/2-1:2]      psum_q [LIST_MAX],
   input logic [LIST_W-1:0]                   qptr_q [LIST_MAX][1:CODE_LOG_MAX],
+  input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
   input logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta
 );
 
@@ -122,8 +125,12 @@ module tk_psum_mirror_check
 
   tk_op_t op;
   logic armed_q;
+  logic reset_active;
   logic leaf;
-  logic info_leaf;
+  logic select_now;
+  logic fill;
+  logic node;
+  logic zero;
   logic write;
   logic [TOP-1:2] copy_q [LIST_MAX];
   logic [STAGES:1] low_known_q [LIST_MAX];
@@ -144,10 +151,16 @@ module tk_psum_mirror_check
     end
   end
 
+  // Name the writes: a leaf, the REP decision, a node codeword and Rate-0 zeros
   assign leaf = op.valid && op.last && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
+  assign select_now = op.valid && op.phase == PH_SEL && !crc_psum_halt;
+  assign fill = op.valid && op.phase == PH_SEL && op.op == OP_REP;
+  assign node = op.valid && op.phase == PH_COMMIT && (op.op inside {OP_RATE1, OP_SPC});
+  assign zero = op.valid && op.phase == PH_COMMIT && op.op == OP_RATE0;
   assign unused = ^{op, sort_core_select};
-  assign info_leaf = leaf && op.op == OP_LEAF_INFO;
-  assign write = (leaf || (op.valid && op.op == OP_COMBINE)) && !crc_psum_halt;
+  assign reset_active = !armed_q || !rst_n;
+  assign write = (leaf || fill || node || zero || (op.valid && op.op == OP_COMBINE))
+                 && !crc_psum_halt;
 
   // Form the next private copy of every path
   always_comb begin
@@ -155,17 +168,28 @@ module tk_psum_mirror_check
       slot_t source;
       logic [HALF-1:0] row;
       logic row_known;
+      int target;
 
-      source = info_leaf ? sort_core_select.parent[l] : slot_t'(l);
+      source = select_now ? sort_core_select.parent[l] : slot_t'(l);
       copy_next[l] = copy_q[source];
       low_next[l] = low_known_q[source];
       high_next[l] = high_known_q[source];
 
       row = '0;
       row_known = 1'b1;
+      target = int'(op.stage) + 1;
       if (leaf) begin
-        row[0] = info_leaf && sort_core_select.bit_value[l];
-      end else begin
+        row[0] = select_now && sort_core_select.bit_value[l];
+        target = 1;
+      end else if (fill) begin
+        for (int k = 0; k < HALF; k++) begin
+          if (k < FAST_SIZE_MAX) row[k] = sort_core_select.bit_value[l];
+        end
+      end else if (node) begin
+        for (int k = 0; k < HALF; k++) begin
+          if (k < FAST_SIZE_MAX) row[k] = sort_core_node_x[l][k];
+        end
+      end else if (!zero) begin
         for (int s = 1; s < STAGES; s++) begin
           if (op.stage == 4'(s)) begin
             for (int k = 0; k < (1 << (s - 1)); k++) begin
@@ -177,14 +201,17 @@ module tk_psum_mirror_check
         end
       end
 
-      for (int t = 1; t <= STAGES; t++) begin
-        if (leaf ? t == 1 : op.stage == 4'(t - 1)) begin
-          for (int k = 0; k < (1 << (t - 1)); k++) begin
-            if (!op.right) copy_next[l][(1 << t) + k] = row[k];
-            else if (t < STAGES) copy_next[l][(1 << t) + (1 << (t - 1)) + k] = row[k];
+      // Write the half of the target stage, keeping the other half of the source
+      if (write) begin
+        for (int t = 1; t <= STAGES; t++) begin
+          if (t == target) begin
+            for (int k = 0; k < (1 << (t - 1)); k++) begin
+              if (!op.right) copy_next[l][(1 << t) + k] = row[k];
+              else if (t < STAGES) copy_next[l][(1 << t) + (1 << (t - 1)) + k] = row[k];
+            end
+            if (!op.right) low_next[l][t] = row_known;
+            else if (t < STAGES) high_next[l][t] = row_known;
           end
-          if (!op.right) low_next[l][t] = row_known;
-          else if (t < STAGES) high_next[l][t] = row_known;
         end
       end
     end
@@ -201,7 +228,7 @@ module tk_psum_mirror_check
         low_known_q[l] <= '0;
         high_known_q[l] <= '0;
       end
-    end else if (write) begin
+    end else if (write || select_now) begin
       for (int l = 0; l < LIST_MAX; l++) begin
         low_known_q[l] <= low_next[l];
         high_known_q[l] <= high_next[l];
@@ -210,7 +237,7 @@ module tk_psum_mirror_check
   end
 
   always_ff @(posedge clk) begin
-    if (write) begin
+    if (write || select_now) begin
       for (int l = 0; l < LIST_MAX; l++) copy_q[l] <= copy_next[l];
     end
   end
@@ -233,15 +260,15 @@ module tk_psum_mirror_check
         end
       end
 
-      a_sum_view_low: assert property (@(posedge clk) disable iff (!armed_q || !rst_n)
+      a_sum_view_low: assert property (@(posedge clk) disable iff (reset_active)
         low_known_q[l][t] |-> seen_low == expected_low);
 
-      a_sum_view_high: assert property (@(posedge clk) disable iff (!armed_q || !rst_n)
+      a_sum_view_high: assert property (@(posedge clk) disable iff (reset_active)
         high_known_q[l][t] |-> seen_high == expected_high);
 
       // The G operands are the lower half of the node's stage
       if (HALF_T <= PE_PER_PATH) begin : g_beta
-        a_sum_beta: assert property (@(posedge clk) disable iff (!armed_q || !rst_n)
+        a_sum_beta: assert property (@(posedge clk) disable iff (reset_active)
           (op.valid && op.op == OP_G && op.stage == 4'(t) && low_known_q[l][t])
           |-> psum_llrpe_beta[l][HALF_T-1:0] == expected_low);
       end
@@ -319,6 +346,7 @@ bind tk_psum tk_psum_mirror_check u_psum_mirror_check (
   .sort_core_select(sort_core_select),
   .psum_q(psum_q),
   .qptr_q(qptr_q),
+  .sort_core_node_x(sort_core_node_x),
   .psum_llrpe_beta(psum_llrpe_beta)
 );
 

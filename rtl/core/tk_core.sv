@@ -141,6 +141,7 @@ module tk_core
       .walk_sort_op_s1     (walk_core_op_s1),
       .crc_sort_halt       (crc_core_halt),
       .llrpe_sort_alpha    (llrpe_sort_alpha),
+      .llrpe_core_node_hard(llrpe_core_node_hard),
       .llrpe_sort_node_pen0(llrpe_sort_node_pen0),
       .llrpe_sort_node_pen1(llrpe_sort_node_pen1),
       .llrpe_sort_rel_mag  (llrpe_sort_rel_mag),
