@@ -240,6 +240,11 @@ module tk_llrpe_check
     a_node_own_copy: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
       (op_fast && (op.phase == PH_READ)) |-> (node_ptr[l] == LIST_W'(l)));
 
+    // So did the F or G just before a leaf
+    a_leaf_own_copy: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+      op_leaf |-> ((ptr_q[l][0] == LIST_W'(l))
+                   && (llrpe_sort_alpha[l] == mem_q[ptr_q[l][0]][1])));
+
     a_node_hard: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
       (op_fast && (op.op != OP_RATE0) && (op.phase != PH_READ))
       |-> (llrpe_core_node_hard[l] == hard_q[l]));

@@ -383,13 +383,10 @@ module tk_llrpe
       end
     end
 
-    // Read the node through the same copy select as the F and G operands
-    always_comb begin
-      node_alpha[l] = '0;
-      for (int p = 0; p < LIST_MAX; p++) begin
-        if (path_hot_q[l][p]) node_alpha[l] |= node_copy[p];
-      end
-    end
+    // Read the node from the own copy. The F or G just before a fast node wrote the node's
+    // LLRs there with no selection since, so the pointer names the own copy anyway and its
+    // select stays off the sums.
+    assign node_alpha[l] = node_copy[l];
 
     for (genvar j = 0; j < PE; j++) begin : g_pe
       llr_t f_out;
@@ -426,8 +423,8 @@ module tk_llrpe
       end
     end
 
-    // Read the leaf
-    assign llrpe_sort_alpha[l] = mem_q[ptr_q[l][0]][1];
+    // Read the leaf from the own copy, which the F or G just before every leaf wrote
+    assign llrpe_sort_alpha[l] = mem_q[l][1];
   end
 
   tk_llrpe_node u_node (
