@@ -42,6 +42,7 @@ module tk_llrpe_node
   // Operation decode of the next cycle
   logic fast_d;
   logic order_d;
+  logic take_d;
   logic [ORDER-1:0] extract_hot_d;
   logic [ORDER-1:0] advance_hot_d;
   logic [SIZE-1:0] inside_d;
@@ -50,12 +51,14 @@ module tk_llrpe_node
   logic read_q;
   logic first_q;
   logic order_read_q;
+  logic take_q;
   logic [ORDER-1:0] extract_hot_q;
   logic [ORDER-1:0] advance_hot_q;
   logic [SIZE-1:0] inside_q;
   logic read_en;
   logic order_en;
   logic extract_en;
+  logic take_en;
 
   // Copy state, written by the slot of the same index at the read and fixed to the node's end.
   // Positions are kept in sorted pairs, and a pair count tells how many of a pair are taken.
@@ -66,6 +69,7 @@ module tk_llrpe_node
   entry_t order_q [LIST_MAX][1:ORDER-1];
   entry_t order_next [LIST_MAX];
   entry_t winner [LIST_MAX];
+  entry_t winner_q [LIST_MAX];
 
   // Path state
   logic [LIST_MAX-1:0][LIST_MAX-1:0] source_hot_q;
@@ -87,9 +91,16 @@ module tk_llrpe_node
                   && (walk_llrpe_op_s0.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
   assign order_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op inside {OP_RATE1, OP_SPC});
 
+  // Extract entry e in chunk 2e + 1 and mark it taken in the chunk after, so that the pair
+  // counts never go through the minimum tree and back in one cycle. Entry e is read at the
+  // selection of step e - 1, in chunk 3e + 1, and entry 0 in the candidates of step 0.
   always_comb begin
+    take_d = 1'b0;
+    for (int e = 0; e < ORDER - 1; e++) begin
+      take_d |= order_d && (walk_llrpe_op_s0.chunk == CHUNK_W'(2 * e + 2));
+    end
     for (int e = 0; e < ORDER; e++) begin
-      extract_hot_d[e] = order_d && (walk_llrpe_op_s0.chunk == CHUNK_W'(e + 1));
+      extract_hot_d[e] = order_d && (walk_llrpe_op_s0.chunk == CHUNK_W'(2 * e + 1));
       advance_hot_d[e] = order_d && (e > 0) && (walk_llrpe_op_s0.phase == PH_SEL)
                          && (walk_llrpe_op_s0.step == STEP_W'(e - 1));
     end
@@ -103,6 +114,7 @@ module tk_llrpe_node
       read_q <= 1'b0;
       first_q <= 1'b0;
       order_read_q <= 1'b0;
+      take_q <= 1'b0;
       extract_hot_q <= '0;
       advance_hot_q <= '0;
       inside_q <= '0;
@@ -110,6 +122,7 @@ module tk_llrpe_node
       read_q <= 1'b0;
       first_q <= 1'b0;
       order_read_q <= 1'b0;
+      take_q <= 1'b0;
       extract_hot_q <= '0;
       advance_hot_q <= '0;
       inside_q <= '0;
@@ -117,6 +130,7 @@ module tk_llrpe_node
       read_q <= fast_d && (walk_llrpe_op_s0.phase == PH_READ);
       first_q <= walk_llrpe_op_s0.first;
       order_read_q <= order_d && (walk_llrpe_op_s0.phase == PH_READ);
+      take_q <= take_d;
       extract_hot_q <= extract_hot_d;
       advance_hot_q <= advance_hot_d;
       inside_q <= inside_d;
@@ -126,6 +140,7 @@ module tk_llrpe_node
   assign read_en = read_q && !crc_llrpe_halt;
   assign order_en = order_read_q && !crc_llrpe_halt;
   assign extract_en = (|extract_hot_q) && !crc_llrpe_halt;
+  assign take_en = take_q && !crc_llrpe_halt;
 
   // Find the least reliable untaken position of every copy
   for (genvar c = 0; c < LIST_MAX; c++) begin : g_copy
@@ -158,7 +173,7 @@ module tk_llrpe_node
       winner[c] = level[LEVELS][0];
     end
 
-    assign winner_pair = winner[c].pos[FAST_POS_W-1:1];
+    assign winner_pair = winner_q[c].pos[FAST_POS_W-1:1];
 
     // Pick the entry that the next step of any slot on this copy reads
     always_comb begin
@@ -168,8 +183,8 @@ module tk_llrpe_node
       end
     end
 
-    // Latch the sorted pairs at the read and take one order entry per cycle after it. A pair
-    // outside the node counts as taken.
+    // Latch the sorted pairs at the read, then extract an order entry and mark it taken in
+    // turns. A pair outside the node counts as taken.
     always_ff @(posedge clk) begin
       if (order_en) begin
         for (int j = 0; j < PAIRS; j++) begin
@@ -178,12 +193,13 @@ module tk_llrpe_node
           swap_q[c][j] <= swap[j];
           taken_q[c][j] <= inside_q[2*j] ? 2'd0 : 2'd2;
         end
-      end else if (extract_en && winner[c].valid) begin
+      end else if (take_en && winner_q[c].valid) begin
         taken_q[c][winner_pair] <= taken_q[c][winner_pair] + 2'd1;
       end
     end
 
     always_ff @(posedge clk) begin
+      if (extract_en) winner_q[c] <= winner[c];
       for (int t = 1; t < ORDER; t++) begin
         if (extract_en && extract_hot_q[t]) order_q[c][t] <= winner[c];
       end
