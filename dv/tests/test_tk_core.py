@@ -110,8 +110,11 @@ def make_attempt(rng, label, payload_size, e, *, bcast=False, list_log=3, mode=N
         tx_rnti = rng.randrange(1 << 16)
         while tx_rnti in [rntis[r] for r in chosen]:
             tx_rnti = rng.randrange(1 << 16)
-    else:
+    elif chosen:
         tx_rnti = rntis[rng.choice(chosen)]
+    else:
+        # An empty mask fails at its first masked CRC bit whatever was sent
+        tx_rnti = rntis[rng.randrange(8)]
     payload = [rng.getrandbits(1) for _ in range(payload_size)]
 
     if channel is None:
@@ -263,11 +266,13 @@ class CoreBench:
             await self.step(start=1, job=job)
             if self.last_ready:
                 break
+        # Step once past the handshake, so the start is seen even with no fill to write
         writes = list(writes)
+        await self.step(**(writes.pop(0) if writes else {}))
+        if attempt.start_cycle is None:
+            raise AssertionError(f"{attempt.label}: start not taken with ready high")
         while writes:
             await self.step(**writes.pop(0))
-            if attempt.start_cycle is None:
-                raise AssertionError(f"{attempt.label}: start not taken with ready high")
         attempt.fill_end = self.cycle
 
     async def wait_done(self, attempt):
