@@ -95,7 +95,7 @@ def main():
 
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [NOTE, HEADER]
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows[2:]}
-    next_id = len(rows) - 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows[2:]), default=0) + 1
 
     for spec in args.unit:
         unit, rest = spec.split("=")

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Mutant draw of the whole block: thirty rows across the units, each with the
-# test that must catch it. Rows already in the table are kept.
+# Mutant draws of the whole block: thirty rows across the units, each with the
+# test that must catch it. Rows already in the table are kept. The second draw
+# replaces the four rows whose lines the fast-node core removed.
 set -euo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/../.."
 python3 dv/mutants/draw.py --seed 1 \
@@ -8,3 +9,5 @@ python3 dv/mutants/draw.py --seed 1 \
   --unit tk_sort=core:3 --unit tk_crc=core:3 --unit tk_fset=fset:3 \
   --unit tk_sched=sched:4 --unit tk_llrbuf=top:2 --unit tk_rrec=top:2 \
   --unit tk_regs=top:3 --unit tk_out=top:3
+python3 dv/mutants/draw.py --seed 2 \
+  --unit tk_walk=core:1 --unit tk_sort=core:1 --unit tk_crc=core:2
