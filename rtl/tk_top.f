@@ -10,15 +10,18 @@ rtl/common/tk_ram_1r1w.sv
 rtl/common/tk_ram_sp.sv
 // core
 rtl/core/tk_walk.sv
+rtl/core/tk_llrpe_node.sv
 rtl/core/tk_llrpe.sv
 rtl/core/tk_psum.sv
 rtl/core/tk_sort.sv
+rtl/core/tk_crc_set.sv
 rtl/core/tk_crc.sv
 rtl/core/tk_core.sv
 // units
 rtl/units/tk_llrbuf.sv
 rtl/units/tk_rrec.sv
 rtl/units/tk_fset_marks.sv
+rtl/units/tk_fset_nodes.sv
 rtl/units/tk_fset_walk.sv
 rtl/units/tk_fset.sv
 rtl/units/tk_out_dup.sv
@@ -26,6 +29,7 @@ rtl/units/tk_out_stream.sv
 rtl/units/tk_out.sv
 rtl/units/tk_regs_settings.sv
 rtl/units/tk_regs.sv
+rtl/units/tk_sched_base.sv
 rtl/units/tk_sched_list.sv
 rtl/units/tk_sched_expand.sv
 rtl/units/tk_sched_plan.sv
