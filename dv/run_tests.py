@@ -48,6 +48,12 @@ class ConfigError(Exception):
     pass
 
 
+def shown(path):
+    """A path relative to the repository root where it lies inside it."""
+    path = pathlib.Path(path)
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
 def load_manifest():
     """The cocotb entries of dv/tests/manifest.py, checked."""
     if not MANIFEST.exists():
@@ -148,7 +154,7 @@ def cocotb_jobs(entries, python):
 def parse_junit(job):
     """Fill job.cases from a JUnit report; any problem sets job.error."""
     if not job.report.is_file():
-        job.error = f"no report {job.report.relative_to(ROOT)}"
+        job.error = f"no report {shown(job.report)}"
         return
     try:
         tree = ET.parse(job.report)
@@ -327,7 +333,7 @@ def main(argv=None):
     if failures:
         print("\nFAILED:")
         for full, msg, log in failures:
-            where = f" (log: {pathlib.Path(log).relative_to(ROOT)})" if log else ""
+            where = f" (log: {shown(log)})" if log else ""
             print(f"  {full}: {msg}{where}")
     if passed + failed + skipped == 0:
         print("\nERROR: no test ran")
