@@ -156,7 +156,9 @@ module tk_out
   logic [STORE_W-1:0] store_wdata;
   logic [STORE_ADDR_W-1:0] store_addr_mux;
 
-  assign store_read_s1 = valid_s1 && !cmd_s1.reject;
+  // Read the store only for attempts that were decoded
+  // An invalid attempt's record shows no outcome, and its entry is never written.
+  assign store_read_s1 = valid_s1 && !cmd_s1.reject && cmd_s1.fields.invalid_reason == REASON_NONE;
   assign store_addr_mux = store_read_s1 ? read_addr_s1 : fifo_entries[fifo_read_ptr].addr;
   assign store_wdata = STORE_W'(fifo_entries[fifo_read_ptr].outcome);
 
@@ -492,6 +494,8 @@ module tk_out
     .flush                      (flush),
     .regs_all_hold              (regs_all_hold),
     .sched_all_now              (sched_all_now),
+    .out_stream_valid_s3        (valid_s3),
+    .out_stream_release_cycle_s3(cmd_s3.release_cycle),
     .out_stream_valid_s4        (valid_s4),
     .out_stream_beats_s4        (beats_s4),
     .out_stream_release_cycle_s4(cmd_s4.release_cycle),
@@ -521,6 +525,8 @@ module tk_out
     sched_out_ctx.rnti_enable,
     sched_out_ctx.rnti,
     sched_out_ctx.attempt_count,
+    sched_out_ctx.window_base,
+    sched_out_ctx.window_count,
     core_out_result[0].bits[K_MAX-1:A_MAX],
     core_out_result[1].bits[K_MAX-1:A_MAX],
     store_rdata[STORE_W-1:OUTCOME_W],
