@@ -194,7 +194,7 @@ Release
 
 An admitted list of ``n`` attempts owns the window ``[D, D + 5n)`` in a window table shared by all carriers, and record ``j`` (attempt ``j``) is presented on the results stream with its first beat on cycle ``D + 5j``. With ``res_tready`` high, the five beats of every record are accepted on consecutive cycles and the list's records leave back to back. ``res_tvalid`` is low on every cycle that belongs to no record being sent.
 
-A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, now + RELEASE_LEAD)``, or ``now + RELEASE_LEAD`` when no slot start has been latched, where ``now`` is the cycle in which the list is rejected. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. A rejection record waits in its entry until its release command passes it to the output queue, ``OUT_PREP`` (8) cycles before its release cycle or later when that queue is full, and a rejection after that opens a new entry. Later admissions check rejection windows like any other.
+A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, now + RELEASE_LEAD)``, or ``now + RELEASE_LEAD`` when the list's region has no slot start, where ``now`` is the cycle in which the list is rejected. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. A rejection record waits in its entry until its release command passes it to the output queue, ``OUT_PREP`` (8) cycles before its release cycle or later when that queue is full, and a rejection after that opens a new entry. Later admissions check rejection windows like any other.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
