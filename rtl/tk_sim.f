@@ -18,3 +18,4 @@ rtl/check/tk_core_check.sv
 rtl/check/tk_llrpe_check.sv
 rtl/check/tk_psum_check.sv
 rtl/check/tk_formal_mirror_check.sv
+rtl/check/tk_cover.sv
