@@ -35,3 +35,32 @@ tools-check:
 	done
 	@$(VERILATOR) --version; $(SLANG) --version | head -1
 	@$(firstword $(SIM_CMD)) --version; $(SYNTH_CMD) --version; $(PNR_CMD) --version; $(EQCHECK_CMD) --version
+
+# Coverage: Verilator's line, branch and user coverage, run by
+# dv/sim_verilator.sh; verilator_coverage merges and annotates.
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Formal proofs: SymbiYosys on Yosys with its read_slang front end and the
+# ABC engines (pdr, bmc3) that formal/*.sby name.
+SBY         ?= sby
+YOSYS       ?= yosys
+YOSYS_ABC   ?= yosys-abc
+FORMAL      := bash tools/formal.sh
+
+export VERILATOR_COVERAGE SBY YOSYS YOSYS_ABC
+
+# Fail unless the coverage or the formal tools are on PATH; print versions.
+.PHONY: coverage-tools-check formal-tools-check
+coverage-tools-check:
+	@for t in $(VERILATOR) $(VERILATOR_COVERAGE); do \
+	  command -v $$t >/dev/null || { echo "ERROR: $$t not found on PATH"; exit 1; }; \
+	done
+	@$(VERILATOR) --version
+
+formal-tools-check:
+	@for t in $(SBY) $(YOSYS) $(YOSYS_ABC); do \
+	  command -v $$t >/dev/null || { echo "ERROR: $$t not found on PATH"; exit 1; }; \
+	done
+	@$(YOSYS) -q -p 'help read_slang' >/dev/null 2>&1 \
+	  || { echo "ERROR: $(YOSYS) has no read_slang front end"; exit 1; }
+	@$(SBY) --version; $(YOSYS) -V
