@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures as cf
 import os
+import pathlib
 import re
 import shutil
 import signal
@@ -18,10 +19,17 @@ import run_tests
 ROOT = run_tests.ROOT
 OUT = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+COVER_POINTS = ROOT / "dv" / "cover_points.txt"
 SCRIPT = "dv/sim_verilator.sh"
 TARGET = 90.0
 BUILD_TIMEOUT = 3600
 GROUPS = ("rtl/core", "rtl/units", "rtl/common")
+ENTRY = "coverage"
+CRITICAL_TOP = "tk_top"
+# Files of a unit's submodules, counted with the unit
+UNIT_FILES = (("rtl/core/", "tk_core"), ("rtl/units/tk_fset", "tk_fset"),
+              ("rtl/units/tk_out", "tk_out"), ("rtl/units/tk_regs", "tk_regs"),
+              ("rtl/units/tk_sched", "tk_sched"))
 
 
 class ReportError(Exception):
@@ -82,9 +90,17 @@ def run_logged(cmd, log, timeout):
             return None
 
 
+def background(entry):
+    """Nice prefix for the work of a model off the critical path."""
+    # tk_top takes the longest build and has the most entries, so its build and runs
+    # decide the wall-clock time; every other model builds and runs on the idle cores.
+    return [] if entry["toplevel"] == CRITICAL_TOP else ["nice", "-n", "10"]
+
+
 def build_model(model, jobs):
     model.folder.mkdir(parents=True, exist_ok=True)
-    cmd = script_args(model.entry, model.folder, model.folder) + ["-B", "-j", str(jobs)]
+    cmd = background(model.entry) + script_args(model.entry, model.folder, model.folder) \
+        + ["-B", "-j", str(jobs)]
     start = time.monotonic()
     rc = run_logged(cmd, model.folder / "run.log", BUILD_TIMEOUT)
     model.seconds = time.monotonic() - start
@@ -109,7 +125,8 @@ def run_entry(run):
     job, entry = run.job, run.entry
     shutil.rmtree(run.folder, ignore_errors=True)
     run.folder.mkdir(parents=True)
-    cmd = script_args(entry, run.model.folder, run.folder) + ["-m", entry["module"], "-R"]
+    cmd = background(entry) + script_args(entry, run.model.folder, run.folder) \
+        + ["-m", entry["module"], "-R"]
     if entry.get("seed") is not None:
         cmd += ["-s", str(entry["seed"])]
     if entry.get("random_state") is not None:
@@ -181,6 +198,27 @@ def load_exclusions():
     return rules
 
 
+def load_cover_points():
+    """{label: what a hit shows} from dv/cover_points.txt, in file order."""
+    if not COVER_POINTS.is_file():
+        raise ReportError(f"no {COVER_POINTS.relative_to(ROOT)}")
+    points = {}
+    for number, line in enumerate(COVER_POINTS.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        where = f"{COVER_POINTS.relative_to(ROOT)}:{number}"
+        if len(parts) < 2:
+            raise ReportError(f"{where}: '{text}' says not what it shows")
+        if parts[0] in points:
+            raise ReportError(f"{where}: {parts[0]} is listed twice")
+        points[parts[0]] = parts[1]
+    if not points:
+        raise ReportError(f"{COVER_POINTS.relative_to(ROOT)} lists no cover point")
+    return points
+
+
 def function_lines(path, name):
     """Lines from 'function ... name(' to its endfunction, or None."""
     lines = path.read_text().splitlines()
@@ -225,13 +263,15 @@ def apply_exclusions(files, rules):
 
 
 def source_figures(points):
-    """{file: ({line: count}, {(line, column, kind): count})} over every test and instance."""
+    """{file: ({line: count}, {(line, column, kind): count})} over every test and instance,
+    and {cover label: count}."""
     files = defaultdict(lambda: (defaultdict(int), defaultdict(int)))
     covers = defaultdict(int)
     for p in points:
         name, kind = p.get("f", ""), p.get("t", "")
         if kind == "user" or p.get("page", "").startswith("v_user"):
-            covers[(name, int(p.get("l", 0)), p.get("o", ""), p.get("h", ""))] += p["count"]
+            # Count a cover property over every instance of its checker
+            covers[p.get("o", "")] += p["count"]
             continue
         if kind not in ("line", "branch"):
             continue
@@ -252,7 +292,23 @@ def figure(hit, total):
     return f"{percent(hit, total):5.1f}% ({hit}/{total})" if total else "    -"
 
 
-def report(points, rules):
+def unit_of(name):
+    for prefix, unit in UNIT_FILES:
+        if name.startswith(prefix):
+            return unit
+    return pathlib.Path(name).stem
+
+
+def table(label, rows, width):
+    """Lines of a figures table, one per row of (name, line hits, lines, branch hits, branches)."""
+    out = [f"{label:{width}s}{'lines':>22s}{'branches':>22s}"]
+    for name, lh, lt, bh, bt in rows:
+        out.append(f"{name:{width}s}{figure(lh, lt):>22s}{figure(bh, bt):>22s}")
+    return out
+
+
+def report(points, rules, listed):
+    """Tables, the lines and branches not hit, and the results of the targets and cover points."""
     files, covers = source_figures(points)
     used = apply_exclusions(files, rules)
     rows = []
@@ -266,36 +322,44 @@ def report(points, rules):
     if stray:
         raise ReportError(f"coverage of files outside {', '.join(GROUPS)} and not excluded: "
                           f"{', '.join(stray)}")
+    unlisted = sorted(set(covers) - set(listed))
+    if unlisted:
+        raise ReportError(f"cover points missing from {COVER_POINTS.relative_to(ROOT)}: "
+                          f"{', '.join(unlisted)}")
 
-    out = []
-    width = max(len(r[0]) for r in rows) + 2
-    out.append(f"{'file':{width}s}{'lines':>22s}{'branches':>22s}")
-    totals = [0, 0, 0, 0]
-    for group in GROUPS:
-        members = [r for r in rows if r[0].startswith(group + "/")]
-        if not members:
-            continue
-        sums = [sum(r[i] for r in members) for i in range(1, 5)]
-        for name, lh, lt, bh, bt in members:
-            out.append(f"{name:{width}s}{figure(lh, lt):>22s}{figure(bh, bt):>22s}")
-        label = f"{group}/*"
-        out.append(f"{label:{width}s}{figure(sums[0], sums[1]):>22s}"
-                   f"{figure(sums[2], sums[3]):>22s}")
-        out.append("")
-        totals = [a + b for a, b in zip(totals, sums)]
-    out.append(f"{'total':{width}s}{figure(totals[0], totals[1]):>22s}"
-               f"{figure(totals[2], totals[3]):>22s}")
+    # Sum the files of each unit
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for name, *figures in rows:
+        units[unit_of(name)] = [a + b for a, b in zip(units[unit_of(name)], figures)]
+    totals = [sum(r[i] for r in rows) for i in range(1, 5)]
     if not totals[1] or not totals[3]:
         raise ReportError("the RTL left after the exclusions has no line or no branch")
-    line_pct, branch_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
-    out.append(f"target {TARGET:.0f}% of lines and of branches: lines "
-               f"{'met' if line_pct >= TARGET else 'not met'}, branches "
-               f"{'met' if branch_pct >= TARGET else 'not met'}")
-    hit = sum(c > 0 for c in covers.values())
-    out.append(f"cover points: {hit} of {len(covers)} hit")
-    for (name, line, comment, _), count in sorted(covers.items()):
-        if count == 0:
-            out.append(f"  not hit: {name}:{line} {comment}")
+    width = max(len(r[0]) for r in rows) + 2
+    out = table("unit", [(u, *f) for u, f in sorted(units.items())], width)
+    out.append(f"{'total':{width}s}{figure(totals[0], totals[1]):>22s}"
+               f"{figure(totals[2], totals[3]):>22s}")
+    out.append("")
+    out += table("file", rows, width)
+
+    # Judge the targets and the cover points
+    results = []
+    for kind, hit, total in (("lines", totals[0], totals[1]),
+                             ("branches", totals[2], totals[3])):
+        value = percent(hit, total)
+        text = f"{value:.1f}% of {kind} ({hit}/{total}) against {TARGET:.0f}%"
+        results.append((kind, "pass" if value >= TARGET else "fail", text))
+    for label, what in listed.items():
+        if label not in covers:
+            results.append((label, "fail", f"not in the coverage data ({what})"))
+        elif covers[label] == 0:
+            results.append((label, "fail", f"not hit ({what})"))
+        else:
+            results.append((label, "pass", f"hit {covers[label]} times"))
+    out.append("")
+    out.append(f"cover points: {sum(covers.get(k, 0) > 0 for k in listed)} of {len(listed)} hit")
+    for label, what in listed.items():
+        state = "hit" if covers.get(label, 0) else "MISSED"
+        out.append(f"  {state:6s} {label:32s} {covers.get(label, 0):>8d}  {what}")
 
     out.append("")
     out.append("excluded:")
@@ -309,13 +373,13 @@ def report(points, rules):
             missed.append(f"{name}:{line} line")
         for (line, column, kind) in sorted(k for k, c in branches.items() if c == 0):
             missed.append(f"{name}:{line}:{column} {kind}")
-    return out, missed
+    return out, missed, results
 
 
 def build_and_run(models, runs, jobs):
     # Build two models at a time, tk_top first, and run each entry once its model is built
     # The small models take a minute and tk_top several, so it must not start last.
-    order = sorted(models.values(), key=lambda m: m.entry["toplevel"] != "tk_top")
+    order = sorted(models.values(), key=lambda m: m.entry["toplevel"] != CRITICAL_TOP)
     print(f"building {len(models)} models for {len(runs)} entries, running on {jobs} jobs",
           flush=True)
     lock = threading.Lock()
@@ -381,20 +445,24 @@ def main(argv=None):
         rules = load_exclusions()
     except Exception as exc:
         print(f"ERROR: {exc}")
+        print("0 passed, 1 failed")
         return 1
     wanted = [n for n in re.split(r"[\s,]+", args.tests) if n]
     if wanted:
         unknown = sorted(set(wanted) - {e["name"] for e in entries})
         if unknown:
             print(f"ERROR: COV_TESTS names no manifest entry: {', '.join(unknown)}")
+            print("0 passed, 1 failed")
             return 1
         entries = [e for e in entries if e["name"] in wanted]
     if not entries:
         print("ERROR: no cocotb entry to run")
+        print("0 passed, 1 failed")
         return 1
     refused = [e["name"] for e in entries if e.get("sim_args")]
     if refused:
         print(f"ERROR: simulator arguments of {', '.join(refused)} are for the other simulator")
+        print("0 passed, 1 failed")
         return 1
 
     # Group the entries by toplevel, file lists, defines and parameters
@@ -414,56 +482,80 @@ def main(argv=None):
         shutil.rmtree(OUT, ignore_errors=True)
         OUT.mkdir(parents=True)
         build_and_run(models, runs, jobs)
-    # Judge the runs as the test runner does, known issues included
-    failures, known_hits = [], []
-    for r in runs:
-        results = list(r.job.cases)
-        if r.job.error:
-            results.append(("<run>", "fail", r.job.error))
-        for case, state, message in results:
-            if state != "fail":
-                continue
-            full = f"{r.name}::{case}"
-            key = next((k for k in (full, r.name) if k in known), None)
-            if key and case != "<run>":
-                known_hits.append((full, known[key]))
-            else:
-                failures.append((full, message, r.folder / "run.log"))
-
     # Merge and report
-    status = 0
+    results = [(r.name, r.job, r.folder / "run.log") for r in runs]
     try:
+        listed = load_cover_points()
         data = [r.coverage for r in runs if r.coverage.is_file()]
         if len(data) != len(runs):
             raise ReportError(f"{len(runs) - len(data)} of {len(runs)} runs left no coverage.dat")
         merged = OUT / "merged.dat"
+        print(f"\nmerging {len(data)} coverage files", flush=True)
         verilator_coverage("--write", str(merged), *map(str, data))
         verilator_coverage("--annotate", str(OUT / "annotated"), "--annotate-min", "1",
                            str(merged))
         verilator_coverage("--write-info", str(OUT / "coverage.info"), str(merged))
-        table, missed = report(parse_points(merged), rules)
+        text, missed, targets = report(parse_points(merged), rules, listed)
     except (ReportError, OSError) as exc:
         print(f"\nERROR: no coverage report: {exc}")
-        table, missed, status = None, [], 1
+        text, missed, targets = None, [], [("report", "fail", f"no coverage report: {exc}")]
+    summary = run_tests.Job(ENTRY, "coverage", [], 0, OUT / "summary.txt")
+    summary.cases = targets
+    results.append((ENTRY, summary, OUT / "summary.txt"))
 
-    if table:
-        (OUT / "summary.txt").write_text("\n".join(table) + "\n")
+    if text:
+        (OUT / "summary.txt").write_text("\n".join(text) + "\n")
         (OUT / "missed.txt").write_text("\n".join(missed) + ("\n" if missed else ""))
         print()
-        print("\n".join(table))
+        print("\n".join(text))
         print(f"\nannotated sources in {(OUT / 'annotated').relative_to(ROOT)}, "
               f"lines and branches not hit in {(OUT / 'missed.txt').relative_to(ROOT)}")
+    return judge(results, known, time.monotonic() - start)
+
+
+def judge(results, known, seconds):
+    """Count every test case, target and cover point as the test runner does; the exit code."""
+    passed = failed = skipped = 0
+    failures, known_hits, known_passing = [], [], []
+    for name, job, log in results:
+        cases = list(job.cases)
+        if job.error:
+            cases.append(("<run>", "fail", job.error))
+        for case, state, message in cases:
+            full = f"{name}::{case}"
+            key = next((k for k in (full, name) if k in known), None)
+            if state == "pass":
+                passed += 1
+                if key == full:
+                    known_passing.append(full)
+            elif state == "skip":
+                skipped += 1
+            elif key and case != "<run>":
+                skipped += 1
+                known_hits.append((full, message, known[key]))
+            else:
+                failed += 1
+                failures.append((full, message, log))
+
     if known_hits:
         print("\nknown issues (listed in dv/known_issues.txt):")
-        for full, reason in known_hits:
-            print(f"  {full}: {reason}")
+        for full, message, reason in known_hits:
+            print(f"  {full}: {message}. {reason}")
+    if known_passing:
+        print("\nlisted as known issues but PASSING now (trim dv/known_issues.txt):")
+        for full in known_passing:
+            print(f"  {full}")
     if failures:
-        print("\nFAILED on Verilator:")
+        print("\nFAILED:")
         for full, message, log in failures:
-            print(f"  {full}: {message} (log: {log.relative_to(ROOT)})")
-        status = 1
-    print(f"\n{len(runs)} entries, {len(failures)} failed, {time.monotonic() - start:.0f} s")
-    return status
+            where = f" (see {log.relative_to(ROOT)})" if log.is_file() else ""
+            print(f"  {full}: {message}{where}")
+    line = f"{passed} passed, {failed} failed"
+    if skipped:
+        line += f", {skipped} skipped"
+    print(f"\ncoverage run took {seconds:.0f} s")
+    print(line)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
