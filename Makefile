@@ -12,9 +12,9 @@ UNIT_TOPS   := tk_llrbuf tk_rrec tk_fset tk_sched tk_regs tk_out
 DESIGN_TOPS ?= $(if $(wildcard rtl/units/tk_top.sv),tk_top,\
                  $(foreach u,$(UNIT_TOPS),$(if $(wildcard rtl/units/$(u).sv),$(u))))
 COMMON_TOPS := tk_rst_sync tk_ram_1r1w tk_ram_sp
-# tk_ram_sp at each size that maps to a macro (soft bits, results, attempts, set cache).
+# tk_ram_sp at each size that maps to a macro (soft bits, results, attempts).
 RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
-               tk_ram_sp:WIDTH=64,DEPTH=192 tk_ram_sp:WIDTH=64,DEPTH=256
+               tk_ram_sp:WIDTH=64,DEPTH=192
 FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
@@ -48,28 +48,16 @@ timing-study:
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
 
-# Line and branch coverage on Verilator, outside CI (report in build/coverage/)
-coverage:
+# Line and branch coverage on Verilator with the test plan's cover points
+# (report in build/coverage/). COV_TESTS=... runs only those manifest entries.
+coverage: coverage-tools-check
 	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_TESTS),--tests "$(COV_TESTS)")
 
-# Formal proofs of the small build, outside CI (work folders in build/formal/)
-SBY ?= sby
+# Formal proofs of the small build, every file at once (work folders and
+# logs in build/formal/). Ends with a line 'N passed, N failed'.
 FORMAL_PROOFS := $(wildcard formal/*.sby)
-formal:
-	@mkdir -p build/formal; rc=0; \
-	if [ -z "$(FORMAL_PROOFS)" ]; then echo "FAIL formal: no proof in formal/"; exit 1; fi; \
-	for f in $(FORMAL_PROOFS); do \
-	  n=$$(basename $$f .sby); log=build/formal/$$n.log; \
-	  echo "RUN  formal $$n"; \
-	  $(SBY) -f --prefix build/formal/$$n $$f > $$log 2>&1; st=$$?; \
-	  if [ $$st -eq 0 ] && grep -q 'DONE (PASS' $$log \
-	     && ! grep -q 'DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)' $$log; then \
-	    echo "PASS formal $$n"; \
-	  else \
-	    echo "FAIL formal $$n (see $$log)"; grep -h 'summary:\|DONE' $$log; rc=1; \
-	  fi; \
-	done; \
-	exit $$rc
+formal: formal-tools-check
+	@$(FORMAL) build/formal $(FORMAL_PROOFS)
 
 # Equivalence proofs of planted faults that no test can catch, outside CI
 EQY ?= eqy
