@@ -331,7 +331,10 @@ module tk_regs_cover
   input logic [CARRIERS-1:0] commit_pending,
   input logic [CARRIERS-1:0] commit_due,
   input logic [CARRIERS-1:0] swap,
-  input logic                sched_regs_slot_seen
+  input logic                sched_regs_slot_seen,
+  input logic                write_overlap,
+  input logic [CARRIERS-1:0] llrbuf_regs_region_open,
+  input logic [CARRIERS-1:0] sched_regs_expanding
 );
 
   // Gate the covers with a flopped reset to keep rst_n out of synchronous logic
@@ -353,6 +356,11 @@ module tk_regs_cover
   swap_after_hold_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       $past((commit_due & ~swap) != '0) && ($past(commit_due & ~swap) & swap) != '0);
+  swap_held_by_region_c :
+  cover property (@(posedge clk) disable iff (!rst_n) (commit_due & llrbuf_regs_region_open) != '0);
+  swap_held_by_expansion_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (commit_due & sched_regs_expanding & ~llrbuf_regs_region_open) != '0);
   commit_before_slot_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       commit_pending != '0 && !sched_regs_slot_seen);
@@ -361,6 +369,8 @@ module tk_regs_cover
   shadow_write_refused_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       write_do && write_shadow && write_committed && write_error);
+  window_overlap_refused_c :
+  cover property (@(posedge clk) disable iff (!rst_n) write_do && write_overlap);
   write_refused_c :
   cover property (@(posedge clk) disable iff (!covers_on) write_do && write_error);
 
@@ -374,8 +384,28 @@ module tk_llrbuf_cover
   input logic beat_accept_s0,
   input logic beat_discard_s0,
   input logic llr_tlast,
-  input logic cce_cut_s0
+  input logic cce_cut_s0,
+  input logic [CARRIERS-1:0] window_take,
+  input logic [CARRIERS-1:0][1:0] target_base,
+  input logic [CARRIERS-1:0][2:0] target_count,
+  input logic [CARRIERS-1:0][1:0] window_base_q,
+  input logic [CARRIERS-1:0][2:0] window_count_q
 );
+
+  logic [CARRIERS-1:0] window_differs;
+
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      window_differs[carrier] = {target_base[carrier], target_count[carrier]}
+                             != {window_base_q[carrier], window_count_q[carrier]};
+    end
+  end
+
+  // Window changes at a region boundary
+  window_change_effective_c :
+  cover property (@(posedge clk) disable iff (!rst_n) window_take != '0);
+  window_change_waits_c :
+  cover property (@(posedge clk) disable iff (!rst_n) (window_differs & ~window_take) != '0);
 
   // Gate the covers with a flopped reset to keep rst_n out of synchronous logic
   logic covers_on;
@@ -458,7 +488,10 @@ bind tk_regs tk_regs_cover u_regs_cover (
   .commit_pending       (commit_pending),
   .commit_due           (commit_due),
   .swap                 (swap),
-  .sched_regs_slot_seen (sched_regs_slot_seen)
+  .sched_regs_slot_seen (sched_regs_slot_seen),
+  .write_overlap        (write_overlap),
+  .llrbuf_regs_region_open (llrbuf_regs_region_open),
+  .sched_regs_expanding (sched_regs_expanding)
 );
 
 bind tk_llrbuf tk_llrbuf_cover u_llrbuf_cover (
@@ -467,5 +500,10 @@ bind tk_llrbuf tk_llrbuf_cover u_llrbuf_cover (
   .beat_accept_s0  (beat_accept_s0),
   .beat_discard_s0 (beat_discard_s0),
   .llr_tlast       (llr_tlast),
-  .cce_cut_s0      (cce_cut_s0)
+  .cce_cut_s0      (cce_cut_s0),
+  .window_take     (window_take),
+  .target_base     (target_base),
+  .target_count    (target_count),
+  .window_base_q   (window_base_q),
+  .window_count_q  (window_count_q)
 );
