@@ -60,6 +60,12 @@ main_cpp=$(cfg --share)/lib/verilator/verilator.cpp
 # compiles to more C++ and runs slower.
 printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' "$top" > "$model/ports.vlt"
 
+# Make the whole design readable under a testbench top from dv/tests
+# Such tests watch the unit's internal state as well as its ports.
+if [[ " ${srcs[*]} " == *" dv/tests/"* ]]; then
+  printf 'public_flat_rd -module "*" -var "*"\n' >> "$model/ports.vlt"
+fi
+
 # Toggle coverage stays off: line coverage (blocks and branches of if and
 # case) and the checkers' cover properties are what the report reads.
 cmd=("$VERILATOR" --cc --exe --vpi -Mdir "$model" --prefix Vtop -o Vtop
