@@ -322,10 +322,10 @@ def report(points, rules, listed):
     if stray:
         raise ReportError(f"coverage of files outside {', '.join(GROUPS)} and not excluded: "
                           f"{', '.join(stray)}")
-    unlisted = sorted(set(covers) - set(listed))
-    if unlisted:
-        raise ReportError(f"cover points missing from {COVER_POINTS.relative_to(ROOT)}: "
-                          f"{', '.join(unlisted)}")
+    # Judge the cover properties of other checkers too, under their own labels
+    listed = dict(listed)
+    for label in sorted(set(covers) - set(listed)):
+        listed[label] = f"cover property of another checker, not in {COVER_POINTS.name}"
 
     # Sum the files of each unit
     units = defaultdict(lambda: [0, 0, 0, 0])
