@@ -325,7 +325,7 @@ def main(argv=None):
         for full, key in sorted(set(known_passing)):
             print(f"  {full} (listed as {key})")
     if not args.filter:
-        stale = [k for k in known if k not in seen_names]
+        stale = [k for k in known if k not in seen_names and not k.startswith("coverage::")]
         if stale:
             print("\nknown issues that name no test (trim dv/known_issues.txt):")
             for k in stale:
