@@ -22,7 +22,6 @@ module tk_llrpe_node
 
   localparam int SIZE = FAST_SIZE_MAX;
   localparam int PAIRS = FAST_SIZE_MAX / 2;
-  localparam int LEVELS = FAST_STAGE_MAX - 1;
   // A node has at most LIST_MAX steps, so it never reads a later order entry.
   localparam int ORDER = LIST_MAX;
   localparam int SUM_W = PM_W + 1;
@@ -32,12 +31,6 @@ module tk_llrpe_node
     logic [FAST_REL_W-1:0] mag;
     logic [FAST_POS_W-1:0] pos;
   } entry_t;
-
-  // Lower entry by (magnitude, position), an empty entry last
-  function automatic entry_t pick(input entry_t low, input entry_t high);
-    if (!high.valid || (low.valid && (low.mag <= high.mag))) return low;
-    return high;
-  endfunction
 
   // Operation decode of the next cycle
   logic fast_d;
@@ -69,7 +62,7 @@ module tk_llrpe_node
   entry_t order_q [LIST_MAX][1:ORDER-1];
   entry_t order_next [LIST_MAX];
   entry_t winner [LIST_MAX];
-  entry_t winner_q [LIST_MAX];
+  logic [PAIRS-1:0] winner_hot_q [LIST_MAX];
 
   // Path state
   logic [LIST_MAX-1:0][LIST_MAX-1:0] source_hot_q;
@@ -144,10 +137,11 @@ module tk_llrpe_node
 
   // Find the least reliable untaken position of every copy
   for (genvar c = 0; c < LIST_MAX; c++) begin : g_copy
-    entry_t level [LEVELS+1][PAIRS];
     logic [SIZE-1:0][FAST_REL_W-1:0] mag;
     logic [PAIRS-1:0] swap;
-    logic [FAST_POS_W-2:0] winner_pair;
+    logic [PAIRS-1:0][FAST_REL_W-1:0] head_mag;
+    logic [PAIRS-1:0] least;
+    logic [PAIRS-1:0] winner_hot;
 
     // Take the magnitudes and order each pair, the lower position first on a tie
     always_comb begin
@@ -158,22 +152,36 @@ module tk_llrpe_node
       for (int j = 0; j < PAIRS; j++) swap[j] = (mag[2*j+1] < mag[2*j]);
     end
 
+    // Keep the untaken pairs of least magnitude, one bit at a time from the top, then take
+    // the lowest of them. Bit-wise elimination needs no comparator chain, and the lowest pair
+    // holds the lowest position on a tie.
     always_comb begin
-      level = '{default: '0};
+      logic [PAIRS-1:0] clear;
+
       for (int j = 0; j < PAIRS; j++) begin
-        level[0][j].valid = !taken_q[c][j][1];
-        level[0][j].mag = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
-        level[0][j].pos = FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[c][j] ^ taken_q[c][j][0]);
+        head_mag[j] = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
       end
-      for (int k = 1; k <= LEVELS; k++) begin
-        for (int i = 0; i < (PAIRS >> k); i++) begin
-          level[k][i] = pick(level[k-1][2*i], level[k-1][2*i+1]);
-        end
+      for (int j = 0; j < PAIRS; j++) least[j] = !taken_q[c][j][1];
+      for (int b = FAST_REL_W - 1; b >= 0; b--) begin
+        for (int j = 0; j < PAIRS; j++) clear[j] = least[j] && !head_mag[j][b];
+        if (|clear) least = clear;
       end
-      winner[c] = level[LEVELS][0];
+      for (int j = 0; j < PAIRS; j++) begin
+        winner_hot[j] = least[j] && !(|(least & PAIRS'((1 << j) - 1)));
+      end
     end
 
-    assign winner_pair = winner_q[c].pos[FAST_POS_W-1:1];
+    // Read the winning entry out of its pair
+    always_comb begin
+      winner[c] = '0;
+      winner[c].valid = |least;
+      for (int j = 0; j < PAIRS; j++) begin
+        if (winner_hot[j]) begin
+          winner[c].mag |= head_mag[j];
+          winner[c].pos |= FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[c][j] ^ taken_q[c][j][0]);
+        end
+      end
+    end
 
     // Pick the entry that the next step of any slot on this copy reads
     always_comb begin
@@ -193,13 +201,15 @@ module tk_llrpe_node
           swap_q[c][j] <= swap[j];
           taken_q[c][j] <= inside_q[2*j] ? 2'd0 : 2'd2;
         end
-      end else if (take_en && winner_q[c].valid) begin
-        taken_q[c][winner_pair] <= taken_q[c][winner_pair] + 2'd1;
+      end else if (take_en) begin
+        for (int j = 0; j < PAIRS; j++) begin
+          if (winner_hot_q[c][j]) taken_q[c][j] <= taken_q[c][j] + 2'd1;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (extract_en) winner_q[c] <= winner[c];
+      if (extract_en) winner_hot_q[c] <= winner_hot;
       for (int t = 1; t < ORDER; t++) begin
         if (extract_en && extract_hot_q[t]) order_q[c][t] <= winner[c];
       end
