@@ -45,19 +45,6 @@ module tk_llrpe
     return (stage <= PE_LOG + 1) ? 1 : (1 << (stage - PE_LOG - 1));
   endfunction
 
-  // Read chunks of a fast node at a stage
-  function automatic int node_chunks(input int stage);
-    return (stage <= FAST_STAGE_MAX) ? 1 : (1 << (stage - FAST_STAGE_MAX));
-  endfunction
-
-  // First of the consecutive node part indices of a stage, one part per read chunk
-  function automatic int node_base(input int stage);
-    int base;
-    base = 0;
-    for (int t = 1; t < stage; t++) base += node_chunks(t);
-    return base;
-  endfunction
-
   // First of the consecutive part indices of a stage, one part per chunk
   function automatic int part_base(input int stage);
     int base;
@@ -69,7 +56,6 @@ module tk_llrpe
   localparam int PARTS = part_base(STAGES + 1);
   localparam int CHAN_BASE = part_base(CODE_LOG_MIN);
   localparam int CHAN_PARTS = PARTS - CHAN_BASE;
-  localparam int NODE_PARTS = node_base(STAGES);
 
   // Min-sum f
   function automatic llr_t pe_f(input llr_t a, input llr_t b);
@@ -102,7 +88,6 @@ module tk_llrpe
 
   // Operation decode of the next cycle
   logic  fg_d;
-  logic  node_read_d;
   logic  from_chan_d;
   logic  step_chan;
   logic  buf_next;
@@ -111,7 +96,6 @@ module tk_llrpe
   logic [STAGES-2:0] step_hot;
   logic [CHUNKS_MAX-1:0] chunk_hot_d;
   logic [PARTS-1:0] part_hot_d;
-  logic [NODE_PARTS-1:0] node_part_d;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_d;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_d;
@@ -127,8 +111,10 @@ module tk_llrpe
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
-  logic [NODE_PARTS-1:0] node_part_q;
   logic  wr_en;
+  logic  first_q;
+  logic  node_sum_q;
+  logic  node_sum_first_q;
   logic  ptr_select;
 
   // Operands and results
@@ -137,15 +123,14 @@ module tk_llrpe
   llr_t  copy_a [LIST_MAX][PE];
   llr_t  copy_b [LIST_MAX][PE];
   llr_t  pe_out [LIST_MAX][PE];
-  logic [NODE-1:0][LLR_W-1:0] node_copy [LIST_MAX];
+  logic [NODE-1:0][LLR_W-1:0] node_shadow_q [LIST_MAX];
+  logic [NODE-1:0] node_inside_q;
   logic [LIST_MAX-1:0][NODE-1:0][LLR_W-1:0] node_alpha;
 
   // Decode the next operation
   assign fg_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op inside {OP_F, OP_G});
-  assign node_read_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_READ)
-                       && (walk_llrpe_op_s0.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
   assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_SEL);
-  assign unused_inputs = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
+  assign unused_inputs = ^{walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
                            walk_llrpe_op_s0.info, walk_llrpe_op_s0.crc, walk_llrpe_op_s0.step,
                            walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
                            walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.phase,
@@ -169,12 +154,6 @@ module tk_llrpe
         part_hot_d[part_base(s) + c] = stage_hot_d[s-1] && chunk_hot_d[c];
       end
     end
-    for (int s = 1; s < STAGES; s++) begin
-      for (int c = 0; c < node_chunks(s); c++) begin
-        node_part_d[node_base(s) + c] = node_read_d && stage_hot_d[s-1]
-                                        && (walk_llrpe_op_s0.chunk == CHUNK_W'(c));
-      end
-    end
     for (int b = 0; b < BUFFERS; b++) begin
       for (int c = 0; c < CHUNKS_MAX; c++) begin
         chan_chunk_hot_d[b][c] = from_chan_d && (buf_next == 1'(b)) && chunk_hot_d[c];
@@ -194,7 +173,7 @@ module tk_llrpe
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
       chan_part_hot_q <= '0;
-      node_part_q <= '0;
+      first_q <= 1'b0;
     end else if (flush) begin
       fg_q <= 1'b0;
       g_q <= 1'b0;
@@ -203,7 +182,7 @@ module tk_llrpe
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
       chan_part_hot_q <= '0;
-      node_part_q <= '0;
+      first_q <= 1'b0;
     end else begin
       fg_q <= fg_d;
       g_q <= (walk_llrpe_op_s0.op == OP_G);
@@ -212,7 +191,7 @@ module tk_llrpe
       part_hot_q <= part_hot_d;
       chan_chunk_hot_q <= chan_chunk_hot_d;
       chan_part_hot_q <= chan_part_hot_d;
-      node_part_q <= node_part_d;
+      first_q <= walk_llrpe_op_s0.first;
     end
   end
 
@@ -289,19 +268,35 @@ module tk_llrpe
     end
   end
 
-  // Read the node's LLRs of every copy, 32 per read chunk
-  always_comb begin
-    for (int p = 0; p < LIST_MAX; p++) begin
-      node_copy[p] = '0;
-      for (int s = 1; s < STAGES; s++) begin
-        for (int c = 0; c < node_chunks(s); c++) begin
-          for (int i = 0; i < NODE; i++) begin
-            if (i < (1 << s)) begin
-              if (node_part_q[node_base(s) + c]) node_copy[p][i] |= mem_q[p][(1 << s) + NODE * c + i];
-            end
-          end
+  // Keep the last F or G outputs of every own copy beside the memory. They are the LLRs of a
+  // fast node in the cycle after its parent's F or G, so the node operands are formed from
+  // these flops instead of through the wide memory read. Lanes above the stage size are masked.
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        for (int j = 0; j < NODE; j++) node_shadow_q[l][j] <= pe_out[l][j];
+      end
+      for (int j = 0; j < NODE; j++) begin
+        node_inside_q[j] <= 1'b0;
+        for (int s = 1; s <= STAGES; s++) begin
+          if (stage_hot_q[s-1] && (j < (1 << (s - 1)))) node_inside_q[j] <= 1'b1;
         end
       end
+    end
+  end
+
+  // Sum the node penalties in the cycle after every F or G chunk, which adds up a Rate-0 node
+  // over its parent's chunks before its own read chunks end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_sum_q <= 1'b0;
+      node_sum_first_q <= 1'b0;
+    end else if (flush) begin
+      node_sum_q <= 1'b0;
+      node_sum_first_q <= 1'b0;
+    end else begin
+      node_sum_q <= wr_en;
+      node_sum_first_q <= first_q;
     end
   end
 
@@ -383,10 +378,10 @@ module tk_llrpe
       end
     end
 
-    // Read the node from the own copy. The F or G just before a fast node wrote the node's
-    // LLRs there with no selection since, so the pointer names the own copy anyway and its
-    // select stays off the sums.
-    assign node_alpha[l] = node_copy[l];
+    // Read the node from the own copy's last F or G outputs
+    always_comb begin
+      for (int j = 0; j < NODE; j++) node_alpha[l][j] = node_inside_q[j] ? node_shadow_q[l][j] : '0;
+    end
 
     for (genvar j = 0; j < PE; j++) begin : g_pe
       llr_t f_out;
@@ -434,6 +429,8 @@ module tk_llrpe
     .walk_llrpe_op_s0(walk_llrpe_op_s0),
     .crc_llrpe_halt(crc_llrpe_halt),
     .select_apply(ptr_select),
+    .node_sum(node_sum_q),
+    .node_sum_first(node_sum_first_q),
     .sort_core_parent_hot(sort_core_parent_hot),
     .node_alpha(node_alpha),
     .llrpe_core_node_hard(llrpe_core_node_hard),

@@ -9,6 +9,8 @@ module tk_llrpe_node
   input  tk_op_t                                          walk_llrpe_op_s0,
   input  logic                                            crc_llrpe_halt,
   input  logic                                            select_apply,
+  input  logic                                            node_sum,
+  input  logic                                            node_sum_first,
   input  logic [LIST_MAX-1:0][LIST_MAX-1:0]               sort_core_parent_hot,
   input  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0][LLR_W-1:0] node_alpha,
   output logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0]          llrpe_core_node_hard,
@@ -42,13 +44,13 @@ module tk_llrpe_node
 
   // Registered operation decode
   logic read_q;
-  logic first_q;
   logic order_read_q;
   logic take_q;
   logic [ORDER-1:0] extract_hot_q;
   logic [ORDER-1:0] advance_hot_q;
   logic [SIZE-1:0] inside_q;
   logic read_en;
+  logic sum_en;
   logic order_en;
   logic extract_en;
   logic take_en;
@@ -75,7 +77,7 @@ module tk_llrpe_node
 
   logic unused_op;
 
-  assign unused_op = ^{walk_llrpe_op_s0.last, walk_llrpe_op_s0.right, walk_llrpe_op_s0.crc,
+  assign unused_op = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.last, walk_llrpe_op_s0.right, walk_llrpe_op_s0.crc,
                        walk_llrpe_op_s0.leaf, walk_llrpe_op_s0.info, rel_q[0].valid,
                        rel0_q[0].valid};
 
@@ -105,7 +107,6 @@ module tk_llrpe_node
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
-      first_q <= 1'b0;
       order_read_q <= 1'b0;
       take_q <= 1'b0;
       extract_hot_q <= '0;
@@ -113,7 +114,6 @@ module tk_llrpe_node
       inside_q <= '0;
     end else if (flush) begin
       read_q <= 1'b0;
-      first_q <= 1'b0;
       order_read_q <= 1'b0;
       take_q <= 1'b0;
       extract_hot_q <= '0;
@@ -121,7 +121,6 @@ module tk_llrpe_node
       inside_q <= '0;
     end else begin
       read_q <= fast_d && (walk_llrpe_op_s0.phase == PH_READ);
-      first_q <= walk_llrpe_op_s0.first;
       order_read_q <= order_d && (walk_llrpe_op_s0.phase == PH_READ);
       take_q <= take_d;
       extract_hot_q <= extract_hot_d;
@@ -131,6 +130,7 @@ module tk_llrpe_node
   end
 
   assign read_en = read_q && !crc_llrpe_halt;
+  assign sum_en = node_sum && !crc_llrpe_halt;
   assign order_en = order_read_q && !crc_llrpe_halt;
   assign extract_en = (|extract_hot_q) && !crc_llrpe_halt;
   assign take_en = take_q && !crc_llrpe_halt;
@@ -240,7 +240,7 @@ module tk_llrpe_node
         neg_term[i] = hard[i] ? ~node_alpha[l][i][FAST_REL_W-1:0] : '0;
         pos_term[i] = hard[i] ? '0 : node_alpha[l][i][FAST_REL_W-1:0];
       end
-      total = first_q ? '0 : SUM_W'(pen0_q[l]);
+      total = node_sum_first ? '0 : SUM_W'(pen0_q[l]);
       sum_pos = '0;
       for (int i = 0; i < SIZE; i++) begin
         total = total + SUM_W'(neg_term[i]) + SUM_W'(hard[i]);
@@ -296,10 +296,17 @@ module tk_llrpe_node
     always_ff @(posedge clk) begin
       if (read_en) begin
         hard_q[l] <= hard;
+      end else if (select_apply) begin
+        hard_q[l] <= parent_hard;
+      end
+    end
+
+    // No F or G comes with a selection, so a sum never meets one
+    always_ff @(posedge clk) begin
+      if (sum_en) begin
         pen0_q[l] <= pen0;
         pen1_q[l] <= sum_pos;
       end else if (select_apply) begin
-        hard_q[l] <= parent_hard;
         pen0_q[l] <= parent_pen0;
         pen1_q[l] <= parent_pen1;
       end
