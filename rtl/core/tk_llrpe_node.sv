@@ -140,7 +140,8 @@ module tk_llrpe_node
     logic [SIZE-1:0][FAST_REL_W-1:0] mag;
     logic [PAIRS-1:0] swap;
     logic [PAIRS-1:0][FAST_REL_W-1:0] head_mag;
-    logic [PAIRS-1:0] least;
+    logic [PAIRS-1:0] head_valid;
+    logic [PAIRS-1:0][PAIRS-1:0] lower_first;
     logic [PAIRS-1:0] winner_hot;
 
     // Take the magnitudes and order each pair, the lower position first on a tie
@@ -152,29 +153,31 @@ module tk_llrpe_node
       for (int j = 0; j < PAIRS; j++) swap[j] = (mag[2*j+1] < mag[2*j]);
     end
 
-    // Keep the untaken pairs of least magnitude, one bit at a time from the top, then take
-    // the lowest of them. Bit-wise elimination needs no comparator chain, and the lowest pair
-    // holds the lowest position on a tie.
+    // Compare the head entries of every two pairs at once, so that no comparison waits for
+    // another. A pair wins when no untaken pair comes before it, and the lower pair holds the
+    // lower position on a tie.
     always_comb begin
-      logic [PAIRS-1:0] clear;
-
       for (int j = 0; j < PAIRS; j++) begin
+        head_valid[j] = !taken_q[c][j][1];
         head_mag[j] = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
       end
-      for (int j = 0; j < PAIRS; j++) least[j] = !taken_q[c][j][1];
-      for (int b = FAST_REL_W - 1; b >= 0; b--) begin
-        for (int j = 0; j < PAIRS; j++) clear[j] = least[j] && !head_mag[j][b];
-        if (|clear) least = clear;
+      lower_first = '0;
+      for (int k = 0; k < PAIRS; k++) begin
+        for (int j = k + 1; j < PAIRS; j++) lower_first[k][j] = (head_mag[k] <= head_mag[j]);
       end
       for (int j = 0; j < PAIRS; j++) begin
-        winner_hot[j] = least[j] && !(|(least & PAIRS'((1 << j) - 1)));
+        winner_hot[j] = head_valid[j];
+        for (int k = 0; k < PAIRS; k++) begin
+          if ((k < j) && head_valid[k] && lower_first[k][j]) winner_hot[j] = 1'b0;
+          if ((k > j) && head_valid[k] && !lower_first[j][k]) winner_hot[j] = 1'b0;
+        end
       end
     end
 
     // Read the winning entry out of its pair
     always_comb begin
       winner[c] = '0;
-      winner[c].valid = |least;
+      winner[c].valid = |head_valid;
       for (int j = 0; j < PAIRS; j++) begin
         if (winner_hot[j]) begin
           winner[c].mag |= head_mag[j];
