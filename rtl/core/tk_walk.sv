@@ -425,7 +425,10 @@ module tk_walk
   // Start a walk
   assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0) : op_step;
   assign walk_done = step_done && !core_walk_start;
-  assign taken_d = op_d.valid && op_d.first && !(op_d.op inside {OP_F, OP_G, OP_COMBINE});
+  // A start issues an F, never a node, so the node counts follow the stepped operation and the
+  // start only gates them
+  assign taken_d = !core_walk_start && op_step.valid && op_step.first
+                   && !(op_step.op inside {OP_F, OP_G, OP_COMBINE});
 
   // Register the operation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -456,7 +459,7 @@ module tk_walk
   end
 
   // Count the steps of each node as it is issued
-  assign steps_d = node_steps(op_d.op, op_d.stage, op_d.crc, list_log_q);
+  assign steps_d = node_steps(op_step.op, op_step.stage, op_step.crc, list_log_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,8 +486,8 @@ module tk_walk
       info_q <= '0;
     end else if (taken_d) begin
       leaf_q <= leaf_next_q;
-      leaf_next_q <= leaf_next_q + (LEAF_W'(1) << op_d.stage);
-      info_q <= info_q + node_info_bits(op_d.op, op_d.stage);
+      leaf_next_q <= leaf_next_q + (LEAF_W'(1) << op_step.stage);
+      info_q <= info_q + node_info_bits(op_step.op, op_step.stage);
     end
   end
 
