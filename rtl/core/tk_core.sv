@@ -138,6 +138,7 @@ module tk_core
       .flush               (flush),
       .core_sort_start     (core_start),
       .core_sort_list_log  (sched_core_job.list_log),
+      .walk_sort_op_s0     (walk_core_op_s0),
       .walk_sort_op_s1     (walk_core_op_s1),
       .crc_sort_halt       (crc_core_halt),
       .llrpe_sort_alpha    (llrpe_sort_alpha),

@@ -8,6 +8,7 @@ module tk_sort
     input  logic                                         flush,
     input  logic                                         core_sort_start,
     input  logic       [         1:0]                    core_sort_list_log,
+    input  tk_op_t                                       walk_sort_op_s0,
     input  tk_op_t                                       walk_sort_op_s1,
     input  logic                                         crc_sort_halt,
     input  logic       [LIST_MAX-1:0][        LLR_W-1:0] llrpe_sort_alpha,
@@ -36,11 +37,18 @@ module tk_sort
   logic [RANK_W-1:0] list_size;
   logic [LIST_MAX-1:0] slot_enable;
 
+  logic cost_leaf_q;
+  logic cost_crc_leaf_q;
+  logic cost_rep_q;
+  logic cost_rate1_q;
+  logic cost_spc_first_q;
+  logic cost_spc_q;
+  logic identity_q;
+
   logic run;
   logic op_select;
   logic op_identity;
   logic op_step;
-  logic op_spc;
   logic cand_phase;
   logic compare_phase;
   logic select_phase;
@@ -59,6 +67,7 @@ module tk_sort
 
   logic [LIST_MAX-1:0][PM_W-1:0] cost_zero;
   logic [LIST_MAX-1:0][PM_W-1:0] cost_one;
+  logic [LIST_MAX-1:0][SUM_W-1:0] spc_sum;
   logic [LIST_MAX-1:0][PM_W-1:0] leaf_penalty;
   logic [LIST_MAX-1:0] decide;
   logic [LIST_MAX-1:0] erasure;
@@ -161,9 +170,7 @@ module tk_sort
   assign run = walk_sort_op_s1.valid && !crc_sort_halt;
   assign op_select = walk_sort_op_s1.op inside {OP_LEAF_INFO, OP_REP, OP_RATE1, OP_SPC};
   assign op_step = walk_sort_op_s1.op inside {OP_RATE1, OP_SPC};
-  assign op_spc = walk_sort_op_s1.op == OP_SPC;
-  assign op_identity = ((walk_sort_op_s1.op inside {OP_LEAF_INFO, OP_REP}) && walk_sort_op_s1.crc)
-      || (op_spc && (walk_sort_op_s1.step == '0));
+  assign op_identity = identity_q;
 
   assign cand_phase = run && op_select && (walk_sort_op_s1.phase == PH_CAND);
   assign compare_phase = run && op_select && (walk_sort_op_s1.phase == PH_CMP);
@@ -178,7 +185,41 @@ module tk_sort
   assign fold_apply = (select_phase && !op_step) || add_zero || node_commit;
 
   assign unused_op = ^{walk_sort_op_s1.stage, walk_sort_op_s1.chunk, walk_sort_op_s1.first,
-      walk_sort_op_s1.last, walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info};
+      walk_sort_op_s1.last, walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info,
+      walk_sort_op_s1.crc, walk_sort_op_s0.valid, walk_sort_op_s0.stage, walk_sort_op_s0.chunk,
+      walk_sort_op_s0.phase, walk_sort_op_s0.first, walk_sort_op_s0.last, walk_sort_op_s0.right,
+      walk_sort_op_s0.leaf, walk_sort_op_s0.info};
+
+  // Decode the candidate costs of the next operation a cycle early, to keep the operation
+  // decode off the candidate sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_leaf_q <= 1'b0;
+      cost_crc_leaf_q <= 1'b0;
+      cost_rep_q <= 1'b0;
+      cost_rate1_q <= 1'b0;
+      cost_spc_first_q <= 1'b0;
+      cost_spc_q <= 1'b0;
+      identity_q <= 1'b0;
+    end else if (flush) begin
+      cost_leaf_q <= 1'b0;
+      cost_crc_leaf_q <= 1'b0;
+      cost_rep_q <= 1'b0;
+      cost_rate1_q <= 1'b0;
+      cost_spc_first_q <= 1'b0;
+      cost_spc_q <= 1'b0;
+      identity_q <= 1'b0;
+    end else begin
+      cost_leaf_q <= (walk_sort_op_s0.op == OP_LEAF_INFO) && !walk_sort_op_s0.crc;
+      cost_crc_leaf_q <= (walk_sort_op_s0.op == OP_LEAF_INFO) && walk_sort_op_s0.crc;
+      cost_rep_q <= (walk_sort_op_s0.op == OP_REP);
+      cost_rate1_q <= (walk_sort_op_s0.op == OP_RATE1);
+      cost_spc_first_q <= (walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0);
+      cost_spc_q <= (walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step != '0);
+      identity_q <= ((walk_sort_op_s0.op inside {OP_LEAF_INFO, OP_REP}) && walk_sort_op_s0.crc)
+                    || ((walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0));
+    end
+  end
 
   // Form the costs of both candidates of every slot
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_cost
@@ -199,44 +240,42 @@ module tk_sort
       decide[l] = 1'b0;
       erasure[l] = 1'b0;
       flip[l] = '0;
-      case (walk_sort_op_s1.op)
-        OP_LEAF_INFO: begin
-          if (walk_sort_op_s1.crc) begin
-            decide[l]  = negative;
-            erasure[l] = (llrpe_sort_alpha[l] == '0);
-          end else begin
-            cost_zero[l] = leaf_penalty[l];
-            cost_one[l]  = negative ? '0 : PM_W'(magnitude);
-          end
-        end
-        OP_REP: begin
-          cost_zero[l] = llrpe_sort_node_pen0[l];
-          cost_one[l]  = llrpe_sort_node_pen1[l];
-          decide[l]    = (llrpe_sort_node_pen1[l] < llrpe_sort_node_pen0[l]);
-        end
-        OP_RATE1: begin
-          cost_one[l] = rel;
-          flip[l] = position_hot(llrpe_sort_rel_pos[l]);
-        end
-        OP_SPC: begin
-          if (walk_sort_op_s1.step == '0) begin
-            cost_one[l] = rel0;
-            decide[l] = ^x_q[l];
-            flip[l] = position_hot(llrpe_sort_rel0_pos[l]);
-          end else begin
-            // The least reliable position is the first of the order, so the
-            // difference never goes below zero.
-            cost_one[l] = flipped_q[l] ? (rel - rel0) : (rel + rel0);
-            flip[l] = (position_hot(llrpe_sort_rel_pos[l])) |
-                (position_hot(llrpe_sort_rel0_pos[l]));
-          end
-        end
-        default: ;
-      endcase
+      if (cost_crc_leaf_q) begin
+        decide[l]  = negative;
+        erasure[l] = (llrpe_sort_alpha[l] == '0);
+      end
+      if (cost_leaf_q) begin
+        cost_zero[l] = leaf_penalty[l];
+        cost_one[l]  = negative ? '0 : PM_W'(magnitude);
+      end
+      if (cost_rep_q) begin
+        cost_zero[l] = llrpe_sort_node_pen0[l];
+        cost_one[l]  = llrpe_sort_node_pen1[l];
+        decide[l]    = (llrpe_sort_node_pen1[l] < llrpe_sort_node_pen0[l]);
+      end
+      if (cost_rate1_q) begin
+        cost_one[l] = rel;
+        flip[l] = position_hot(llrpe_sort_rel_pos[l]);
+      end
+      if (cost_spc_first_q) begin
+        cost_one[l] = rel0;
+        decide[l] = ^x_q[l];
+        flip[l] = position_hot(llrpe_sort_rel0_pos[l]);
+      end
+      if (cost_spc_q) begin
+        flip[l] = (position_hot(llrpe_sort_rel_pos[l])) |
+            (position_hot(llrpe_sort_rel0_pos[l]));
+      end
     end
 
+    // Add an SPC step's cost and the metric in one sum, the difference as the inverse plus
+    // one. The least reliable position is the first of the order, so the difference never
+    // goes below zero.
+    assign spc_sum[l] = {1'b0, metric_q[l]} + SUM_W'(rel)
+        + (SUM_W'(rel0) ^ {SUM_W{flipped_q[l]}}) + SUM_W'(flipped_q[l]);
+
     assign cand_sum[2*l] = {1'b0, metric_q[l]} + {1'b0, cost_zero[l]};
-    assign cand_sum[2*l+1] = {1'b0, metric_q[l]} + {1'b0, cost_one[l]};
+    assign cand_sum[2*l+1] = cost_spc_q ? spc_sum[l] : {1'b0, metric_q[l]} + {1'b0, cost_one[l]};
     assign cand_valid[2*l] = live_q[l] && slot_enable[l];
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
   end
