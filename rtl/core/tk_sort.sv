@@ -91,7 +91,12 @@ module tk_sort
   logic [LIST_MAX-1:0] slot_free;
   logic [LIST_MAX-1:0][RANK_W-1:0] free_before;
   logic [LIST_MAX-1:0][RANK_W-1:0] pair_before;
-  logic [RANK_W-1:0] pair_total;
+  logic [RANK_W-1:0] live_count;
+  logic [RANK_W:0] cand_count;
+  logic [RANK_W-1:0] survivors;
+  logic [LIST_MAX-1:0][RANK_W-1:0] room;
+  logic [LIST_MAX-1:0][RANK_W-1:0] keep_after;
+  logic [LIST_MAX-1:0] taken;
   logic [LIST_MAX-1:0] assign_free;
   logic [LIST_MAX-1:0] assign_pair;
   logic [LIST_MAX-1:0] assign_self;
@@ -125,6 +130,29 @@ module tk_sort
     logic [SUM_W-1:0] sum;
     sum = {1'b0, metric} + {1'b0, cost};
     return sum[PM_W] ? PM_W'(PM_MAX) : sum[PM_W-1:0];
+  endfunction
+
+  // Add two sums through a parallel-prefix carry network. The candidate sums feed every
+  // comparator, so they must not wait for a rippled carry.
+  function automatic logic [SUM_W-1:0] prefix_add(input logic [SUM_W-1:0] a,
+                                                  input logic [SUM_W-1:0] b);
+    logic [SUM_W-1:0] generate_bits;
+    logic [SUM_W-1:0] propagate_bits;
+    logic [SUM_W-1:0] next_generate;
+    logic [SUM_W-1:0] next_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    for (int d = 1; d < SUM_W; d = d * 2) begin
+      next_generate = generate_bits;
+      next_propagate = propagate_bits;
+      for (int i = d; i < SUM_W; i++) begin
+        next_generate[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
+        next_propagate[i] = propagate_bits[i] & propagate_bits[i-d];
+      end
+      generate_bits = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (a ^ b) ^ {generate_bits[SUM_W-2:0], 1'b0};
   endfunction
 
   // Count set bits by nibbles, which keeps the sums shallow
@@ -271,11 +299,28 @@ module tk_sort
     // Add an SPC step's cost and the metric in one sum, the difference as the inverse plus
     // one. The least reliable position is the first of the order, so the difference never
     // goes below zero.
-    assign spc_sum[l] = {1'b0, metric_q[l]} + SUM_W'(rel)
-        + (SUM_W'(rel0) ^ {SUM_W{flipped_q[l]}}) + SUM_W'(flipped_q[l]);
+    always_comb begin
+      logic [SUM_W-1:0] term_metric;
+      logic [SUM_W-1:0] term_rel;
+      logic [SUM_W-1:0] term_rel0;
+      logic [SUM_W-1:0] save_sum;
+      logic [SUM_W-1:0] save_carry;
+      logic [SUM_W-2:0] majority;
 
-    assign cand_sum[2*l] = {1'b0, metric_q[l]} + {1'b0, cost_zero[l]};
-    assign cand_sum[2*l+1] = cost_spc_q ? spc_sum[l] : {1'b0, metric_q[l]} + {1'b0, cost_one[l]};
+      term_metric = {1'b0, metric_q[l]};
+      term_rel = SUM_W'(rel);
+      term_rel0 = SUM_W'(rel0) ^ {SUM_W{flipped_q[l]}};
+      save_sum = term_metric ^ term_rel ^ term_rel0;
+      majority = (term_metric[SUM_W-2:0] & term_rel[SUM_W-2:0])
+                 | (term_metric[SUM_W-2:0] & term_rel0[SUM_W-2:0])
+                 | (term_rel[SUM_W-2:0] & term_rel0[SUM_W-2:0]);
+      save_carry = {majority, flipped_q[l]};
+      spc_sum[l] = prefix_add(save_sum, save_carry);
+    end
+
+    assign cand_sum[2*l] = prefix_add({1'b0, metric_q[l]}, {1'b0, cost_zero[l]});
+    assign cand_sum[2*l+1] = cost_spc_q ? spc_sum[l]
+                                        : prefix_add({1'b0, metric_q[l]}, {1'b0, cost_one[l]});
     assign cand_valid[2*l] = live_q[l] && slot_enable[l];
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
   end
@@ -322,10 +367,19 @@ module tk_sort
     end
   end
 
-  // Rank the candidates and keep the first L
+  // Rank the candidates and keep the first L, fewer than L ahead of each
   always_comb begin
     for (int i = 0; i < CANDS; i++) begin
-      survive[i] = cand_valid_q[i] && (count_ones(ahead_q[i]) < list_size);
+      logic [RANK_W-1:0] ahead_count;
+      logic in_list;
+      ahead_count = count_ones(ahead_q[i]);
+      case (list_log_q)
+        2'd0: in_list = (ahead_count == '0);
+        2'd1: in_list = (ahead_count[RANK_W-1:1] == '0);
+        2'd2: in_list = (ahead_count[RANK_W-1:2] == '0);
+        default: in_list = (ahead_count[RANK_W-1:3] == '0);
+      endcase
+      survive[i] = cand_valid_q[i] && in_list;
     end
     for (int l = 0; l < LIST_MAX; l++) begin
       keep[l] = survive[2*l] || survive[2*l+1];
@@ -334,9 +388,8 @@ module tk_sort
     end
   end
 
-  // Count free slots and double survivors below every slot
+  // Count free slots and double survivors below every slot for the parent map
   always_comb begin
-    pair_total = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
       free_before[l] = '0;
       pair_before[l] = '0;
@@ -344,7 +397,23 @@ module tk_sort
         free_before[l] = free_before[l] + RANK_W'(slot_free[b]);
         pair_before[l] = pair_before[l] + RANK_W'(pair[b]);
       end
-      pair_total = pair_total + RANK_W'(pair[l]);
+    end
+  end
+
+  // Count the survivors from the candidates alone, the first L of them or all. The free
+  // slots below slot l are l less the kept ones, and the pairs are the survivors less all kept
+  // slots, so free slot l is taken exactly when l plus the kept slots above it stays below the
+  // survivor count. Only the short count above each slot then waits for the ranks.
+  always_comb begin
+    live_count = '0;
+    for (int l = 0; l < LIST_MAX; l++) live_count = live_count + RANK_W'(cand_valid_q[2*l]);
+    cand_count = {live_count, 1'b0};
+    survivors = (cand_count > {1'b0, list_size}) ? list_size : cand_count[RANK_W-1:0];
+    for (int l = 0; l < LIST_MAX; l++) begin
+      room[l] = (survivors > RANK_W'(l)) ? survivors - RANK_W'(l) : '0;
+      keep_after[l] = '0;
+      for (int b = l + 1; b < LIST_MAX; b++) keep_after[l] = keep_after[l] + RANK_W'(keep[b]);
+      taken[l] = slot_free[l] && (keep_after[l] < room[l]);
     end
   end
 
@@ -363,7 +432,7 @@ module tk_sort
       end else begin
         assign_free[l]  = slot_free[l];
         assign_pair[l]  = pair[l];
-        assign_self[l]  = !(slot_free[l] && (free_before[l] < pair_total));
+        assign_self[l]  = !taken[l];
         assign_live[l]  = keep[l] || !assign_self[l];
         assign_bit[l]   = keep[l] ? !survive[2*l] : !assign_self[l];
         assign_erase[l] = 1'b0;
