@@ -70,6 +70,30 @@ module tk_llrpe
     return (a[LLR_W-1] ^ b[LLR_W-1]) ? -mag : mag;
   endfunction
 
+  // Add with a carry in through a parallel-prefix carry network, so the G sum follows the
+  // operand read without a rippled carry
+  function automatic logic [LLR_W:0] prefix_add(input logic [LLR_W:0] a, input logic [LLR_W:0] b,
+                                                input logic carry_in);
+    logic [LLR_W:0] generate_bits;
+    logic [LLR_W:0] propagate_bits;
+    logic [LLR_W:0] next_generate;
+    logic [LLR_W:0] next_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int d = 1; d <= LLR_W; d = d * 2) begin
+      next_generate = generate_bits;
+      next_propagate = propagate_bits;
+      for (int i = d; i <= LLR_W; i++) begin
+        next_generate[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
+        next_propagate[i] = propagate_bits[i] & propagate_bits[i-d];
+      end
+      generate_bits = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (a ^ b) ^ {generate_bits[LLR_W-1:0], carry_in};
+  endfunction
+
   // Saturate a sum to the LLR range
   function automatic llr_t saturate(input logic signed [LLR_W:0] sum);
     if (sum > SUM_HIGH) return SUM_HIGH[LLR_W-1:0];
@@ -383,15 +407,16 @@ module tk_llrpe
       for (int j = 0; j < NODE; j++) node_alpha[l][j] = node_inside_q[j] ? node_shadow_q[l][j] : '0;
     end
 
+    // Form g as b plus a, or b plus the inverse of a and one when the partial sum is 1
     for (genvar j = 0; j < PE; j++) begin : g_pe
       llr_t f_out;
-      llr_t g_add;
-      llr_t g_sub;
+      logic [LLR_W:0] g_term;
+      logic [LLR_W:0] g_sum;
 
       assign f_out = pe_f(a[j], b[j]);
-      assign g_add = saturate($signed({b[j][LLR_W-1], b[j]}) + $signed({a[j][LLR_W-1], a[j]}));
-      assign g_sub = saturate($signed({b[j][LLR_W-1], b[j]}) - $signed({a[j][LLR_W-1], a[j]}));
-      assign pe_out[l][j] = !g_q ? f_out : (psum_llrpe_beta[l][j] ? g_sub : g_add);
+      assign g_term = {a[j][LLR_W-1], a[j]} ^ {(LLR_W + 1){psum_llrpe_beta[l][j]}};
+      assign g_sum = prefix_add({b[j][LLR_W-1], b[j]}, g_term, psum_llrpe_beta[l][j]);
+      assign pe_out[l][j] = !g_q ? f_out : saturate($signed(g_sum));
     end
 
     // Update pointers. A selection copies every pointer of the parent.
