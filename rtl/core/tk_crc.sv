@@ -65,7 +65,10 @@ module tk_crc
   logic [LIST_MAX-1:0] fail_next;
 
   logic [LIST_MAX-1:0] winner;
-  logic [LIST_MAX-1:0] winner_q;
+  logic [K_MAX-1:0] pick_decided;
+  logic [RNTIS-1:0] pick_mask;
+  logic [K_MAX-1:0] win_decided_q;
+  logic [RNTIS-1:0] win_mask_q;
   logic found_q;
   logic [PM_W-1:0] win_metric_q;
   logic [NORM_W-1:0] win_norm_q;
@@ -74,9 +77,7 @@ module tk_crc
   logic done_q;
   logic [COST_W-1:0] cycles_q;
 
-  logic [K_MAX-1:0] win_decided;
   logic [K_MAX-1:0] win_bits;
-  logic [RNTIS-1:0] win_mask;
   logic [RNTI_IDX_W-1:0] win_rnti;
   logic [REL_SUM_W-1:0] rel_sum;
   logic [REL_W-1:0] rel_metric;
@@ -293,19 +294,34 @@ module tk_crc
     end
   end
 
+  // Take the winner's bits and mask at the pick, to keep the path select off the result
+  always_comb begin
+    pick_decided = '0;
+    pick_mask = '0;
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (winner[l]) begin
+        pick_decided = pick_decided | decided_q[l];
+        pick_mask = pick_mask | mask_q[l];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      winner_q <= '0;
+      win_decided_q <= '0;
+      win_mask_q <= '0;
       found_q <= 1'b0;
       win_metric_q <= '0;
       win_norm_q <= '0;
     end else if (flush) begin
-      winner_q <= '0;
+      win_decided_q <= '0;
+      win_mask_q <= '0;
       found_q <= 1'b0;
       win_metric_q <= '0;
       win_norm_q <= '0;
     end else if (end_d1_q) begin
-      winner_q <= winner;
+      win_decided_q <= pick_decided;
+      win_mask_q <= pick_mask;
       found_q <= |sort_crc_live;
       win_metric_q <= '0;
       for (int l = 0; l < LIST_MAX; l++) begin
@@ -319,20 +335,12 @@ module tk_crc
 
   // Form the result, message bits through the inverted marks
   always_comb begin
-    win_decided = '0;
-    win_mask = '0;
-    for (int l = 0; l < LIST_MAX; l++) begin
-      if (winner_q[l]) begin
-        win_decided = win_decided | decided_q[l];
-        win_mask = win_mask | mask_q[l];
-      end
-    end
     for (int m = 0; m < K_MAX; m++) begin
-      win_bits[m] = (K_W'(m) < set_crc_k) && win_decided[set_crc_inverse[m]];
+      win_bits[m] = (K_W'(m) < set_crc_k) && win_decided_q[set_crc_inverse[m]];
     end
     win_rnti = '0;
     for (int r = RNTIS - 1; r >= 0; r--) begin
-      if (win_mask[r]) begin
+      if (win_mask_q[r]) begin
         win_rnti = RNTI_IDX_W'(r);
       end
     end
