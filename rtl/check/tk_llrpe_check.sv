@@ -133,6 +133,10 @@ module tk_llrpe_check
     for (genvar j = 0; j < PE_PER_PATH; j++) begin : g_pe
       a_pe_range: assert property (@(posedge clk) disable iff (!armed_q)
         wr_en |-> (pe_out[l][j] != LLR_MIN_CODE));
+
+      // Lanes above the size of the written stage give 0, which the node operands rely on
+      a_pe_upper_zero: assert property (@(posedge clk) disable iff (!armed_q)
+        (wr_en && (j >= (1 << (int'(op.stage) - 1)))) |-> (pe_out[l][j] == '0));
     end
   end
 

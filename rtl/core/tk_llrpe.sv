@@ -121,6 +121,7 @@ module tk_llrpe
   logic [CHUNKS_MAX-1:0] chunk_hot_d;
   logic [PARTS-1:0] part_hot_d;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_d;
+  logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_d;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] step_copy_hot;
@@ -133,6 +134,7 @@ module tk_llrpe
   logic [STAGES-1:0] stage_hot_q;
   logic [PARTS-1:0] part_hot_q;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
+  logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_q;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
   logic  wr_en;
@@ -148,7 +150,6 @@ module tk_llrpe
   llr_t  copy_b [LIST_MAX][PE];
   llr_t  pe_out [LIST_MAX][PE];
   logic [NODE-1:0][LLR_W-1:0] node_shadow_q [LIST_MAX];
-  logic [NODE-1:0] node_inside_q;
   logic [LIST_MAX-1:0][NODE-1:0][LLR_W-1:0] node_alpha;
 
   // Decode the next operation
@@ -181,6 +182,8 @@ module tk_llrpe
     for (int b = 0; b < BUFFERS; b++) begin
       for (int c = 0; c < CHUNKS_MAX; c++) begin
         chan_chunk_hot_d[b][c] = from_chan_d && (buf_next == 1'(b)) && chunk_hot_d[c];
+        chan_upper_hot_d[b][c] = chan_chunk_hot_d[b][c]
+                                 && (walk_llrpe_op_s0.stage > 4'(CODE_LOG_MIN));
       end
       for (int k = 0; k < CHAN_PARTS; k++) begin
         chan_part_hot_d[b][k] = from_chan_d && (buf_next == 1'(b)) && part_hot_d[CHAN_BASE + k];
@@ -196,6 +199,7 @@ module tk_llrpe
       stage_hot_q <= '0;
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
+      chan_upper_hot_q <= '0;
       chan_part_hot_q <= '0;
       first_q <= 1'b0;
     end else if (flush) begin
@@ -205,6 +209,7 @@ module tk_llrpe
       stage_hot_q <= '0;
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
+      chan_upper_hot_q <= '0;
       chan_part_hot_q <= '0;
       first_q <= 1'b0;
     end else begin
@@ -214,6 +219,7 @@ module tk_llrpe
       stage_hot_q <= stage_hot_d;
       part_hot_q <= part_hot_d;
       chan_chunk_hot_q <= chan_chunk_hot_d;
+      chan_upper_hot_q <= chan_upper_hot_d;
       chan_part_hot_q <= chan_part_hot_d;
       first_q <= walk_llrpe_op_s0.first;
     end
@@ -248,7 +254,9 @@ module tk_llrpe
   end
 
   // Read channel operands. Stage n is the whole buffer, which puts the second operand at 2^(n-1) + i.
-  // Only an operation at the channel stage enables a buffer, and it reads no copy.
+  // Only an operation at the channel stage enables a buffer, and it reads no copy. The upper
+  // lanes stay 0 for the shortest code, like every lane above a stage's size, so that the
+  // outputs there are 0.
   always_comb begin
     for (int j = 0; j < PE; j++) begin
       chan_a[j] = '0;
@@ -256,7 +264,9 @@ module tk_llrpe
       for (int b = 0; b < BUFFERS; b++) begin
         for (int c = 0; c < CHUNKS_MAX; c++) begin
           if (PE * c + j < CODE_MAX / 2) begin
-            if (chan_chunk_hot_q[b][c]) chan_a[j] |= chan_q[b][PE * c + j];
+            if ((j < PE / 2) ? chan_chunk_hot_q[b][c] : chan_upper_hot_q[b][c]) begin
+              chan_a[j] |= chan_q[b][PE * c + j];
+            end
           end
         end
         for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
@@ -294,17 +304,11 @@ module tk_llrpe
 
   // Keep the last F or G outputs of every own copy beside the memory. They are the LLRs of a
   // fast node in the cycle after its parent's F or G, so the node operands are formed from
-  // these flops instead of through the wide memory read. Lanes above the stage size are masked.
+  // these flops instead of through the wide memory read. Lanes above the stage size are 0.
   always_ff @(posedge clk) begin
     if (wr_en) begin
       for (int l = 0; l < LIST_MAX; l++) begin
         for (int j = 0; j < NODE; j++) node_shadow_q[l][j] <= pe_out[l][j];
-      end
-      for (int j = 0; j < NODE; j++) begin
-        node_inside_q[j] <= 1'b0;
-        for (int s = 1; s <= STAGES; s++) begin
-          if (stage_hot_q[s-1] && (j < (1 << (s - 1)))) node_inside_q[j] <= 1'b1;
-        end
       end
     end
   end
@@ -403,9 +407,7 @@ module tk_llrpe
     end
 
     // Read the node from the own copy's last F or G outputs
-    always_comb begin
-      for (int j = 0; j < NODE; j++) node_alpha[l][j] = node_inside_q[j] ? node_shadow_q[l][j] : '0;
-    end
+    assign node_alpha[l] = node_shadow_q[l];
 
     // Form g as b plus a, or b plus the inverse of a and one when the partial sum is 1
     for (genvar j = 0; j < PE; j++) begin : g_pe
