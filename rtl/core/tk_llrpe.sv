@@ -45,19 +45,6 @@ module tk_llrpe
     return (stage <= PE_LOG + 1) ? 1 : (1 << (stage - PE_LOG - 1));
   endfunction
 
-  // Read chunks of a fast node at a stage
-  function automatic int node_chunks(input int stage);
-    return (stage <= FAST_STAGE_MAX) ? 1 : (1 << (stage - FAST_STAGE_MAX));
-  endfunction
-
-  // First of the consecutive node part indices of a stage, one part per read chunk
-  function automatic int node_base(input int stage);
-    int base;
-    base = 0;
-    for (int t = 1; t < stage; t++) base += node_chunks(t);
-    return base;
-  endfunction
-
   // First of the consecutive part indices of a stage, one part per chunk
   function automatic int part_base(input int stage);
     int base;
@@ -69,7 +56,6 @@ module tk_llrpe
   localparam int PARTS = part_base(STAGES + 1);
   localparam int CHAN_BASE = part_base(CODE_LOG_MIN);
   localparam int CHAN_PARTS = PARTS - CHAN_BASE;
-  localparam int NODE_PARTS = node_base(STAGES);
 
   // Min-sum f
   function automatic llr_t pe_f(input llr_t a, input llr_t b);
@@ -82,6 +68,30 @@ module tk_llrpe
     // Clamp the magnitude 128 that only a -128 input can give.
     if (mag > LLR_W'(LLR_MAX)) mag = LLR_W'(LLR_MAX);
     return (a[LLR_W-1] ^ b[LLR_W-1]) ? -mag : mag;
+  endfunction
+
+  // Add with a carry in through a parallel-prefix carry network, so the G sum follows the
+  // operand read without a rippled carry
+  function automatic logic [LLR_W:0] prefix_add(input logic [LLR_W:0] a, input logic [LLR_W:0] b,
+                                                input logic carry_in);
+    logic [LLR_W:0] generate_bits;
+    logic [LLR_W:0] propagate_bits;
+    logic [LLR_W:0] next_generate;
+    logic [LLR_W:0] next_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int d = 1; d <= LLR_W; d = d * 2) begin
+      next_generate = generate_bits;
+      next_propagate = propagate_bits;
+      for (int i = d; i <= LLR_W; i++) begin
+        next_generate[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-d]);
+        next_propagate[i] = propagate_bits[i] & propagate_bits[i-d];
+      end
+      generate_bits = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (a ^ b) ^ {generate_bits[LLR_W-1:0], carry_in};
   endfunction
 
   // Saturate a sum to the LLR range
@@ -102,7 +112,6 @@ module tk_llrpe
 
   // Operation decode of the next cycle
   logic  fg_d;
-  logic  node_read_d;
   logic  from_chan_d;
   logic  step_chan;
   logic  buf_next;
@@ -111,8 +120,8 @@ module tk_llrpe
   logic [STAGES-2:0] step_hot;
   logic [CHUNKS_MAX-1:0] chunk_hot_d;
   logic [PARTS-1:0] part_hot_d;
-  logic [NODE_PARTS-1:0] node_part_d;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_d;
+  logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_d;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] step_copy_hot;
@@ -125,10 +134,13 @@ module tk_llrpe
   logic [STAGES-1:0] stage_hot_q;
   logic [PARTS-1:0] part_hot_q;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
+  logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_q;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
-  logic [NODE_PARTS-1:0] node_part_q;
   logic  wr_en;
+  logic  first_q;
+  logic  node_sum_q;
+  logic  node_sum_first_q;
   logic  ptr_select;
 
   // Operands and results
@@ -137,15 +149,13 @@ module tk_llrpe
   llr_t  copy_a [LIST_MAX][PE];
   llr_t  copy_b [LIST_MAX][PE];
   llr_t  pe_out [LIST_MAX][PE];
-  logic [NODE-1:0][LLR_W-1:0] node_copy [LIST_MAX];
+  logic [NODE-1:0][LLR_W-1:0] node_shadow_q [LIST_MAX];
   logic [LIST_MAX-1:0][NODE-1:0][LLR_W-1:0] node_alpha;
 
   // Decode the next operation
   assign fg_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.op inside {OP_F, OP_G});
-  assign node_read_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_READ)
-                       && (walk_llrpe_op_s0.op inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
   assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_SEL);
-  assign unused_inputs = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
+  assign unused_inputs = ^{walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
                            walk_llrpe_op_s0.info, walk_llrpe_op_s0.crc, walk_llrpe_op_s0.step,
                            walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
                            walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.phase,
@@ -169,15 +179,11 @@ module tk_llrpe
         part_hot_d[part_base(s) + c] = stage_hot_d[s-1] && chunk_hot_d[c];
       end
     end
-    for (int s = 1; s < STAGES; s++) begin
-      for (int c = 0; c < node_chunks(s); c++) begin
-        node_part_d[node_base(s) + c] = node_read_d && stage_hot_d[s-1]
-                                        && (walk_llrpe_op_s0.chunk == CHUNK_W'(c));
-      end
-    end
     for (int b = 0; b < BUFFERS; b++) begin
       for (int c = 0; c < CHUNKS_MAX; c++) begin
         chan_chunk_hot_d[b][c] = from_chan_d && (buf_next == 1'(b)) && chunk_hot_d[c];
+        chan_upper_hot_d[b][c] = chan_chunk_hot_d[b][c]
+                                 && (walk_llrpe_op_s0.stage > 4'(CODE_LOG_MIN));
       end
       for (int k = 0; k < CHAN_PARTS; k++) begin
         chan_part_hot_d[b][k] = from_chan_d && (buf_next == 1'(b)) && part_hot_d[CHAN_BASE + k];
@@ -193,8 +199,9 @@ module tk_llrpe
       stage_hot_q <= '0;
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
+      chan_upper_hot_q <= '0;
       chan_part_hot_q <= '0;
-      node_part_q <= '0;
+      first_q <= 1'b0;
     end else if (flush) begin
       fg_q <= 1'b0;
       g_q <= 1'b0;
@@ -202,8 +209,9 @@ module tk_llrpe
       stage_hot_q <= '0;
       part_hot_q <= '0;
       chan_chunk_hot_q <= '0;
+      chan_upper_hot_q <= '0;
       chan_part_hot_q <= '0;
-      node_part_q <= '0;
+      first_q <= 1'b0;
     end else begin
       fg_q <= fg_d;
       g_q <= (walk_llrpe_op_s0.op == OP_G);
@@ -211,8 +219,9 @@ module tk_llrpe
       stage_hot_q <= stage_hot_d;
       part_hot_q <= part_hot_d;
       chan_chunk_hot_q <= chan_chunk_hot_d;
+      chan_upper_hot_q <= chan_upper_hot_d;
       chan_part_hot_q <= chan_part_hot_d;
-      node_part_q <= node_part_d;
+      first_q <= walk_llrpe_op_s0.first;
     end
   end
 
@@ -245,7 +254,9 @@ module tk_llrpe
   end
 
   // Read channel operands. Stage n is the whole buffer, which puts the second operand at 2^(n-1) + i.
-  // Only an operation at the channel stage enables a buffer, and it reads no copy.
+  // Only an operation at the channel stage enables a buffer, and it reads no copy. The upper
+  // lanes stay 0 for the shortest code, like every lane above a stage's size, so that the
+  // outputs there are 0.
   always_comb begin
     for (int j = 0; j < PE; j++) begin
       chan_a[j] = '0;
@@ -253,7 +264,9 @@ module tk_llrpe
       for (int b = 0; b < BUFFERS; b++) begin
         for (int c = 0; c < CHUNKS_MAX; c++) begin
           if (PE * c + j < CODE_MAX / 2) begin
-            if (chan_chunk_hot_q[b][c]) chan_a[j] |= chan_q[b][PE * c + j];
+            if ((j < PE / 2) ? chan_chunk_hot_q[b][c] : chan_upper_hot_q[b][c]) begin
+              chan_a[j] |= chan_q[b][PE * c + j];
+            end
           end
         end
         for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
@@ -289,19 +302,29 @@ module tk_llrpe
     end
   end
 
-  // Read the node's LLRs of every copy, 32 per read chunk
-  always_comb begin
-    for (int p = 0; p < LIST_MAX; p++) begin
-      node_copy[p] = '0;
-      for (int s = 1; s < STAGES; s++) begin
-        for (int c = 0; c < node_chunks(s); c++) begin
-          for (int i = 0; i < NODE; i++) begin
-            if (i < (1 << s)) begin
-              if (node_part_q[node_base(s) + c]) node_copy[p][i] |= mem_q[p][(1 << s) + NODE * c + i];
-            end
-          end
-        end
+  // Keep the last F or G outputs of every own copy beside the memory. They are the LLRs of a
+  // fast node in the cycle after its parent's F or G, so the node operands are formed from
+  // these flops instead of through the wide memory read. Lanes above the stage size are 0.
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
+        for (int j = 0; j < NODE; j++) node_shadow_q[l][j] <= pe_out[l][j];
       end
+    end
+  end
+
+  // Sum the node penalties in the cycle after every F or G chunk, which adds up a Rate-0 node
+  // over its parent's chunks before its own read chunks end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_sum_q <= 1'b0;
+      node_sum_first_q <= 1'b0;
+    end else if (flush) begin
+      node_sum_q <= 1'b0;
+      node_sum_first_q <= 1'b0;
+    end else begin
+      node_sum_q <= wr_en;
+      node_sum_first_q <= first_q;
     end
   end
 
@@ -383,20 +406,19 @@ module tk_llrpe
       end
     end
 
-    // Read the node from the own copy. The F or G just before a fast node wrote the node's
-    // LLRs there with no selection since, so the pointer names the own copy anyway and its
-    // select stays off the sums.
-    assign node_alpha[l] = node_copy[l];
+    // Read the node from the own copy's last F or G outputs
+    assign node_alpha[l] = node_shadow_q[l];
 
+    // Form g as b plus a, or b plus the inverse of a and one when the partial sum is 1
     for (genvar j = 0; j < PE; j++) begin : g_pe
       llr_t f_out;
-      llr_t g_add;
-      llr_t g_sub;
+      logic [LLR_W:0] g_term;
+      logic [LLR_W:0] g_sum;
 
       assign f_out = pe_f(a[j], b[j]);
-      assign g_add = saturate($signed({b[j][LLR_W-1], b[j]}) + $signed({a[j][LLR_W-1], a[j]}));
-      assign g_sub = saturate($signed({b[j][LLR_W-1], b[j]}) - $signed({a[j][LLR_W-1], a[j]}));
-      assign pe_out[l][j] = !g_q ? f_out : (psum_llrpe_beta[l][j] ? g_sub : g_add);
+      assign g_term = {a[j][LLR_W-1], a[j]} ^ {(LLR_W + 1){psum_llrpe_beta[l][j]}};
+      assign g_sum = prefix_add({b[j][LLR_W-1], b[j]}, g_term, psum_llrpe_beta[l][j]);
+      assign pe_out[l][j] = !g_q ? f_out : saturate($signed(g_sum));
     end
 
     // Update pointers. A selection copies every pointer of the parent.
@@ -434,6 +456,8 @@ module tk_llrpe
     .walk_llrpe_op_s0(walk_llrpe_op_s0),
     .crc_llrpe_halt(crc_llrpe_halt),
     .select_apply(ptr_select),
+    .node_sum(node_sum_q),
+    .node_sum_first(node_sum_first_q),
     .sort_core_parent_hot(sort_core_parent_hot),
     .node_alpha(node_alpha),
     .llrpe_core_node_hard(llrpe_core_node_hard),

@@ -9,6 +9,8 @@ module tk_llrpe_node
   input  tk_op_t                                          walk_llrpe_op_s0,
   input  logic                                            crc_llrpe_halt,
   input  logic                                            select_apply,
+  input  logic                                            node_sum,
+  input  logic                                            node_sum_first,
   input  logic [LIST_MAX-1:0][LIST_MAX-1:0]               sort_core_parent_hot,
   input  logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0][LLR_W-1:0] node_alpha,
   output logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0]          llrpe_core_node_hard,
@@ -22,7 +24,6 @@ module tk_llrpe_node
 
   localparam int SIZE = FAST_SIZE_MAX;
   localparam int PAIRS = FAST_SIZE_MAX / 2;
-  localparam int LEVELS = FAST_STAGE_MAX - 1;
   // A node has at most LIST_MAX steps, so it never reads a later order entry.
   localparam int ORDER = LIST_MAX;
   localparam int SUM_W = PM_W + 1;
@@ -32,12 +33,6 @@ module tk_llrpe_node
     logic [FAST_REL_W-1:0] mag;
     logic [FAST_POS_W-1:0] pos;
   } entry_t;
-
-  // Lower entry by (magnitude, position), an empty entry last
-  function automatic entry_t pick(input entry_t low, input entry_t high);
-    if (!high.valid || (low.valid && (low.mag <= high.mag))) return low;
-    return high;
-  endfunction
 
   // Operation decode of the next cycle
   logic fast_d;
@@ -49,13 +44,13 @@ module tk_llrpe_node
 
   // Registered operation decode
   logic read_q;
-  logic first_q;
   logic order_read_q;
   logic take_q;
   logic [ORDER-1:0] extract_hot_q;
   logic [ORDER-1:0] advance_hot_q;
   logic [SIZE-1:0] inside_q;
   logic read_en;
+  logic sum_en;
   logic order_en;
   logic extract_en;
   logic take_en;
@@ -69,7 +64,7 @@ module tk_llrpe_node
   entry_t order_q [LIST_MAX][1:ORDER-1];
   entry_t order_next [LIST_MAX];
   entry_t winner [LIST_MAX];
-  entry_t winner_q [LIST_MAX];
+  logic [PAIRS-1:0] winner_hot_q [LIST_MAX];
 
   // Path state
   logic [LIST_MAX-1:0][LIST_MAX-1:0] source_hot_q;
@@ -82,7 +77,7 @@ module tk_llrpe_node
 
   logic unused_op;
 
-  assign unused_op = ^{walk_llrpe_op_s0.last, walk_llrpe_op_s0.right, walk_llrpe_op_s0.crc,
+  assign unused_op = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.last, walk_llrpe_op_s0.right, walk_llrpe_op_s0.crc,
                        walk_llrpe_op_s0.leaf, walk_llrpe_op_s0.info, rel_q[0].valid,
                        rel0_q[0].valid};
 
@@ -112,7 +107,6 @@ module tk_llrpe_node
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
-      first_q <= 1'b0;
       order_read_q <= 1'b0;
       take_q <= 1'b0;
       extract_hot_q <= '0;
@@ -120,7 +114,6 @@ module tk_llrpe_node
       inside_q <= '0;
     end else if (flush) begin
       read_q <= 1'b0;
-      first_q <= 1'b0;
       order_read_q <= 1'b0;
       take_q <= 1'b0;
       extract_hot_q <= '0;
@@ -128,7 +121,6 @@ module tk_llrpe_node
       inside_q <= '0;
     end else begin
       read_q <= fast_d && (walk_llrpe_op_s0.phase == PH_READ);
-      first_q <= walk_llrpe_op_s0.first;
       order_read_q <= order_d && (walk_llrpe_op_s0.phase == PH_READ);
       take_q <= take_d;
       extract_hot_q <= extract_hot_d;
@@ -138,16 +130,19 @@ module tk_llrpe_node
   end
 
   assign read_en = read_q && !crc_llrpe_halt;
+  assign sum_en = node_sum && !crc_llrpe_halt;
   assign order_en = order_read_q && !crc_llrpe_halt;
   assign extract_en = (|extract_hot_q) && !crc_llrpe_halt;
   assign take_en = take_q && !crc_llrpe_halt;
 
   // Find the least reliable untaken position of every copy
   for (genvar c = 0; c < LIST_MAX; c++) begin : g_copy
-    entry_t level [LEVELS+1][PAIRS];
     logic [SIZE-1:0][FAST_REL_W-1:0] mag;
     logic [PAIRS-1:0] swap;
-    logic [FAST_POS_W-2:0] winner_pair;
+    logic [PAIRS-1:0][FAST_REL_W-1:0] head_mag;
+    logic [PAIRS-1:0] head_valid;
+    logic [PAIRS-1:0][PAIRS-1:0] lower_first;
+    logic [PAIRS-1:0] winner_hot;
 
     // Take the magnitudes and order each pair, the lower position first on a tie
     always_comb begin
@@ -158,22 +153,38 @@ module tk_llrpe_node
       for (int j = 0; j < PAIRS; j++) swap[j] = (mag[2*j+1] < mag[2*j]);
     end
 
+    // Compare the head entries of every two pairs at once, so that no comparison waits for
+    // another. A pair wins when no untaken pair comes before it, and the lower pair holds the
+    // lower position on a tie.
     always_comb begin
-      level = '{default: '0};
       for (int j = 0; j < PAIRS; j++) begin
-        level[0][j].valid = !taken_q[c][j][1];
-        level[0][j].mag = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
-        level[0][j].pos = FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[c][j] ^ taken_q[c][j][0]);
+        head_valid[j] = !taken_q[c][j][1];
+        head_mag[j] = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
       end
-      for (int k = 1; k <= LEVELS; k++) begin
-        for (int i = 0; i < (PAIRS >> k); i++) begin
-          level[k][i] = pick(level[k-1][2*i], level[k-1][2*i+1]);
+      lower_first = '0;
+      for (int k = 0; k < PAIRS; k++) begin
+        for (int j = k + 1; j < PAIRS; j++) lower_first[k][j] = (head_mag[k] <= head_mag[j]);
+      end
+      for (int j = 0; j < PAIRS; j++) begin
+        winner_hot[j] = head_valid[j];
+        for (int k = 0; k < PAIRS; k++) begin
+          if ((k < j) && head_valid[k] && lower_first[k][j]) winner_hot[j] = 1'b0;
+          if ((k > j) && head_valid[k] && !lower_first[j][k]) winner_hot[j] = 1'b0;
         end
       end
-      winner[c] = level[LEVELS][0];
     end
 
-    assign winner_pair = winner_q[c].pos[FAST_POS_W-1:1];
+    // Read the winning entry out of its pair
+    always_comb begin
+      winner[c] = '0;
+      winner[c].valid = |head_valid;
+      for (int j = 0; j < PAIRS; j++) begin
+        if (winner_hot[j]) begin
+          winner[c].mag |= head_mag[j];
+          winner[c].pos |= FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[c][j] ^ taken_q[c][j][0]);
+        end
+      end
+    end
 
     // Pick the entry that the next step of any slot on this copy reads
     always_comb begin
@@ -193,13 +204,15 @@ module tk_llrpe_node
           swap_q[c][j] <= swap[j];
           taken_q[c][j] <= inside_q[2*j] ? 2'd0 : 2'd2;
         end
-      end else if (take_en && winner_q[c].valid) begin
-        taken_q[c][winner_pair] <= taken_q[c][winner_pair] + 2'd1;
+      end else if (take_en) begin
+        for (int j = 0; j < PAIRS; j++) begin
+          if (winner_hot_q[c][j]) taken_q[c][j] <= taken_q[c][j] + 2'd1;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (extract_en) winner_q[c] <= winner[c];
+      if (extract_en) winner_hot_q[c] <= winner_hot;
       for (int t = 1; t < ORDER; t++) begin
         if (extract_en && extract_hot_q[t]) order_q[c][t] <= winner[c];
       end
@@ -230,7 +243,7 @@ module tk_llrpe_node
         neg_term[i] = hard[i] ? ~node_alpha[l][i][FAST_REL_W-1:0] : '0;
         pos_term[i] = hard[i] ? '0 : node_alpha[l][i][FAST_REL_W-1:0];
       end
-      total = first_q ? '0 : SUM_W'(pen0_q[l]);
+      total = node_sum_first ? '0 : SUM_W'(pen0_q[l]);
       sum_pos = '0;
       for (int i = 0; i < SIZE; i++) begin
         total = total + SUM_W'(neg_term[i]) + SUM_W'(hard[i]);
@@ -286,10 +299,17 @@ module tk_llrpe_node
     always_ff @(posedge clk) begin
       if (read_en) begin
         hard_q[l] <= hard;
+      end else if (select_apply) begin
+        hard_q[l] <= parent_hard;
+      end
+    end
+
+    // No F or G comes with a selection, so a sum never meets one
+    always_ff @(posedge clk) begin
+      if (sum_en) begin
         pen0_q[l] <= pen0;
         pen1_q[l] <= sum_pos;
       end else if (select_apply) begin
-        hard_q[l] <= parent_hard;
         pen0_q[l] <= parent_pen0;
         pen1_q[l] <= parent_pen1;
       end
