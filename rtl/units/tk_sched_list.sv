@@ -357,14 +357,15 @@ module tk_sched_list
     end
   end
 
-  // Hold each carrier's swap from its trigger until its list has been expanded or its trigger
-  // rejected. A carrier has at most one trigger per bank open.
+  // Hold each carrier's swap from its trigger until its table walk has ended or its trigger
+  // has been rejected. Predictions and planning read only the settings copied at the load, so
+  // the hold ends with the walk. A carrier has at most one trigger per bank open.
   logic [CARRIERS-1:0][1:0] hold_q;
   logic hold_drop;
   logic [CARRIER_W-1:0] hold_drop_carrier;
 
   assign hold_drop = (trig_take && trig_head.reason != REASON_NONE)
-                     || (state_q == LIST_DRAIN && expand_list_drained);
+                     || (state_q == LIST_EXPAND && expand_list_walk_done);
   assign hold_drop_carrier = state_q == LIST_IDLE ? trig_head.carrier : cur_q.carrier;
 
   always_ff @(posedge clk or negedge rst_n) begin
