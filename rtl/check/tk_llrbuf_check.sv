@@ -230,6 +230,11 @@ module tk_llrbuf_check
 
   a_region_opens :
   assert property (@(posedge clk) disable iff (!checking_q || flush)
+    llrbuf_sched_region_valid
+    |-> llrbuf_regs_region_open[llrbuf_sched_region_carrier]);
+
+  a_region_stays_open :
+  assert property (@(posedge clk) disable iff (!checking_q || flush)
     llrbuf_sched_region_valid && !flush
     |=> llrbuf_regs_region_open[$past(llrbuf_sched_region_carrier)]);
 

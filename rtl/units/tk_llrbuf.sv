@@ -422,8 +422,11 @@ module tk_llrbuf
 
   // Hold the region open up to its trigger
   // A disabled carrier drops every beat, so its region never ends and must not hold the swap.
+  // The region pulse itself opens the region, so the hold starts in the cycle after the first
+  // beat, and tk_regs lets only a swap due at a slot start in that same cycle pass.
   logic [CARRIERS-1:0] region_start;
   logic [CARRIERS-1:0] region_trigger;
+  logic [CARRIERS-1:0] region_open_q;
 
   always_comb begin
     for (int carrier = 0; carrier < CARRIERS; carrier++) begin
@@ -436,18 +439,20 @@ module tk_llrbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llrbuf_regs_region_open <= '0;
+      region_open_q <= '0;
     end else if (flush) begin
-      llrbuf_regs_region_open <= '0;
+      region_open_q <= '0;
     end else begin
       for (int carrier = 0; carrier < CARRIERS; carrier++) begin
-        llrbuf_regs_region_open[carrier] <= region_start[carrier]
-                                          | (llrbuf_regs_region_open[carrier]
-                                             & ~region_trigger[carrier]
-                                             & regs_all_cfg[carrier].enable);
+        region_open_q[carrier] <= region_start[carrier]
+                                | (region_open_q[carrier]
+                                   & ~region_trigger[carrier]
+                                   & regs_all_cfg[carrier].enable);
       end
     end
   end
+
+  assign llrbuf_regs_region_open = region_open_q | region_start;
 
   // Complete flags
   // Flags follow the written beats a cycle late, which is still before the trigger.

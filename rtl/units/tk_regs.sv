@@ -325,7 +325,22 @@ module tk_regs
       (sched_regs_slot_start ? (commit_pending | commit_write) : '0) |
       (sched_regs_slot_seen ? '0 : commit_pending);
   // Hold the swap from a region's first beat to the end of its expansion
-  assign swap_hold = llrbuf_regs_region_open | sched_regs_expanding;
+  // A region whose first beat meets a slot start belongs to the new slot, so the swap due at
+  // that slot start passes in the cycle in which the region opens.
+  logic [CARRIERS-1:0] region_open_q;
+  logic [CARRIERS-1:0] region_opening;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_open_q <= '0;
+    end else begin
+      region_open_q <= llrbuf_regs_region_open;
+    end
+  end
+
+  assign region_opening = llrbuf_regs_region_open & ~region_open_q;
+  assign swap_hold = sched_regs_expanding | (llrbuf_regs_region_open
+      & ~(region_opening & {CARRIERS{sched_regs_slot_start}}));
   assign swap = commit_due & ~swap_hold;
 
   // A COMMIT written during a delayed swap stays pending for the next slot start.
