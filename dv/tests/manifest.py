@@ -100,4 +100,7 @@ COCOTB_TESTS = [
     # Paths pruned midway, wide repetition, the puncturing boundary and CRC-only fast nodes.
     dict(name="top_corner", toplevel="tk_top", filelist=SIM, module="test_top_corner", seed=112,
          timeout=1200),
+    # TOO_MANY rejection, two input errors in one cycle, and both cores starting and ending together.
+    dict(name="top_cover", toplevel="tk_top", filelist=SIM, module="test_top_cover", seed=121,
+         timeout=900),
 ]
