@@ -136,6 +136,20 @@ async def too_many_attempts(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
+async def too_many_near_deadline(dut):
+    """A TOO_MANY list with D a few hundred cycles after its trigger is released at D."""
+    env = TopEnv(dut, symbol_cycles=100, seed=124)
+    rng = random.Random(124)
+    await env.reset()
+    env.timebase.start()
+    env.start_watchdog(20000, "TOO_MANY rejection near D")
+    probe = Probe(env)
+    rntis = rng.sample(range(1, 1 << 16), 8)
+    await reject_crowded(env, probe, 0, crowded_table(rntis, 600))
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def cut_cce_outside_window(dut):
     """A CCE cut short by a beat outside the window counts two input errors in one cycle."""
     env = TopEnv(dut, symbol_cycles=100, seed=122)
