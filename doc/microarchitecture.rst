@@ -173,7 +173,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``sched_regs_cand_carrier``, ``sched_regs_cand_index``, ``regs_sched_cand`` (``tk_cand_t``)
      - Active candidate read, combinational, regs to sched.
    * - ``sched_regs_expanding[c]``
-     - Carrier ``c``'s trigger has arrived and its expansion has not ended, so its swap waits.
+     - Carrier ``c``'s trigger has arrived and the walk of its candidate table has not ended (predictions and planning that follow do not hold it), so its swap waits.
    * - ``sched_regs_slot_start``, ``sched_regs_slot_count``, ``sched_regs_slot_cycle``, ``sched_regs_slot_seen``
      - Slot start pulse, latched count and cycle, and whether a slot start was seen.
    * - ``regs_all_hold``
@@ -189,7 +189,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``llrbuf_sched_region_valid``, ``llrbuf_sched_region_carrier``
      - One cycle after the first written beat of a region, in step with the scheduler's own slot-start pulse for a strobe in the same port cycle. The scheduler latches the slot start, slot count and slot-seen flag for the carrier (a slot start pulse in the same cycle counts).
    * - ``llrbuf_regs_region_open[c]``
-     - From the cycle after a region's first beat up to the cycle in which its trigger is presented. With ``sched_regs_expanding[c]``, which is high from the trigger's arrival at the scheduler to the end of its expansion or its rejection, it holds carrier ``c``'s swap without a gap.
+     - From the cycle after a region's first beat up to the cycle in which its trigger is presented. With ``sched_regs_expanding[c]``, which is high from the trigger's arrival at the scheduler to the end of its table walk or its rejection, it holds carrier ``c``'s swap without a gap. A swap due at a slot start in the cycle of the region pulse is still taken, because the region belongs to the new slot.
    * - ``llrbuf_sched_complete[b]``
      - Complete flags of bank ``b``, one per CCE slot (``32 quarter + cce mod 32``), registered.
    * - ``sched_llrbuf_done_valid``, ``sched_llrbuf_done_carrier``, ``sched_llrbuf_done_bank``

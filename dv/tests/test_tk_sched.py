@@ -205,6 +205,9 @@ class List:
         self.plan = None
         self.items = []
         self.expanding = 0
+        self.walk_last = None        # candidate index of the last attempt the table walk takes
+        self.cand_read = -1          # highest candidate index read for this list
+        self.walked_at = None        # cycle of the walk's read of that last candidate
 
     def name(self):
         return f"list {self.ident} (carrier {self.carrier}, trigger at {self.cycle})"
@@ -727,6 +730,8 @@ class Bench:
             lst.attempts = attempts
         if lst.outcome in (None, "TOO_MANY"):
             lst.valid = [a for a in lst.attempts[:ATTEMPT_MAX] if a.get("key") is not None]
+            if lst.attempts:
+                lst.walk_last = lst.attempts[min(len(lst.attempts), ATTEMPT_MAX + 1) - 1]["cand_index"]
         self.log(f"trigger carrier {carrier} bank {bank}: D={lst.deadline}, "
                  f"{len(lst.attempts)} attempts, {len(lst.valid)} valid, "
                  f"expect {lst.outcome or 'plan'}")
@@ -745,19 +750,30 @@ class Bench:
                     and not expanding >> lst.carrier & 1:
                 self.hold_first_low[lst.ident] = now
 
-        # Hold the swap from the trigger, with no gap while the list waits or is expanded
+        # Follow the table walk through the candidate read port
+        read_carrier = self.get("sched_regs_cand_carrier")
+        read_index = self.get("sched_regs_cand_index")
+        walking = next((lst for lst in self.lists if lst.carrier == read_carrier
+                        and not lst.flushed and lst.resolved is None
+                        and lst.walk_last is not None), None)
+        if walking is not None:
+            walking.cand_read = max(walking.cand_read, read_index)
+            if walking.walked_at is None and walking.cand_read >= walking.walk_last:
+                walking.walked_at = now
+
+        # Hold the swap from the trigger, with no gap while the list waits or its table is walked
         if self.trigger_now is not None and not expanding >> self.trigger_now[0] & 1:
             self.error(f"sched_regs_expanding[{self.trigger_now[0]}] low in the cycle of the "
                        f"carrier's trigger")
         for c in range(CARRIERS):
             lists = [lst for lst in self.lists if lst.carrier == c and not lst.flushed]
             expanding_list = next((lst for lst in lists if lst.resolved is None
-                                   and lst.outcome in (None, "TOO_MANY")
-                                   and len(lst.predictions) < len(lst.valid)), None)
+                                   and lst.walk_last is not None
+                                   and lst.cand_read < lst.walk_last), None)
             if expanding_list is not None and not expanding >> c & 1:
                 self.error(f"sched_regs_expanding[{c}] low while {expanding_list.name()} waits "
-                           f"for its expansion ({len(expanding_list.predictions)} of "
-                           f"{len(expanding_list.valid)} predictions asked)")
+                           f"for its table walk (candidate {expanding_list.cand_read} of "
+                           f"{expanding_list.walk_last} read)")
             settled = all(lst.event is not None and (now - lst.event) & MASK32 > FLAG_LAG
                           for lst in lists)
             if settled and expanding >> c & 1:
@@ -1905,7 +1921,7 @@ async def test_swap_hold(dut):
     bench.load_table(2, [])
     await bench.settle_tables()
 
-    # Slow predictions keep the first list in its expansion while the others wait
+    # Slow predictions keep the first list's table walk going while the others wait
     bench.pred_latency = lambda hit: 60
     await slot(bench, 0xC00)
     first = await bench.trigger(0)
@@ -1917,14 +1933,14 @@ async def test_swap_hold(dut):
 
     # The IN_FLIGHT trigger holds carrier 0 on until its own rejection
     for lst, decided in ((first, again.event), (queued, queued.event)):
-        asked = max(p["at"] for p in lst.predictions)
+        walked = lst.walked_at
         low = bench.hold_first_low.get(lst.ident)
-        bench.log(f"{lst.name()}: hold from {lst.cycle} to {low}, last prediction asked at "
-                  f"{asked}, decided at {lst.event}")
-        if low is None or before(low, (asked + 1) & MASK32) \
+        bench.log(f"{lst.name()}: hold from {lst.cycle} to {low}, last candidate read at "
+                  f"{walked}, decided at {lst.event}")
+        if walked is None or low is None or before(low, (walked + 1) & MASK32) \
                 or before((decided + FLAG_LAG) & MASK32, low):
-            bench.error(f"{lst.name()}: hold ended at {low}, expected after the last "
-                        f"prediction request at {asked} and by {decided}")
+            bench.error(f"{lst.name()}: hold ended at {low}, expected after the table walk's "
+                        f"last candidate read at {walked} and by {decided}")
     for lst in (empty, again):
         low = bench.hold_first_low.get(lst.ident)
         if low is None or before(low, (lst.cycle + 1) & MASK32) \
