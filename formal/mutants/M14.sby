@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL tk_pkg.sv tk_tables_pkg.sv tk_fset_marks.sv tk_fset_walk.sv tk_fset_marks_mutant.sv tk_fset_walk_mutant.sv tk_fset_walk_miter.sv --top tk_fset_walk_miter
+read_slang -D FORMAL tk_pkg.sv tk_tables_pkg.sv tk_fset_marks.sv tk_fset_walk.sv tk_fset_nodes.sv tk_fset_marks_mutant.sv tk_fset_walk_mutant.sv tk_fset_walk_miter.sv --top tk_fset_walk_miter
 prep -top tk_fset_walk_miter
 
 [files]
@@ -14,6 +14,7 @@ rtl/pkg/tk_pkg.sv
 rtl/pkg/tk_tables_pkg.sv
 rtl/units/tk_fset_marks.sv
 rtl/units/tk_fset_walk.sv
+rtl/units/tk_fset_nodes.sv
 build/formal/mutants/M14/tk_fset_marks_mutant.sv
 build/formal/mutants/M14/tk_fset_walk_mutant.sv
 formal/mutants/tk_fset_walk_miter.sv
