@@ -266,6 +266,7 @@ module tk_ptr_props
   logic select_now;
   logic psum_write;
   logic clear;
+  logic leaf_read;
 
   assign fg = op.valid && (op.op inside {OP_F, OP_G});
   assign leaf = op.valid && op.last && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
@@ -280,6 +281,8 @@ module tk_ptr_props
   // Record the stage of each write, checked after the update
   logic [STAGES-1:0] llr_written_q;
   logic [STAGES:1] psum_written_q;
+
+  assign leaf_read = op.valid && (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO}) && llr_written_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,7 +470,10 @@ module tk_ptr_props
             end
           end
         end
-        if (CHECK_VIEW && CHECK_LLR && llr_known_q[l][0]) assert (alpha[l] == llr_copy_q[l][1]);
+        // A leaf reads its LLR from the own copy in the cycle after the F or G that wrote it
+        if (CHECK_VIEW && CHECK_LLR && llr_known_q[l][0] && leaf_read) begin
+          assert (alpha[l] == llr_copy_q[l][1]);
+        end
         for (int s = 1; s <= STAGES; s++) begin
           for (int j = 0; j < (1 << (s - 1)); j++) begin
             if (CHECK_VIEW && CHECK_SUM && op.valid && op.op == OP_G && op.stage == 4'(s) && sum_low_known_q[l][s]) begin
