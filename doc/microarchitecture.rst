@@ -73,7 +73,7 @@ The frozen-set generator also returns one decode length per list size (``fset_sc
 Operation stream
 ~~~~~~~~~~~~~~~~
 
-``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``, and ``walk_core_step_s0`` without the start) so that ``tk_llrpe`` and ``tk_psum`` can register their stage decodes and per-path copy selects a cycle early. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
+``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``, and ``walk_core_step_s0`` without the start) so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +109,7 @@ Leaf timing
 Fast-node operations
 ~~~~~~~~~~~~~~~~~~~~
 
-The node operands are per-path state. ``tk_llrpe`` forms them from the node's LLRs at stage ``s``, read through the pointers in ``PH_READ``, registers them, and on every applied select moves slot ``parent[l]``'s operands into slot ``l`` like every other path state. They are driven from registers:
+The node operands are per-path state. A fast node's LLRs at stage ``s`` are always in the slot's own copy, because the ``F`` or ``G`` just before wrote them, so ``tk_llrpe`` forms the operands from a register copy of those ``F`` and ``G`` outputs (``P0`` and ``P1`` are summed in the cycle after each chunk) instead of reading through the pointers, and its checker asserts that both reads agree. On every applied select it moves slot ``parent[l]``'s operands into slot ``l`` like every other path state. They are driven from registers:
 
 .. list-table::
    :header-rows: 1
