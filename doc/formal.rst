@@ -10,7 +10,7 @@ Run them from the repository root::
 
   make formal
 
-The target runs every ``formal/*.sby`` file, writes one work folder per task and one log per file to ``build/formal/``, and prints ``PASS formal <name>`` or ``FAIL formal <name>`` for each file. It fails when a proof fails, ends undecided (``UNKNOWN``), times out or cannot run, because an undecided proof is not a pass. A counterexample is written as a VCD trace into the task's ``engine_0`` folder, and the log names it. The target is not part of CI.
+The target starts every ``formal/*.sby`` file at once, writes one work folder per task and one log per file to ``build/formal/``, prints a pass or fail line per task with its mode and depth, and ends with a line ``N passed, N failed``. It fails when a proof fails, ends undecided (``UNKNOWN``), times out or cannot run, because an undecided proof is not a pass. A counterexample is written as a VCD trace into the task's ``engine_0`` folder, and the log names it. CI runs the target.
 
 Pointer invariant of the path memories
 --------------------------------------
@@ -24,11 +24,11 @@ Pointer invariant of the path memories
    * - Property
      - Statement
    * - Pointer after a write
-     - After every write of stage ``s`` (an ``F`` or ``G`` for ``P``, a leaf or ``COMBINE`` for ``Q``), no slot ``l`` has its pointer for stage ``s`` on a copy ``c`` other than ``l``. This is checked for every slot, live or not.
+     - After every write of stage ``s`` (an ``F`` or ``G`` for ``P``, a leaf, a fast node or ``COMBINE`` for ``Q``), no slot ``l`` has its pointer for stage ``s`` on a copy ``c`` other than ``l``. This is checked for every slot, live or not.
    * - Private view
      - Each slot has a private copy of every stage in the wrapper, written with the values that the unit writes and copied whole from the parent at a selection. For every slot and every stage written since the last start, the memory read through the slot's pointer equals its private copy, for the LLRs, for both halves of each ``B[s]``, and for the top stage's lower half.
    * - Reads
-     - The PE operands of an ``F`` or ``G`` equal the slot's private copy of the stage read (the channel buffer at stage ``n``), the leaf LLR equals its copy of stage 0, and the ``beta`` of a ``G`` equals the lower half of its copy of ``B[s]``.
+     - The PE operands of an ``F`` or ``G`` equal the slot's private copy of the stage read (the channel buffer at stage ``n``), the leaf LLR read from the own copy in the cycle after the ``F`` or ``G`` of stage 1 that wrote it equals its copy of stage 0, and the ``beta`` of a ``G`` equals the lower half of its copy of ``B[s]``.
    * - Registered decode
      - The operation decode that each unit registers from ``walk_*_op_s0`` matches the operation of the cycle, and the copy that each slot reads (``path_hot_q``, ``read_hot_q``, ``other_hot_q``) is the one its pointer names after the edge.
 
@@ -36,7 +36,8 @@ The inputs are free except for these assumptions:
 
 * The design starts from reset. Reset, flush, start, halt, the channel writes and the parent map and decided bits of every selection are free on every cycle, and the one-hot parents are the binary parents decoded.
 * The code length is 32, the only one of this build, so every ``F`` and ``G`` is one chunk.
-* The operations follow the walk's form and order for any frozen set: ``LEAF_INFO`` runs chunks 0 to 2, every other operation one cycle, ``F(s)`` is followed by ``F(s-1)`` or a leaf at ``s`` = 1, a leaf by ``G(1)`` or ``COMBINE(1)``, and ``COMBINE(s)`` by ``G(s+1)`` or ``COMBINE(s+1)``. A walk starts with ``F(n)`` on the start cycle, and ``walk_*_step_s0`` equals ``walk_*_op_s0`` outside it.
+* The operations follow the walk's form and order for any frozen set and node classes: ``LEAF_INFO`` runs chunks 0 to 2, ``RATE0`` two chunks, ``REP`` four, and ``RATE1`` and ``SPC`` their read and wait chunks, up to ``L`` steps of three chunks and the commit, each chunk with its phase and step. ``F``, ``G``, ``COMBINE`` and ``LEAF_FROZEN`` take one cycle. ``F(s)`` is followed by ``F(s-1)``, a leaf at ``s`` = 1 or a fast node at ``s - 1``, a leaf or fast node at stage ``t`` by ``G(t+1)`` or ``COMBINE(t+1)``, and ``COMBINE(s)`` by ``G(s+1)`` or ``COMBINE(s+1)``. A walk starts with ``F(n)`` on the start cycle, and ``walk_*_step_s0`` equals ``walk_*_op_s0`` outside it.
+* The selections of fast-node steps are free like those of leaves.
 
 Conservation in the scheduler
 -----------------------------
