@@ -12,9 +12,9 @@ UNIT_TOPS   := tk_llrbuf tk_rrec tk_fset tk_sched tk_regs tk_out
 DESIGN_TOPS ?= $(if $(wildcard rtl/units/tk_top.sv),tk_top,\
                  $(foreach u,$(UNIT_TOPS),$(if $(wildcard rtl/units/$(u).sv),$(u))))
 COMMON_TOPS := tk_rst_sync tk_ram_1r1w tk_ram_sp
-# tk_ram_sp at each size that maps to a macro (soft bits, results, attempts).
+# tk_ram_sp at each size that maps to a macro (soft bits, results, attempts, set cache).
 RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \
-               tk_ram_sp:WIDTH=64,DEPTH=192
+               tk_ram_sp:WIDTH=64,DEPTH=192 tk_ram_sp:WIDTH=64,DEPTH=256
 FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
