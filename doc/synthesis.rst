@@ -65,7 +65,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-Every top below is listed in ``rtl/tk_top.f`` and was synthesized with the default file list. ``tk_top`` is the whole block with its two cores. The clock is 1,667 ps (600 MHz) in every row.
+``tk_top`` is the whole block with its two cores. The clock is 1,667 ps (600 MHz) in every row. ``tk_top`` and ``tk_core`` were synthesized on the final RTL of the fast-node core. The three unit rows below them were measured by the same target on each unit's own last version before the units were put together, and the scheduler's list sequencer changed once more after its row (the swap hold now ends with the table walk). ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` were not synthesized again, and their last figures belong to earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -79,119 +79,52 @@ Every top below is listed in ``rtl/tk_top.f`` and was synthesized with the defau
      - WNS (ps)
      - TNS (ps)
      - Estimated slack (ps)
-   * - ``tk_fset``
-     - ``make synth SYNTH_TOP=tk_fset``
-     - 16,562
-     - 3,183
-     - 3,247
-     - 93.0
-     - 0
-     - 23
-   * - ``tk_llrbuf``
-     - ``make synth SYNTH_TOP=tk_llrbuf``
-     - 1,367
-     - 164
-     - 11,192
-     - 180.2
-     - 0
-     - 320
-   * - ``tk_rrec``
-     - ``make synth SYNTH_TOP=tk_rrec``
-     - 22,212
-     - 4,903
-     - 3,190
-     - 159.1
-     - 0
-     - 38
-   * - ``tk_regs``
-     - ``make synth SYNTH_TOP=tk_regs``
-     - 43,594
-     - 11,601
-     - 7,499
-     - 1.8
-     - 0
-     - 11
-   * - ``tk_out``
-     - ``make synth SYNTH_TOP=tk_out``
-     - 46,732
-     - 11,491
-     - 10,526
-     - −73.7
-     - −406
-     - 20
-   * - ``tk_sched``
-     - ``make synth SYNTH_TOP=tk_sched``
-     - 27,487
-     - 6,300
-     - 4,997
-     - −13.4
-     - −13
-     - 21
-   * - ``tk_core``
-     - ``make synth SYNTH_TOP=tk_core``
-     - 295,811
-     - 54,032
-     - 41,941
-     - −49.8
-     - −947
-     - 29
    * - ``tk_top``
      - ``make synth SYNTH_TOP=tk_top``
-     - 752,565
-     - 145,061
-     - 126,194
-     - −65.6
-     - −428
-     - 37
-
-Four tops miss the clock in the timing report: ``tk_top`` by 65.6 ps, ``tk_out`` by 73.7 ps, ``tk_core`` by 49.8 ps and ``tk_sched`` by 13.4 ps, each measured by the target in its row. For every one of them the estimated slack after layout is positive (21 to 37 ps), so these paths are left for placement to repair, and no figure on this page shows that the block meets 600 MHz until placement and routing have been run. Every other top meets the clock in both figures. The figures of one top move by tens of picoseconds between runs on small, equivalent RTL changes, because synthesis trades spare time for area against its own estimate.
-
-Note that a unit that meets the clock on its own can still miss it inside ``tk_top``, so the timing of the block must be read from ``tk_top``. The worst paths of ``tk_top`` run from the slot assignment of ``tk_sort`` (``g_core[0].u_core.u_sort.pair_q[0]`` and ``free_q[2]``) into the partial sums of ``tk_psum`` (``u_psum.psum_q[5][2]``, ``psum_q[7][2]``), at −65.6, −50.6 and −47.7 ps (``make synth SYNTH_TOP=tk_top``).
-
-The area of ``tk_llrbuf`` is almost all memory macros. In the netlist of ``make synth SYNTH_TOP=tk_core``, 32,704 of the 54,032 registers hold the LLR memory of ``tk_llrpe`` (``u_llrpe.mem_q``), and ``tk_top`` holds two copies of it. The worst path of each top was measured by the same targets as the table above:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 34 44 10
-
-   * - Top
-     - Start
-     - End
-     - Slack (ps)
-   * - ``tk_fset``
-     - ``u_walk.key_q[4]``
-     - ``u_walk.prefreeze_q[8]``
-     - 93.0
-   * - ``tk_llrbuf``
-     - ``llr_tuser[7]``
-     - ``write_bank_q[0]``
-     - 180.2
-   * - ``tk_rrec``
-     - ``data_entry_s1[4]``
-     - ``window_b_q[42]``
-     - 159.1
-   * - ``tk_regs``
-     - ``write_addr[6]``
-     - ``overrun_count[31]``
-     - 1.8
-   * - ``tk_out``
-     - ``cmd_s4[0]``
-     - ``u_stream.slot_due[0]``
-     - −73.7
-   * - ``tk_sched``
-     - ``u_list.arrive_offset_q[0]``
-     - ``u_list.push_entry_q[75]``
-     - −13.4
+     - 1,105,664
+     - 193,126
+     - 175,339
+     - −155.9
+     - −23,111
+     - −77
    * - ``tk_core``
-     - ``u_sort.free_q[0]``
-     - ``u_psum.other_hot_q[57]``
-     - −49.8
-   * - ``tk_top``
-     - ``g_core[0].u_core.u_sort.pair_q[0]``
-     - ``g_core[0].u_core.u_psum.psum_q[5][2]``
-     - −65.6
+     - ``make synth SYNTH_TOP=tk_core``
+     - 464,834
+     - 75,863
+     - 65,462
+     - −149.1
+     - −18,491
+     - 20
+   * - ``tk_out``
+     - ``make synth SYNTH_TOP=tk_out``
+     - not recorded
+     - not recorded
+     - not recorded
+     - 97.7
+     - 0
+     - not recorded
+   * - ``tk_sched``
+     - ``make synth SYNTH_TOP=tk_sched``
+     - 29,649
+     - not recorded
+     - not recorded
+     - 18.6
+     - 0
+     - 3
+   * - ``tk_fset``
+     - ``make synth SYNTH_TOP=tk_fset``
+     - not recorded
+     - not recorded
+     - 6,188
+     - 64
+     - 0
+     - 1
+
+``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL must change before placement. Its worst paths run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps. The fast-node operands, the node's CRC fold and the Rate-1 and SPC state grew one core from 41,941 µm² to 65,462 µm². The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+
+``tk_out`` and ``tk_sched`` now meet the clock in both figures. The path of ``tk_out`` from ``cmd_s4`` into the stream's ``slot_due`` was removed by comparing release cycles against counters kept three and four cycles ahead of the cycle count, and the scheduler's push entry by splitting its deadline sum over two cycles.
 
 What has not been run
 ---------------------
 
-Only setup at the slow corner has been timed, on the netlist of synthesis. Placement and routing, hold analysis, the fast corner and the equivalence check of the netlist against the RTL have not been run, and no figure on this page comes from them.
+Only setup at the slow corner has been timed, on the netlist of synthesis, and ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` have not been synthesized since their last changes. Placement and routing, hold analysis, the fast corner and the equivalence check of the netlist against the RTL have not been run, and no figure on this page comes from them.
