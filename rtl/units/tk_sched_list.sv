@@ -286,7 +286,7 @@ module tk_sched_list
     end
   end
 
-  // Take the first reason in the order of the specification
+  // Take the first reason in rule order
   always_comb begin
     push_entry = push_entry_q;
     if (!push_entry_q.seen) begin
