@@ -77,7 +77,7 @@ The inputs are free except for these assumptions:
 Results
 -------
 
-The results below were measured with ``make formal`` on the small build. The four tasks of ``tk_ptr`` took 311 s together and the two tasks of ``tk_sched_conserve`` 325 s, each file running its tasks in parallel on eight cores, so the target takes about 11 minutes. A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them.
+The results below were measured with ``make formal`` on the small build of the final RTL, with every proof file started at once on eight cores. The whole target took 634 s. A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them.
 
 .. list-table::
    :header-rows: 1
