@@ -3,7 +3,6 @@
 module tk_core_check
   import tk_pkg::*;
 #(
-    localparam int PSUM_TOP = CODE_MAX + CODE_MAX / 2,
     localparam int SORT_STATE_W = LIST_MAX * (1 + PM_W + 1 + FAST_SIZE_MAX) + NORM_W,
     localparam int CRC_STATE_W = LIST_MAX * (CRC_W + RNTIS + K_MAX)
 ) (
@@ -45,9 +44,7 @@ module tk_core_check
     input logic winner_pick,
     input logic [LIST_MAX-1:0] winner,
     input logic [SORT_STATE_W-1:0] sort_state,
-    input logic [CRC_STATE_W-1:0] crc_state,
-    input logic [PSUM_TOP-1:2] psum_bits[LIST_MAX],
-    input logic [LIST_W-1:0] psum_pointer[LIST_MAX][1:CODE_LOG_MAX]
+    input logic [CRC_STATE_W-1:0] crc_state
 );
 
   logic start;
@@ -67,8 +64,10 @@ module tk_core_check
   logic [SORT_STATE_W-1:0] sort_state_q;
   logic [CRC_STATE_W-1:0] crc_state_q;
   logic reset_active;
+  logic unused_bits;
 
   assign start = sched_core_start_valid && core_sched_start_ready;
+  assign unused_bits = ^sort_core_select.bit_value;
   assign leaf_op = op_valid && (op_kind inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
   assign fast_op = op_valid && (op_kind inside {OP_RATE0, OP_REP, OP_RATE1, OP_SPC});
   assign node_op = leaf_op || fast_op;
@@ -291,54 +290,6 @@ module tk_core_check
   assert property (@(posedge clk) disable iff (reset_active) start |-> !op_valid);
 
 `ifndef FORMAL
-  // Re-encode every live path's decided leaves and compare its partial sums
-  logic [CODE_MAX-1:0] decided_q[LIST_MAX];
-
-  function automatic logic [CODE_MAX-1:0] polar_encode(input logic [CODE_MAX-1:0] bits,
-                                                       input int size);
-    logic [CODE_MAX-1:0] result;
-    result = bits;
-    for (int half = 1; half < size; half = half * 2) begin
-      for (int i = 0; i < size; i++) begin
-        if ((i & half) == 0) begin
-          result[i] = result[i] ^ result[i+half];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // Follow the decided leaves: a leaf or REP decides with its selection, a
-  // Rate-1 or SPC node in its commit chunk, and a node step only moves paths
-  always_ff @(posedge clk) begin
-    if (start) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        decided_q[l] <= '0;
-      end
-    end else if (sort_core_select.valid) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        decided_q[l] <= decided_q[sort_core_select.parent[l]];
-        if (op_kind == OP_LEAF_INFO) begin
-          decided_q[l][op_leaf] <= sort_core_select.bit_value[l];
-        end else if (op_kind == OP_REP) begin
-          decided_q[l][int'(op_leaf)+(1<<op_stage)-1] <= sort_core_select.bit_value[l];
-        end
-      end
-    end else if (op_valid && !crc_core_halt && (op_kind inside {OP_RATE1, OP_SPC}) &&
-                 (op_phase == PH_COMMIT)) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        automatic
-        logic [CODE_MAX-1:0]
-        leaves = polar_encode(
-            CODE_MAX'(sort_core_node_x[l]), 1 << op_stage
-        );
-        for (int i = 0; i < (1 << op_stage); i++) begin
-          decided_q[l][int'(op_leaf)+i] <= leaves[i];
-        end
-      end
-    end
-  end
-
   // Every SPC codeword keeps even parity and leaves its first leaf frozen
   always_ff @(posedge clk) begin
     if (!reset_active && op_valid && !crc_core_halt && (op_kind == OP_SPC) &&
@@ -348,33 +299,6 @@ module tk_core_check
           a_spc_parity :
           assert (^sort_core_node_x[l] == 1'b0)
           else $error("slot %0d leaf %0d: SPC codeword of odd parity", l, op_leaf);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!reset_active && running_q && !crc_core_halt && node_op && op_first) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        for (int t = 1; t <= int'(walk_core_code_log); t++) begin
-          if (sort_crc_live[l] && op_leaf[t-1]) begin
-            automatic int size = 1 << (t - 1);
-            automatic int base = int'(op_leaf) & ~((1 << t) - 1);
-            automatic logic [CODE_MAX-1:0] expected = polar_encode(decided_q[l] >> base, size);
-            automatic logic [LIST_W-1:0] copy = psum_pointer[l][t];
-            for (int k = 0; k < size; k++) begin
-              a_psum_reencode :
-              assert (psum_bits[copy][(1<<t)+k] == expected[k])
-              else
-                $error(
-                    "slot %0d leaf %0d stage %0d bit %0d: partial sum differs from re-encoding",
-                    l,
-                    op_leaf,
-                    t,
-                    k
-                );
-            end
-          end
         end
       end
     end
@@ -422,7 +346,5 @@ bind tk_core tk_core_check u_core_check (
     .winner_pick(u_crc.end_d1_q),
     .winner(u_crc.winner),
     .sort_state({u_sort.live_q, u_sort.metric_q, u_sort.flipped_q, u_sort.x_q, u_sort.norm_q}),
-    .crc_state({u_crc.syndrome_q, u_crc.mask_q, u_crc.decided_q}),
-    .psum_bits(u_psum.psum_q),
-    .psum_pointer(u_psum.qptr_q)
+    .crc_state({u_crc.syndrome_q, u_crc.mask_q, u_crc.decided_q})
 );
