@@ -125,22 +125,23 @@ Job lists
 Trigger checks
 ~~~~~~~~~~~~~~
 
-A trigger is checked at most 8 cycles after its ``llr_tlast`` beat is accepted, and ``now`` in the rules of this section is the cycle of that check. The block first checks, in this order:
+A trigger is checked exactly ``TRIGGER_CHECK`` (8) cycles after its ``llr_tlast`` beat is accepted. The check reads the active settings and tables of that cycle, which cannot change while the carrier's swap is held. It takes the first rule that applies, in this order:
 
 1. No slot start had been latched when the region's first beat was written. The list is rejected with reason ``NO_SLOT``.
 2. The carrier already has a list in flight. The list is rejected with reason ``IN_FLIGHT``. The running list's context, attempts and records are not touched.
-3. The trigger cycle plus ``RELEASE_LEAD`` (16) is after ``D``. The list is rejected with reason ``LATE_TRIGGER``.
+3. The check cycle is at or past ``D - ADMIT_LEAD`` (see `Admission lead`_). The list is rejected with reason ``LATE_TRIGGER``.
+4. The attempt count of the active candidate table is 0. The list is rejected with reason ``EMPTY``.
+5. The attempt count is over 48. The list is rejected with reason ``TOO_MANY``.
 
-A list rejected here is not expanded, and its list-done event follows at once.
+The attempt count is the number of attempts that the expansion below would make, counted from the candidate table and the size masks alone: in blind mode the number of enabled sizes summed over the candidates with ``VALID`` = 1, in known-candidate and broadcast modes 1 when candidate 0 has ``VALID`` = 1 and at least one enabled size, and 0 otherwise. It waits for no prediction, so every one of these rejections is decided in the check cycle. A list rejected here is not expanded, and its list-done event follows at once.
 
 Expansion
 ~~~~~~~~~
 
-Otherwise the active candidate table is expanded into attempts, one per cycle. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
+Otherwise the active candidate table is expanded into attempts. Lists are expanded and planned one at a time in the order of their checks. The expansion takes one step per cycle, and a step either makes one attempt or passes a candidate that has no enabled size left (or is not valid). It stalls while seven predictions of the list are outstanding, so its length depends on the frozen-set cache and is not part of any rule that you must meet. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
 
 The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables, the slot count latched for the region and the window copied at the trigger. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that falls due between the region's first beat and the end of its expansion waits until the expansion has ended.
 
-A list that expands into no attempt is rejected with reason ``EMPTY``. A list that would expand into more than 48 attempts is rejected with reason ``TOO_MANY``.
 
 Attempt validity
 ~~~~~~~~~~~~~~~~
@@ -177,7 +178,19 @@ Each valid attempt's decode length ``C`` is predicted from its frozen set (see `
 * ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
 * ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
 
-The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D`` and its release window (below) overlaps no window in the table. A list with no valid attempt is only checked against the window table. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``, and if the window overlaps it is rejected with reason ``WINDOW``. A rejected list leaves every stored time and the window table as they were. Planning takes at most four cycles per attempt, and the stored times are committed only on admission. Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit.
+The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D`` and its release window (below) overlaps no window in the table. A list with no valid attempt is only checked against the window table. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``, and if the window overlaps it is rejected with reason ``WINDOW``. A rejected list leaves every stored time and the window table as they were. Planning takes at most four cycles per attempt, and the stored times are committed only on admission (see `Admission lead`_ for a list that is not decided in time). Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit.
+
+Admission lead
+~~~~~~~~~~~~~~
+
+A list is decided when it is admitted or rejected. A list that has passed its trigger checks and is still undecided in the first cycle in which the cycle counter is at or past ``D - ADMIT_LEAD`` is rejected with reason ``UNDECIDED`` in that cycle, whether it is waiting for its expansion, expanding or being planned. Its expansion and planning stop, its predictions are dropped and its pinned cache entries are released. A list that is admitted in that same cycle stays admitted, and a list rejected by its plan in that cycle keeps the reason of its plan, so the lead rejects only lists that are still undecided.
+
+Two constants bound ``ADMIT_LEAD`` (144):
+
+* ``REJECT_LATENCY`` (64) is the longest time from a rejection decision to its record entering the output queue. It includes waiting for the window table behind a commit and the rejections of the three other carriers decided in the same cycle. ``REJECT_LATENCY`` is at most ``ADMIT_LEAD``, so the record of a list rejected by the lead, or at its check before ``D - ADMIT_LEAD``, can leave on ``D``.
+* The shortest possible planned span from a commit to ``D`` is ``DISPATCH_LEAD + SET_LOAD + C_min + RESULT_LATENCY`` = 4 + 64 + 60 + 16 = 144 cycles, where ``C_min`` = 60 is the shortest decode length of any valid attempt (broadcast mode, ``A`` = 84, AL 1, ``L`` = 1, ``N`` = 128). ``ADMIT_LEAD`` is at most this span, so a list that commits after ``D - ADMIT_LEAD`` would miss ``D`` anyway and no list that could have been admitted is lost.
+
+A one-attempt list of that shortest kind, with its set in the cache and both cores idle, that commits exactly at ``D - ADMIT_LEAD`` plans its end at ``D - RESULT_LATENCY`` and is admitted, and its record leaves on ``D``.
 
 Dispatch
 ~~~~~~~~
@@ -194,7 +207,9 @@ Release
 
 An admitted list of ``n`` attempts owns the window ``[D, D + 5n)`` in a window table shared by all carriers, and record ``j`` (attempt ``j``) is presented on the results stream with its first beat on cycle ``D + 5j``. With ``res_tready`` high, the five beats of every record are accepted on consecutive cycles and the list's records leave back to back. ``res_tvalid`` is low on every cycle that belongs to no record being sent.
 
-A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, now + RELEASE_LEAD)``, or ``now + RELEASE_LEAD`` when the list's region has no slot start, where ``now`` is the cycle in which the list is rejected. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. A rejection record waits in its entry until its release command passes it to the output queue, ``OUT_PREP`` (8) cycles before its release cycle or later when that queue is full, and a rejection after that opens a new entry. Later admissions check rejection windows like any other.
+A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the list's region has no slot start, where ``t`` is the cycle in which the list is rejected (its decision cycle).
+
+The window table has one allocation port. Allocations are made in the order of their decision cycles, and within one cycle an admitted list's window goes first and rejections follow in ascending carrier order. Each allocation sees every window allocated before it. With ``res_tready`` high, every rejection record leaves on its window and never late. A list rejected at or before ``D - REJECT_LATENCY`` (at its check, by its plan or by the admission lead) has its record on the first free gap at or after ``D``. A trigger checked at or after ``D`` is rejected with reason ``LATE_TRIGGER`` and its record leaves on the first free gap at or after ``t + REJECT_LATENCY``. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. A rejection record waits in its entry until its release command passes it to the output queue, ``OUT_PREP`` (8) cycles before its release cycle or later when that queue is full, and a rejection after that opens a new entry. Later admissions check rejection windows like any other.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
@@ -316,7 +331,7 @@ The payload is given for detected, screened and duplicate records, and payload b
      - Not decoded, reason 8 to 12.
    * - 5
      - ``REJECTED``
-     - The whole list was rejected, reason 1 to 7.
+     - The whole list was rejected, reason 1 to 7 or 13.
 
 .. list-table:: Reason
    :header-rows: 1
@@ -330,7 +345,7 @@ The payload is given for detected, screened and duplicate records, and payload b
      - Trigger before the first slot start after reset.
    * - 2
      - ``LATE_TRIGGER``
-     - Trigger later than ``D - RELEASE_LEAD``.
+     - Trigger checked at or after ``D - ADMIT_LEAD``.
    * - 3
      - ``DEADLINE``
      - The plan ends after ``D - RESULT_LATENCY``.
@@ -346,6 +361,9 @@ The payload is given for detected, screened and duplicate records, and payload b
    * - 7
      - ``TOO_MANY``
      - More than 48 attempts.
+   * - 13
+     - ``UNDECIDED``
+     - The list was neither admitted nor rejected at ``D - ADMIT_LEAD``.
    * - 8
      - ``K_OVER_E``
      - ``K`` > ``E``.
@@ -407,7 +425,7 @@ At a frozen leaf every live path decides 0 and adds its penalty.
 
 At a CRC leaf every live path takes the hard decision of its own LLR (``u = 1`` when ``alpha < 0``), adds no penalty and is checked at once (see `CRC check and pruning`_). An LLR of exactly 0 at a CRC leaf is an erasure: the path decides 0, the check of that bit is skipped and no RNTI is cleared. A CRC bit never splits a path.
 
-At a payload leaf, live path slot ``l`` gives candidates ``2l`` (``u = 0``) and ``2l + 1`` (``u = 1``), each with its parent's metric plus its penalty. If there are at most ``L`` candidates, all survive. Otherwise the ``L`` candidates that come first in the order of (metric, candidate index) survive, so ties go to the lower candidate index. Survivors are assigned to slots as follows:
+At a payload leaf, live path slot ``l`` gives candidates ``2l`` (``u = 0``) and ``2l + 1`` (``u = 1``), each with its parent's metric plus its penalty. If there are at most ``L`` candidates, all survive. Otherwise the ``L`` candidates that come first in the order of (metric, candidate index) survive, so ties go to the lower candidate index. A candidate's metric is saturated before it is compared, so two candidates whose sums both reach 4095 tie (for example 4000 + 127 and 4095 + 0), and the lower index survives. Survivors are assigned to slots as follows:
 
 1. A slot whose parent has at least one surviving candidate keeps the surviving candidate with the lower index.
 2. Slots whose parents have no surviving candidate, and slots that were not live, are free. They are taken in ascending slot order by the second survivors (``u = 1``) of parents that kept both candidates, in ascending parent slot order.
@@ -482,21 +500,21 @@ The walk issues one operation at a time, and every operation has a fixed length 
      - 1
    * - ``LEAF_INFO``
      - 0
-     - 3
+     - 4
    * - ``RATE0``
      - 1 to ``n - 1``
      - ``R + 1`` with ``R = max(1, 2^(s-5))``
    * - ``REP``
      - 1 to 5
-     - 4
+     - 5
    * - ``RATE1``
      - 1 to 5
-     - ``3 + 3T``, ``T = min(L - 1, 2^s)`` for payload bits and 0 for CRC bits
+     - ``3 + 4T``, ``T = min(L - 1, 2^s)`` for payload bits and 0 for CRC bits
    * - ``SPC``
      - 2 to 5
-     - ``3 + 3T``, ``T = min(L, 2^s)``
+     - ``3 + 4T``, ``T = min(L, 2^s)``
 
-The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512``, ``K = 164`` and ``L = 8`` the walk takes 809 cycles at ``E = 432`` and 821 at ``E = 864`` and 1,728.
+The decode length is ``C = 4 + sum of the operation lengths``. The core's done comes ``C`` cycles after its start, and its next start can come ``TURNAROUND`` (4) cycles after done. For ``N = 512``, ``K = 164`` and ``L = 8`` the walk takes 956 cycles at ``E = 432`` and 969 at ``E = 864`` and 1,728.
 
 Rate recovery of an attempt takes ``RREC(AL, N) = 7 AL + N / 16 + 4`` cycles from its start to the last channel-buffer write, and a set load takes 64 cycles.
 
@@ -620,7 +638,7 @@ Errors
      - Dropped, ``OVERRUN_COUNT`` and ``IRQ_STATUS.OVERRUN``.
    * - Beat outside the carrier's window, beat of a disabled carrier, or tag change inside a CCE
      - Dropped or partial CCE, ``INPUT_ERROR_COUNT`` and ``IRQ_STATUS.INPUT_ERROR``.
-   * - Trigger with no slot start, too late, with a list in flight, or with a window conflict, and an empty or oversized expansion
+   * - Trigger with no slot start, too late, with a list in flight, or with a window conflict, an empty or oversized list, or a list still undecided at ``D - ADMIT_LEAD``
      - Rejection record with its reason, bank freed, ``REJECT_COUNT`` and ``IRQ_STATUS.REJECT``.
    * - Attempt with ``K > E``, a CCE range outside the window, an unsupported AL or a bad size
      - ``INVALID`` record, not decoded.
@@ -658,6 +676,10 @@ Where requests meet
      - The copy happens at this slot start.
    * - Triggers of two carriers in the same cycle, or a trigger while another carrier's list is expanded or planned
      - Lists are expanded and planned one at a time, in trigger order, lower carrier first within a cycle. The order is free for the user but the plan of the earlier list is committed first.
+   * - A commit and the admission lead of the same list in one cycle
+     - The list is admitted.
+   * - A commit and rejections of other carriers decided in one cycle, or rejections of several carriers in one cycle
+     - The window table allocates the commit first and then the rejections in ascending carrier order, each seeing the windows allocated before it.
    * - LLR write and rate-recovery read of the same macro
      - Cannot happen, because a carrier's write bank and search bank differ, windows are whole quarters, and a window moves only when none of its moved quarters is in WRITE or SEARCH.
    * - Region's first beat and a slot start in the same cycle

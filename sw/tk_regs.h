@@ -185,5 +185,6 @@
 #define TK_REC_REASON_AL              10u
 #define TK_REC_REASON_SIZE            11u
 #define TK_REC_REASON_INCOMPLETE      12u
+#define TK_REC_REASON_UNDECIDED       13u
 
 #endif

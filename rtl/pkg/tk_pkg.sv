@@ -102,6 +102,9 @@ package tk_pkg;
   localparam int PLAN_CYCLES_PER_ATTEMPT = 4;
   localparam int OUT_PREP = 8;
   localparam int DISPATCH_LEAD = 4;
+  localparam int TRIGGER_CHECK = 8;
+  localparam int ADMIT_LEAD = 144;
+  localparam int REJECT_LATENCY = 64;
 
   // Set image word offsets
   localparam int SET_WORD_HEADER = 0;
@@ -158,7 +161,8 @@ package tk_pkg;
     INVALID_CCE_RANGE = 4'd9,
     INVALID_AL = 4'd10,
     INVALID_SIZE = 4'd11,
-    INVALID_INCOMPLETE = 4'd12
+    INVALID_INCOMPLETE = 4'd12,
+    REJECT_UNDECIDED = 4'd13
   } tk_reason_e;
 
   // Walker operations
