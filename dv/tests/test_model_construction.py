@@ -185,14 +185,14 @@ def table_cycles(op, stage, L, crc):
     if op in ("COMBINE", "LEAF_FROZEN"):
         return 1
     if op == "LEAF_INFO":
-        return 3
+        return 4
     if op == "RATE0":
         return max(1, 2 ** (stage - 5)) + 1
     if op == "REP":
-        return 4
+        return 5
     if op == "RATE1":
-        return 3 + 3 * (0 if crc else min(L - 1, S))
-    return 3 + 3 * min(L, S)
+        return 3 + 4 * (0 if crc else min(L - 1, S))
+    return 3 + 4 * min(L, S)
 
 
 def test_cycles_follow_the_cost_table():
@@ -216,7 +216,7 @@ def test_largest_code_fits_the_attempt_budget():
         assert code.cycles(3) + 4 <= 1200
 
 
-@pytest.mark.parametrize("E,cycles", [(432, 809), (864, 821), (1728, 821)])
+@pytest.mark.parametrize("E,cycles", [(432, 956), (864, 969), (1728, 969)])
 def test_specification_figures(E, cycles):
     # Worked figures of the specification's cycle-cost section
     assert construct(164, E).cycles(3) == cycles

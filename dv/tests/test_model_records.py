@@ -105,5 +105,5 @@ def spec_codes(title):
 def test_codes_match_specification():
     assert spec_codes("Status") == STATUS
     reasons = spec_codes("Reason")
-    assert len(reasons) == 12
+    assert len(reasons) == 13
     assert reasons == {name: code for name, code in REASON.items() if code}

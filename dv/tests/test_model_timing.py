@@ -17,15 +17,15 @@ def test_costs():
     assert [op_cycles("F", s, 8) for s in range(1, 10)] == [1] * 6 + [2, 4, 8]
     assert [op_cycles("G", s, 1) for s in range(1, 10)] == [1] * 6 + [2, 4, 8]
     assert op_cycles("COMBINE", 8, 8) == op_cycles("LEAF_FROZEN", 0, 8) == 1
-    assert op_cycles("LEAF_INFO", 0, 1) == op_cycles("LEAF_INFO", 0, 8, crc=True) == 3
+    assert op_cycles("LEAF_INFO", 0, 1) == op_cycles("LEAF_INFO", 0, 8, crc=True) == 4
     assert [op_cycles("RATE0", s, 8) for s in range(1, 9)] == [2] * 5 + [3, 5, 9]
     assert {op_cycles("REP", s, L, crc) for s in range(1, 6) for L in (1, 2, 4, 8)
-            for crc in (False, True)} == {4}
-    assert [op_cycles("RATE1", 3, L) for L in (1, 2, 4, 8)] == [3, 6, 12, 24]
-    assert [op_cycles("RATE1", 1, L) for L in (1, 2, 4, 8)] == [3, 6, 9, 9]
+            for crc in (False, True)} == {5}
+    assert [op_cycles("RATE1", 3, L) for L in (1, 2, 4, 8)] == [3, 7, 15, 31]
+    assert [op_cycles("RATE1", 1, L) for L in (1, 2, 4, 8)] == [3, 7, 11, 11]
     assert {op_cycles("RATE1", s, L, crc=True) for s in range(1, 6) for L in (1, 8)} == {3}
-    assert [op_cycles("SPC", 2, L) for L in (1, 2, 4, 8)] == [6, 9, 15, 15]
-    assert [op_cycles("SPC", 5, L) for L in (1, 2, 4, 8)] == [6, 9, 15, 27]
+    assert [op_cycles("SPC", 2, L) for L in (1, 2, 4, 8)] == [7, 11, 19, 19]
+    assert [op_cycles("SPC", 5, L) for L in (1, 2, 4, 8)] == [7, 11, 19, 35]
 
 
 def test_list_size_only_lengthens_fast_nodes():

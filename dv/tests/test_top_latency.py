@@ -99,7 +99,7 @@ async def attempt_budget(dut):
     rntis = rng.sample(range(1, 1 << 16), 8)
 
     # Walk lengths that the cost table gives for these sets
-    for al_code, spec in zip(WORST_LEVELS, (809, 821, 821)):
+    for al_code, spec in zip(WORST_LEVELS, (956, 969, 969)):
         code = construct(message_length(WORST_SIZE), CCE_LLRS << al_code)
         assert (code.N, code.K) == (512, 164), f"AL {1 << al_code}: N={code.N} K={code.K}"
         want = model_cycles(WORST_SIZE, al_code, 3)

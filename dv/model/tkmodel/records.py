@@ -6,7 +6,7 @@ STATUS = {"DETECTED": 0, "NOT_FOUND": 1, "SCREENED": 2, "DUPLICATE": 3, "INVALID
           "REJECTED": 5}
 REASON = {"NONE": 0, "NO_SLOT": 1, "LATE_TRIGGER": 2, "DEADLINE": 3, "IN_FLIGHT": 4,
           "WINDOW": 5, "EMPTY": 6, "TOO_MANY": 7, "K_OVER_E": 8, "CCE_RANGE": 9, "AL": 10,
-          "SIZE": 11, "INCOMPLETE": 12}
+          "SIZE": 11, "INCOMPLETE": 12, "UNDECIDED": 13}
 STATUS_NAME = {v: k for k, v in STATUS.items()}
 REASON_NAME = {v: k for k, v in REASON.items()}
 PAYLOAD_MAX = 140

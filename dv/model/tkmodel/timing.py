@@ -43,13 +43,13 @@ def op_cycles(op, stage, L, crc=False):
     if op in ("COMBINE", "LEAF_FROZEN"):
         return 1
     if op == "LEAF_INFO":
-        return 3
+        return 4
     if op == "RATE0":
         return rate0_reads(stage) + 1
     if op == "REP":
-        return 4
+        return 5
     if op in ("RATE1", "SPC"):
-        return 3 + 3 * fast_steps(op, stage, L, crc)
+        return 3 + 4 * fast_steps(op, stage, L, crc)
     raise ValueError(op)
 
 
