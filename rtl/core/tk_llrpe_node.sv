@@ -88,7 +88,7 @@ module tk_llrpe_node
 
   // Extract entry e in chunk 2e + 1 and mark it taken in the chunk after, so that the pair
   // counts never go through the minimum tree and back in one cycle. Entry e is read at the
-  // selection of step e - 1, in chunk 3e + 1, and entry 0 in the candidates of step 0.
+  // selection of step e - 1, in chunk 4e + 1, and entry 0 in the candidates of step 0.
   always_comb begin
     take_d = 1'b0;
     for (int e = 0; e < ORDER - 1; e++) begin

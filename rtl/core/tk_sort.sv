@@ -31,6 +31,8 @@ module tk_sort
   localparam int CANDS = 2 * LIST_MAX;
   localparam int RANK_W = LIST_W + 1;
   localparam int SUM_W = PM_W + 1;
+  localparam int PAIRS = CANDS * (CANDS - 1) / 2;
+  localparam int GROUPS = CANDS / 4;
 
   logic [1:0] list_log_start;
   logic [1:0] list_log_q;
@@ -51,6 +53,7 @@ module tk_sort
   logic op_step;
   logic cand_phase;
   logic compare_phase;
+  logic rank_phase;
   logic select_phase;
   logic wait_phase;
   logic add_zero;
@@ -64,6 +67,7 @@ module tk_sort
   logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] x_q;
   logic [LIST_MAX-1:0] flipped_q;
   logic pending_q;
+  logic start_q;
 
   logic [LIST_MAX-1:0][PM_W-1:0] cost_zero;
   logic [LIST_MAX-1:0][PM_W-1:0] cost_one;
@@ -74,13 +78,14 @@ module tk_sort
   logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] flip;
 
   logic [CANDS-1:0][SUM_W-1:0] cand_sum;
-  logic [CANDS-1:0] cand_full;
+  logic [PAIRS-1:0] lower_first;
   logic [CANDS-1:0][PM_W-1:0] cand_metric;
   logic [CANDS-1:0] cand_valid;
   logic [CANDS-1:0][CANDS-1:0] ahead;
   logic [CANDS-1:0][PM_W-1:0] cand_metric_q;
   logic [CANDS-1:0] cand_valid_q;
-  logic [CANDS-1:0][CANDS-1:0] ahead_q;
+  logic [CANDS-1:0] survive_d;
+  logic [CANDS-1:0] survive_q;
   logic [LIST_MAX-1:0] decide_q;
   logic [LIST_MAX-1:0] erasure_q;
   logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] flip_q;
@@ -132,8 +137,7 @@ module tk_sort
     return sum[PM_W] ? PM_W'(PM_MAX) : sum[PM_W-1:0];
   endfunction
 
-  // Add two sums through a parallel-prefix carry network. The candidate sums feed every
-  // comparator, so they must not wait for a rippled carry.
+  // Add two sums through a parallel-prefix carry network
   function automatic logic [SUM_W-1:0] prefix_add(input logic [SUM_W-1:0] a,
                                                   input logic [SUM_W-1:0] b);
     logic [SUM_W-1:0] generate_bits;
@@ -155,22 +159,29 @@ module tk_sort
     return (a ^ b) ^ {generate_bits[SUM_W-2:0], 1'b0};
   endfunction
 
-  // Count set bits by nibbles, which keeps the sums shallow
+  // Count set bits by nibbles, then add the nibble counts in a balanced tree
   function automatic logic [RANK_W-1:0] count_ones(input logic [CANDS-1:0] bits);
-    logic [RANK_W-1:0] total;
+    logic [GROUPS-1:0][RANK_W-1:0] partial;
     logic [3:0] nibble;
-    total = '0;
-    for (int n = 0; n < CANDS; n += 4) begin
-      nibble = 4'(bits >> n);
+    for (int n = 0; n < GROUPS; n++) begin
+      nibble = 4'(bits >> (4 * n));
       case (nibble)
-        4'b0000: total = total + RANK_W'(0);
-        4'b0001, 4'b0010, 4'b0100, 4'b1000: total = total + RANK_W'(1);
-        4'b0111, 4'b1011, 4'b1101, 4'b1110: total = total + RANK_W'(3);
-        4'b1111: total = total + RANK_W'(4);
-        default: total = total + RANK_W'(2);
+        4'b0000: partial[n] = RANK_W'(0);
+        4'b0001, 4'b0010, 4'b0100, 4'b1000: partial[n] = RANK_W'(1);
+        4'b0111, 4'b1011, 4'b1101, 4'b1110: partial[n] = RANK_W'(3);
+        4'b1111: partial[n] = RANK_W'(4);
+        default: partial[n] = RANK_W'(2);
       endcase
     end
-    return total;
+    for (int width = GROUPS; width > 1; width = width / 2) begin
+      for (int k = 0; k < width / 2; k++) partial[k] = partial[2*k] + partial[2*k+1];
+    end
+    return partial[0];
+  endfunction
+
+  // Number the candidate pairs, j below i
+  function automatic int pair_index(input int i, input int j);
+    return i * (i - 1) / 2 + j;
   endfunction
 
   // Name one node position as a one-hot word
@@ -202,6 +213,7 @@ module tk_sort
 
   assign cand_phase = run && op_select && (walk_sort_op_s1.phase == PH_CAND);
   assign compare_phase = run && op_select && (walk_sort_op_s1.phase == PH_CMP);
+  assign rank_phase = run && op_select && (walk_sort_op_s1.phase == PH_RANK);
   assign select_phase = run && op_select && (walk_sort_op_s1.phase == PH_SEL);
   assign wait_phase = run && op_step && (walk_sort_op_s1.phase == PH_WAIT);
   assign add_zero = run && ((walk_sort_op_s1.op == OP_LEAF_FROZEN) ||
@@ -325,32 +337,17 @@ module tk_sort
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
   end
 
-  // Saturate the candidate metrics
+  // Saturate the candidate metrics. A sum of exactly 4095 needs no select, so the carry out
+  // alone decides.
   for (genvar i = 0; i < CANDS; i++) begin : g_saturate
-    assign cand_full[i]   = (cand_sum[i] >= SUM_W'(PM_MAX));
-    assign cand_metric[i] = cand_full[i] ? PM_W'(PM_MAX) : cand_sum[i][PM_W-1:0];
+    assign cand_metric[i] = cand_sum[i][PM_W] ? PM_W'(PM_MAX) : cand_sum[i][PM_W-1:0];
   end
 
-  // Compare every candidate pair, ties to the lower index. The sums are
-  // compared before saturation, with a saturated sum equal to every other,
-  // to keep the saturation select off the comparators.
-  for (genvar i = 0; i < CANDS; i++) begin : g_ahead_row
-    for (genvar j = 0; j < CANDS; j++) begin : g_ahead_col
-      if (j < i) begin : g_lower
-        assign ahead[i][j] = cand_valid[j] && ((cand_sum[j] <= cand_sum[i]) || cand_full[i]);
-      end else if (j > i) begin : g_upper
-        assign ahead[i][j] = cand_valid[j] && (cand_sum[j] < cand_sum[i]) && !cand_full[j];
-      end else begin : g_self
-        assign ahead[i][j] = 1'b0;
-      end
-    end
-  end
-
-  // Register candidates, comparisons and node decisions
+  // Register the saturated candidates and the node decisions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= '0;
-    end else if (flush || core_sort_start) begin
+    end else if (flush || start_q) begin
       cand_valid_q <= '0;
     end else if (cand_phase) begin
       cand_valid_q <= cand_valid;
@@ -360,10 +357,23 @@ module tk_sort
   always_ff @(posedge clk) begin
     if (cand_phase) begin
       cand_metric_q <= cand_metric;
-      ahead_q <= ahead;
       decide_q <= decide;
       erasure_q <= erasure;
       flip_q <= flip;
+    end
+  end
+
+  // Compare every candidate pair once, ties to the lower index
+  for (genvar i = 0; i < CANDS; i++) begin : g_ahead_row
+    for (genvar j = 0; j < CANDS; j++) begin : g_ahead_col
+      if (j < i) begin : g_lower
+        assign lower_first[pair_index(i, j)] = (cand_metric_q[j] <= cand_metric_q[i]);
+        assign ahead[i][j] = cand_valid_q[j] && lower_first[pair_index(i, j)];
+      end else if (j > i) begin : g_upper
+        assign ahead[i][j] = cand_valid_q[j] && !lower_first[pair_index(j, i)];
+      end else begin : g_self
+        assign ahead[i][j] = 1'b0;
+      end
     end
   end
 
@@ -372,15 +382,26 @@ module tk_sort
     for (int i = 0; i < CANDS; i++) begin
       logic [RANK_W-1:0] ahead_count;
       logic in_list;
-      ahead_count = count_ones(ahead_q[i]);
+      ahead_count = count_ones(ahead[i]);
       case (list_log_q)
         2'd0: in_list = (ahead_count == '0);
         2'd1: in_list = (ahead_count[RANK_W-1:1] == '0);
         2'd2: in_list = (ahead_count[RANK_W-1:2] == '0);
         default: in_list = (ahead_count[RANK_W-1:3] == '0);
       endcase
-      survive[i] = cand_valid_q[i] && in_list;
+      survive_d[i] = cand_valid_q[i] && in_list;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_phase) begin
+      survive_q <= survive_d;
+    end
+  end
+
+  // Pair the survivors by parent slot
+  always_comb begin
+    survive = survive_q;
     for (int l = 0; l < LIST_MAX; l++) begin
       keep[l] = survive[2*l] || survive[2*l+1];
       pair[l] = survive[2*l] && survive[2*l+1];
@@ -456,7 +477,7 @@ module tk_sort
       select_live_q  <= '0;
       select_bit_q   <= '0;
       select_erase_q <= '0;
-    end else if (compare_phase) begin
+    end else if (rank_phase) begin
       select_free_q  <= assign_free;
       select_pair_q  <= assign_pair;
       select_self_q  <= assign_self;
@@ -467,7 +488,7 @@ module tk_sort
   end
 
   always_ff @(posedge clk) begin
-    if (compare_phase) begin
+    if (rank_phase) begin
       free_before_q <= free_before;
       pair_before_q <= pair_before;
     end
@@ -542,44 +563,60 @@ module tk_sort
     end
   end
 
-  // Update path state
+  // Update the live set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
-      metric_q <= '0;
-      norm_q <= '0;
       pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (flush) begin
       live_q <= '0;
-      metric_q <= '0;
-      norm_q <= '0;
       pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (core_sort_start) begin
       live_q <= LIST_MAX'(1);
-      metric_q <= '0;
-      norm_q <= '0;
       pending_q <= 1'b0;
       list_log_q <= list_log_start;
     end else begin
       pending_q <= fold_apply;
+      live_q <= select_phase ? select_live_q : pruned_live;
+    end
+  end
+
+  // Clear the metrics in the cycle after the start handshake, which keeps the handshake off the
+  // metric enables. The walk's first operation is an F at the root, so no metric is read or
+  // written in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else if (flush) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= core_sort_start;
+    end
+  end
+
+  // Update the metrics and the normalization count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      metric_q <= '0;
+      norm_q <= '0;
+    end else if (flush || start_q) begin
+      metric_q <= '0;
+      norm_q <= '0;
+    end else begin
       if (select_phase) begin
-        live_q <= select_live_q;
         for (int l = 0; l < LIST_MAX; l++) begin
           metric_q[l] <= select_metric[l];
           if (step_apply && step_normalize) begin
             metric_q[l][PM_W-1] <= 1'b0;
           end
         end
-      end else begin
-        live_q <= pruned_live;
-        if (add_zero) begin
-          metric_q <= zero_metric;
-        end else if (fold_normalize) begin
-          for (int l = 0; l < LIST_MAX; l++) begin
-            metric_q[l][PM_W-1] <= 1'b0;
-          end
+      end else if (add_zero) begin
+        metric_q <= zero_metric;
+      end else if (fold_normalize) begin
+        for (int l = 0; l < LIST_MAX; l++) begin
+          metric_q[l][PM_W-1] <= 1'b0;
         end
       end
       if (((step_apply && step_normalize) || fold_normalize) && (norm_q != '1)) begin

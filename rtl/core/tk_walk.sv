@@ -341,6 +341,7 @@ module tk_walk
           case (op_q.phase)
             PH_READ: op_step.phase = PH_CAND;
             PH_CAND: op_step.phase = PH_CMP;
+            PH_CMP:  op_step.phase = PH_RANK;
             default: begin
               op_step.phase = PH_SEL;
               op_step.last  = 1'b1;
@@ -351,7 +352,8 @@ module tk_walk
           case (op_q.phase)
             PH_READ: op_step.phase = PH_WAIT;
             PH_CAND: op_step.phase = PH_CMP;
-            PH_CMP:  op_step.phase = PH_SEL;
+            PH_CMP:  op_step.phase = PH_RANK;
+            PH_RANK: op_step.phase = PH_SEL;
             default: begin
               if ((op_q.phase == PH_WAIT) ? step_none_q : (op_q.step == step_last_q)) begin
                 op_step.phase = PH_COMMIT;

@@ -74,11 +74,11 @@ package tk_pkg;
 
   // Core operation costs in cycles
   localparam int COST_LEAF_FROZEN = 1;
-  localparam int COST_LEAF_INFO = 3;
+  localparam int COST_LEAF_INFO = 4;
   localparam int COST_COMBINE = 1;
-  localparam int COST_REP = 4;
+  localparam int COST_REP = 5;
   localparam int COST_NODE_BASE = 3;
-  localparam int COST_STEP = 3;
+  localparam int COST_STEP = 4;
   localparam int COST_OVERHEAD = 4;
   localparam int CORE_TURNAROUND = 4;
   localparam int LIST_LOGS = 4;
@@ -89,7 +89,7 @@ package tk_pkg;
   localparam int FAST_REL_W = LLR_W - 1;
   localparam int FAST_POS_W = FAST_STAGE_MAX;
   localparam int STEP_W = 3;
-  localparam int CHUNK_W = 5;
+  localparam int CHUNK_W = 6;
 
   // Shared-unit timing
   localparam int RREC_FILL_LATENCY = 4;
@@ -194,7 +194,8 @@ package tk_pkg;
     PH_CAND = 3'd3,
     PH_CMP = 3'd4,
     PH_SEL = 3'd5,
-    PH_COMMIT = 3'd6
+    PH_COMMIT = 3'd6,
+    PH_RANK = 3'd7
   } tk_phase_e;
 
   // Candidate table entry, also its register layout
