@@ -36,7 +36,7 @@ The inputs are free except for these assumptions:
 
 * The design starts from reset. Reset, flush, start, halt, the channel writes and the parent map and decided bits of every selection are free on every cycle, and the one-hot parents are the binary parents decoded.
 * The code length is 32, the only one of this build, so every ``F`` and ``G`` is one chunk.
-* The operations follow the walk's form and order for any frozen set and node classes: ``LEAF_INFO`` runs chunks 0 to 2, ``RATE0`` two chunks, ``REP`` four, and ``RATE1`` and ``SPC`` their read and wait chunks, up to ``L`` steps of three chunks and the commit, each chunk with its phase and step. ``F``, ``G``, ``COMBINE`` and ``LEAF_FROZEN`` take one cycle. ``F(s)`` is followed by ``F(s-1)``, a leaf at ``s`` = 1 or a fast node at ``s - 1``, a leaf or fast node at stage ``t`` by ``G(t+1)`` or ``COMBINE(t+1)``, and ``COMBINE(s)`` by ``G(s+1)`` or ``COMBINE(s+1)``. A walk starts with ``F(n)`` on the start cycle, and ``walk_*_step_s0`` equals ``walk_*_op_s0`` outside it.
+* The operations follow the walk's form and order for any frozen set and node classes: ``LEAF_INFO`` runs chunks 0 to 3, ``RATE0`` two chunks, ``REP`` five, and ``RATE1`` and ``SPC`` their read and wait chunks, up to ``L`` steps of four chunks and the commit, each chunk with its phase and step. ``F``, ``G``, ``COMBINE`` and ``LEAF_FROZEN`` take one cycle. ``F(s)`` is followed by ``F(s-1)``, a leaf at ``s`` = 1 or a fast node at ``s - 1``, a leaf or fast node at stage ``t`` by ``G(t+1)`` or ``COMBINE(t+1)``, and ``COMBINE(s)`` by ``G(s+1)`` or ``COMBINE(s+1)``. A walk starts with ``F(n)`` on the start cycle, and ``walk_*_step_hot_s0`` is the stage of ``walk_*_op_s0`` in one-hot form outside it. The core checker asserts the same of the walk in simulation.
 * The selections of fast-node steps are free like those of leaves.
 
 Conservation in the scheduler

@@ -36,6 +36,10 @@ module tk_ptr_props
   logic [LIST_MAX-1:0][FAST_REL_W-1:0] rel0_mag;
   logic [LIST_MAX-1:0][FAST_POS_W-1:0] rel_pos;
   logic [LIST_MAX-1:0][FAST_POS_W-1:0] rel0_pos;
+  logic [STAGES:0] step_hot;
+
+  // Give the stage of the stepped operation one-hot, as the walk does
+  assign step_hot = (STAGES + 1)'(1) << next_step.stage;
 
   // Give the parents also one-hot, as the sorter does
   always_comb begin
@@ -55,7 +59,7 @@ module tk_ptr_props
     .flush(flush),
     .core_llrpe_start(start),
     .walk_llrpe_op_s0(next_op),
-    .walk_llrpe_step_s0(next_step),
+    .walk_llrpe_step_hot_s0(step_hot),
     .walk_llrpe_code_log(code_log),
     .crc_llrpe_halt(halt),
     .rrec_core_wr_valid(rrec_core_wr_valid),
@@ -80,7 +84,7 @@ module tk_ptr_props
     .flush(flush),
     .core_psum_start(start),
     .walk_psum_op_s0(next_op),
-    .walk_psum_step_s0(next_step),
+    .walk_psum_step_hot_s0(step_hot),
     .crc_psum_halt(halt),
     .sort_core_select(select),
     .sort_core_parent_hot(parent_hot),
@@ -164,10 +168,11 @@ module tk_ptr_props
     int after;
     case (candidate.op)
       OP_LEAF_INFO: begin
-        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(2);
+        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(3);
         ok &= candidate.phase == ((candidate.chunk == '0) ? PH_CAND :
-                                  (candidate.chunk == CHUNK_W'(1)) ? PH_CMP : PH_SEL);
-        ok &= candidate.last == (candidate.chunk == CHUNK_W'(2));
+                                  (candidate.chunk == CHUNK_W'(1)) ? PH_CMP :
+                                  (candidate.chunk == CHUNK_W'(2)) ? PH_RANK : PH_SEL);
+        ok &= candidate.last == (candidate.chunk == CHUNK_W'(3));
       end
       OP_RATE0: begin
         ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(1);
@@ -175,14 +180,15 @@ module tk_ptr_props
         ok &= candidate.last == (candidate.chunk == CHUNK_W'(1));
       end
       OP_REP: begin
-        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(3);
+        ok = candidate.step == '0 && candidate.chunk <= CHUNK_W'(4);
         ok &= candidate.phase == ((candidate.chunk == '0) ? PH_READ :
                                   (candidate.chunk == CHUNK_W'(1)) ? PH_CAND :
-                                  (candidate.chunk == CHUNK_W'(2)) ? PH_CMP : PH_SEL);
-        ok &= candidate.last == (candidate.chunk == CHUNK_W'(3));
+                                  (candidate.chunk == CHUNK_W'(2)) ? PH_CMP :
+                                  (candidate.chunk == CHUNK_W'(3)) ? PH_RANK : PH_SEL);
+        ok &= candidate.last == (candidate.chunk == CHUNK_W'(4));
       end
       OP_RATE1, OP_SPC: begin
-        ok = candidate.chunk <= CHUNK_W'(2 + 3 * STEPS_MAX);
+        ok = candidate.chunk <= CHUNK_W'(2 + 4 * STEPS_MAX);
         ok &= candidate.last == (candidate.phase == PH_COMMIT);
         if (candidate.chunk == '0) begin
           ok &= candidate.phase == PH_READ && candidate.step == '0;
@@ -191,11 +197,12 @@ module tk_ptr_props
         end else begin
           after = int'(candidate.chunk) - 2;
           if (candidate.phase == PH_COMMIT) begin
-            ok &= (after % 3) == 0 && int'(candidate.step) == after / 3;
+            ok &= (after % 4) == 0 && int'(candidate.step) == after / 4;
           end else begin
-            ok &= int'(candidate.step) == after / 3 && int'(candidate.step) < STEPS_MAX;
-            ok &= candidate.phase == (((after % 3) == 0) ? PH_CAND :
-                                      ((after % 3) == 1) ? PH_CMP : PH_SEL);
+            ok &= int'(candidate.step) == after / 4 && int'(candidate.step) < STEPS_MAX;
+            ok &= candidate.phase == (((after % 4) == 0) ? PH_CAND :
+                                      ((after % 4) == 1) ? PH_CMP :
+                                      ((after % 4) == 2) ? PH_RANK : PH_SEL);
           end
         end
       end

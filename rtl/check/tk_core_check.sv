@@ -30,11 +30,15 @@ module tk_core_check
     input logic op_right,
     input logic [3:0] walk_core_code_log,
     input logic walk_core_end,
+    input logic [CODE_LOG_MAX:0] walk_step_hot,
+    input logic [3:0] walk_step_stage,
     input tk_select_t sort_core_select,
     input logic [LIST_MAX-1:0][LIST_MAX-1:0] sort_core_parent_hot,
     input logic [LIST_MAX-1:0] sort_crc_live,
     input logic [LIST_MAX-1:0][PM_W-1:0] sort_crc_metric,
     input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
+    input logic [2*LIST_MAX-1:0] sort_cand_valid,
+    input logic [2*LIST_MAX-1:0] sort_survive,
     input logic [LIST_MAX-1:0] crc_sort_fail,
     input logic crc_core_halt,
     input logic result_found,
@@ -64,6 +68,7 @@ module tk_core_check
   logic [SORT_STATE_W-1:0] sort_state_q;
   logic [CRC_STATE_W-1:0] crc_state_q;
   logic reset_active;
+  logic rank_op;
   logic unused_bits;
 
   assign start = sched_core_start_valid && core_sched_start_ready;
@@ -79,6 +84,7 @@ module tk_core_check
       (op_valid && !crc_core_halt && (op_kind inside {OP_RATE1, OP_SPC}) &&
        (op_phase == PH_COMMIT));
   assign reset_active = !rst_n || flush;
+  assign rank_op = op_valid && !crc_core_halt && (op_phase == PH_RANK);
 
   // Track the running attempt
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,7 +210,19 @@ module tk_core_check
   a_fail_not_in_candidates :
   assert property (@(posedge clk) disable iff (reset_active)
     (crc_sort_fail != '0) |->
-      !(op_valid && ((op_phase inside {PH_CAND, PH_SEL, PH_COMMIT}) || (op_kind == OP_LEAF_FROZEN))));
+      !(op_valid && ((op_phase inside {PH_CAND, PH_RANK, PH_SEL, PH_COMMIT}) ||
+                     (op_kind == OP_LEAF_FROZEN))));
+
+  // The compare stage keeps exactly L candidates, or all when there are fewer
+  a_survivor_count :
+  assert property (@(posedge clk) disable iff (reset_active)
+    rank_op |->
+      ($countones(sort_survive) == (($countones(sort_cand_valid) > $countones(slot_allowed_q)) ?
+                                    $countones(slot_allowed_q) : $countones(sort_cand_valid))));
+
+  a_survivor_valid :
+  assert property (@(posedge clk) disable iff (reset_active)
+    rank_op |-> ((sort_survive & ~sort_cand_valid) == '0));
 
   // Pruning and normalization land in the cycle after a leaf or a node
   a_node_gap :
@@ -289,6 +307,11 @@ module tk_core_check
   a_start_idle :
   assert property (@(posedge clk) disable iff (reset_active) start |-> !op_valid);
 
+  // The one-hot stage that the copy selects use names the stepped operation's stage
+  a_step_hot :
+  assert property (@(posedge clk) disable iff (reset_active)
+    walk_step_hot == ((CODE_LOG_MAX + 1)'(1) << walk_step_stage));
+
 `ifndef FORMAL
   // Every SPC codeword keeps even parity and leaves its first leaf frozen
   always_ff @(posedge clk) begin
@@ -332,11 +355,15 @@ bind tk_core tk_core_check u_core_check (
     .op_right(walk_core_op_s1.right),
     .walk_core_code_log(walk_core_code_log),
     .walk_core_end(walk_core_end),
+    .walk_step_hot(walk_core_step_hot_s0),
+    .walk_step_stage(u_walk.op_step.stage),
     .sort_core_select(sort_core_select),
     .sort_core_parent_hot(sort_core_parent_hot),
     .sort_crc_live(sort_crc_live),
     .sort_crc_metric(sort_crc_metric),
     .sort_core_node_x(sort_core_node_x),
+    .sort_cand_valid(u_sort.cand_valid_q),
+    .sort_survive(u_sort.survive_q),
     .crc_sort_fail(crc_sort_fail),
     .crc_core_halt(crc_core_halt),
     .result_found(core_out_result.found),

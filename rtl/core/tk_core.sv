@@ -24,7 +24,7 @@ module tk_core
   logic busy_q;
 
   tk_op_t walk_core_op_s0;
-  tk_op_t walk_core_step_s0;
+  logic [CODE_LOG_MAX:0] walk_core_step_hot_s0;
   tk_op_t walk_core_op_s1;
   logic [3:0] walk_core_code_log;
   logic walk_core_end;
@@ -86,7 +86,7 @@ module tk_core
       .fset_core_wr_addr (fset_core_wr_addr),
       .fset_core_wr_data (fset_core_wr_data),
       .walk_core_op_s0   (walk_core_op_s0),
-      .walk_core_step_s0 (walk_core_step_s0),
+      .walk_core_step_hot_s0(walk_core_step_hot_s0),
       .walk_core_op_s1   (walk_core_op_s1),
       .walk_core_code_log(walk_core_code_log),
       .walk_core_end     (walk_core_end),
@@ -99,7 +99,7 @@ module tk_core
       .flush               (flush),
       .core_llrpe_start    (core_start),
       .walk_llrpe_op_s0    (walk_core_op_s0),
-      .walk_llrpe_step_s0  (walk_core_step_s0),
+      .walk_llrpe_step_hot_s0(walk_core_step_hot_s0),
       .walk_llrpe_code_log (walk_core_code_log),
       .crc_llrpe_halt      (crc_core_halt),
       .rrec_core_wr_valid  (rrec_core_wr_valid),
@@ -124,7 +124,7 @@ module tk_core
       .flush               (flush),
       .core_psum_start     (core_start),
       .walk_psum_op_s0     (walk_core_op_s0),
-      .walk_psum_step_s0   (walk_core_step_s0),
+      .walk_psum_step_hot_s0(walk_core_step_hot_s0),
       .crc_psum_halt       (crc_core_halt),
       .sort_core_select    (sort_core_select),
       .sort_core_parent_hot(sort_core_parent_hot),

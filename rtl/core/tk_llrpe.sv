@@ -8,7 +8,7 @@ module tk_llrpe
   input  logic                                   flush,
   input  logic                                   core_llrpe_start,
   input  tk_op_t                                 walk_llrpe_op_s0,
-  input  tk_op_t                                 walk_llrpe_step_s0,
+  input  logic [CODE_LOG_MAX:0]                  walk_llrpe_step_hot_s0,
   input  logic [3:0]                             walk_llrpe_code_log,
   input  logic                                   crc_llrpe_halt,
   input  logic                                   rrec_core_wr_valid,
@@ -157,17 +157,17 @@ module tk_llrpe
   assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_SEL);
   assign unused_inputs = ^{walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
                            walk_llrpe_op_s0.info, walk_llrpe_op_s0.crc, walk_llrpe_op_s0.step,
-                           walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
-                           walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.phase,
-                           walk_llrpe_step_s0.step, walk_llrpe_step_s0.first,
-                           walk_llrpe_step_s0.last, walk_llrpe_step_s0.right,
-                           walk_llrpe_step_s0.crc, walk_llrpe_step_s0.leaf,
-                           walk_llrpe_step_s0.info, sort_core_select.valid,
+                           walk_llrpe_step_hot_s0[0], sort_core_select.valid,
                            sort_core_select.live, sort_core_select.parent,
                            sort_core_select.bit_value, sort_core_select.erase};
 
   // Read the channel in the first operation and at the code length that the walk loads with it
-  assign step_chan = (walk_llrpe_step_s0.stage == walk_llrpe_code_log);
+  always_comb begin
+    step_chan = 1'b0;
+    for (int s = CODE_LOG_MIN; s <= STAGES; s++) begin
+      step_chan |= walk_llrpe_step_hot_s0[s] && (walk_llrpe_code_log == 4'(s));
+    end
+  end
   assign from_chan_d = core_llrpe_start || step_chan;
   assign buf_next = core_llrpe_start ? buf_fill_q : buf_run_q;
 
@@ -343,7 +343,7 @@ module tk_llrpe
 
   // Decode the next stage of a running walk
   always_comb begin
-    for (int s = 1; s < STAGES; s++) step_hot[s-1] = (walk_llrpe_step_s0.stage == 4'(s));
+    for (int s = 1; s < STAGES; s++) step_hot[s-1] = walk_llrpe_step_hot_s0[s];
   end
 
   // Compute every path

@@ -8,7 +8,7 @@ module tk_psum
   input  logic                                   flush,
   input  logic                                   core_psum_start,
   input  tk_op_t                                 walk_psum_op_s0,
-  input  tk_op_t                                 walk_psum_step_s0,
+  input  logic [CODE_LOG_MAX:0]                  walk_psum_step_hot_s0,
   input  logic                                   crc_psum_halt,
   input  tk_select_t                             sort_core_select,
   input  logic [LIST_MAX-1:0][LIST_MAX-1:0]      sort_core_parent_hot,
@@ -74,12 +74,7 @@ module tk_psum
                   && (walk_psum_op_s0.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO});
   assign select_d = walk_psum_op_s0.valid && (walk_psum_op_s0.phase == PH_SEL);
   assign unused_inputs = ^{walk_psum_op_s0.first, walk_psum_op_s0.leaf, walk_psum_op_s0.info,
-                           walk_psum_op_s0.step, walk_psum_op_s0.crc, walk_psum_step_s0.valid,
-                           walk_psum_step_s0.op, walk_psum_step_s0.chunk,
-                           walk_psum_step_s0.phase, walk_psum_step_s0.step,
-                           walk_psum_step_s0.first, walk_psum_step_s0.last,
-                           walk_psum_step_s0.right, walk_psum_step_s0.crc,
-                           walk_psum_step_s0.leaf, walk_psum_step_s0.info,
+                           walk_psum_op_s0.step, walk_psum_op_s0.crc,
                            sort_core_select.valid, sort_core_select.live,
                            sort_core_select.parent, sort_core_select.erase};
 
@@ -182,7 +177,7 @@ module tk_psum
   always_comb begin
     read_written = 1'b0;
     other_written = 1'b0;
-    for (int t = 0; t <= STAGES; t++) next_hot[t] = (walk_psum_step_s0.stage == 4'(t));
+    next_hot = walk_psum_step_hot_s0;
     for (int t = 1; t <= STAGES; t++) begin
       read_written |= wr_en && target_hot_q[t-1] && next_hot[t];
       other_written |= wr_en && target_hot_q[t-1] && next_hot[t-1];

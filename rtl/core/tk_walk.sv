@@ -12,7 +12,7 @@ module tk_walk
     input  logic   [SET_ADDR_W-1:0] fset_core_wr_addr,
     input  logic   [  RECORD_W-1:0] fset_core_wr_data,
     output tk_op_t                  walk_core_op_s0,
-    output tk_op_t                  walk_core_step_s0,
+    output logic   [  CODE_LOG_MAX:0] walk_core_step_hot_s0,
     output tk_op_t                  walk_core_op_s1,
     output logic   [           3:0] walk_core_code_log,
     output logic                    walk_core_end,
@@ -67,6 +67,12 @@ module tk_walk
   logic                                       walk_done;
   logic                                       taken_d;
   logic           [             3:0]          start_code_log;
+  logic           [        STAGES:0]          stage_hot_q;
+  logic           [        STAGES:0]          top_mask_q;
+  logic           [        STAGES:0]          step_hot;
+  logic           [        STAGES:0]          start_hot;
+  logic           [        STAGES:0]          start_top_mask;
+  logic                                       right_node;
   tk_set_header_t                             header;
   logic                                       unused_header;
 
@@ -432,6 +438,47 @@ module tk_walk
   assign taken_d = !core_walk_start && op_step.valid && op_step.first
                    && !(op_step.op inside {OP_F, OP_G, OP_COMBINE});
 
+  // Decode the stage of the stepped operation from the registered stage alone. It stays, moves
+  // to the child after an F or G, to the parent on the way up, or to 0 at the end of the walk.
+  // The partial-sum and LLR copy selects wait for this decode, so it must not go through the
+  // column lookup.
+  assign right_node = |(stage_hot_q[LEAF_W-1:0] & leaf_q);
+
+  always_comb begin
+    if (!op_q.valid) begin
+      step_hot = (STAGES + 1)'(1);
+    end else if (!op_q.last) begin
+      step_hot = stage_hot_q;
+    end else if (op_q.op inside {OP_F, OP_G}) begin
+      step_hot = stage_hot_q >> 1;
+    end else if (!right_node || !(|(stage_hot_q & top_mask_q))) begin
+      step_hot = stage_hot_q << 1;
+    end else begin
+      step_hot = (STAGES + 1)'(1);
+    end
+  end
+
+  // Mark the first stage whose parent is the root
+  always_comb begin
+    start_hot = (STAGES + 1)'(1) << start_code_log;
+    for (int t = 0; t <= STAGES; t++) start_top_mask[t] = (4'(t + 1) >= start_code_log);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_hot_q <= (STAGES + 1)'(1);
+      top_mask_q  <= '1;
+    end else if (flush) begin
+      stage_hot_q <= (STAGES + 1)'(1);
+      top_mask_q  <= '1;
+    end else if (core_walk_start) begin
+      stage_hot_q <= start_hot;
+      top_mask_q  <= start_top_mask;
+    end else begin
+      stage_hot_q <= step_hot;
+    end
+  end
+
   // Register the operation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,7 +552,7 @@ module tk_walk
   end
 
   assign walk_core_op_s0 = op_d;
-  assign walk_core_step_s0 = op_step;
+  assign walk_core_step_hot_s0 = step_hot;
   assign walk_core_op_s1 = op_q;
   assign walk_core_code_log = code_log_q;
   assign walk_core_end = end_q;
