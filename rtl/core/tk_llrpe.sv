@@ -409,16 +409,20 @@ module tk_llrpe
     // Read the node from the own copy's last F or G outputs
     assign node_alpha[l] = node_shadow_q[l];
 
-    // Form g as b plus a, or b plus the inverse of a and one when the partial sum is 1
+    // Form g as both b plus a and b plus the inverse of a and one, and let the partial sum pick
+    // one after saturation. The partial sum comes late through the pointer reads of tk_psum, so
+    // it must not wait for the adder.
     for (genvar j = 0; j < PE; j++) begin : g_pe
       llr_t f_out;
-      logic [LLR_W:0] g_term;
-      logic [LLR_W:0] g_sum;
+      logic [LLR_W:0] g_plus;
+      logic [LLR_W:0] g_minus;
+      llr_t g_out;
 
       assign f_out = pe_f(a[j], b[j]);
-      assign g_term = {a[j][LLR_W-1], a[j]} ^ {(LLR_W + 1){psum_llrpe_beta[l][j]}};
-      assign g_sum = prefix_add({b[j][LLR_W-1], b[j]}, g_term, psum_llrpe_beta[l][j]);
-      assign pe_out[l][j] = !g_q ? f_out : saturate($signed(g_sum));
+      assign g_plus = prefix_add({b[j][LLR_W-1], b[j]}, {a[j][LLR_W-1], a[j]}, 1'b0);
+      assign g_minus = prefix_add({b[j][LLR_W-1], b[j]}, ~{a[j][LLR_W-1], a[j]}, 1'b1);
+      assign g_out = psum_llrpe_beta[l][j] ? saturate($signed(g_minus)) : saturate($signed(g_plus));
+      assign pe_out[l][j] = !g_q ? f_out : g_out;
     end
 
     // Update pointers. A selection copies every pointer of the parent.
