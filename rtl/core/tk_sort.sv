@@ -39,12 +39,12 @@ module tk_sort
   logic [RANK_W-1:0] list_size;
   logic [LIST_MAX-1:0] slot_enable;
 
-  logic cost_leaf_q;
-  logic cost_crc_leaf_q;
-  logic cost_rep_q;
-  logic cost_rate1_q;
-  logic cost_spc_first_q;
-  logic cost_spc_q;
+  logic [LIST_MAX-1:0] cost_leaf_q;
+  logic [LIST_MAX-1:0] cost_crc_leaf_q;
+  logic [LIST_MAX-1:0] cost_rep_q;
+  logic [LIST_MAX-1:0] cost_rate1_q;
+  logic [LIST_MAX-1:0] cost_spc_first_q;
+  logic [LIST_MAX-1:0] cost_spc_q;
   logic identity_q;
 
   logic run;
@@ -159,6 +159,13 @@ module tk_sort
     return (a ^ b) ^ {generate_bits[SUM_W-2:0], 1'b0};
   endfunction
 
+  // Carries of a three-operand sum, one place up
+  function automatic logic [SUM_W-2:0] majority_bits(input logic [SUM_W-2:0] a,
+                                                     input logic [SUM_W-2:0] b,
+                                                     input logic [SUM_W-2:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
   // Count set bits by nibbles, then add the nibble counts in a balanced tree
   function automatic logic [RANK_W-1:0] count_ones(input logic [CANDS-1:0] bits);
     logic [GROUPS-1:0][RANK_W-1:0] partial;
@@ -231,31 +238,32 @@ module tk_sort
       walk_sort_op_s0.leaf, walk_sort_op_s0.info};
 
   // Decode the candidate costs of the next operation a cycle early, to keep the operation
-  // decode off the candidate sums
+  // decode off the candidate sums. Every slot has its own copy of the decode to keep the
+  // fan-out of each flag within one slot's cost selects.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cost_leaf_q <= 1'b0;
-      cost_crc_leaf_q <= 1'b0;
-      cost_rep_q <= 1'b0;
-      cost_rate1_q <= 1'b0;
-      cost_spc_first_q <= 1'b0;
-      cost_spc_q <= 1'b0;
+      cost_leaf_q <= '0;
+      cost_crc_leaf_q <= '0;
+      cost_rep_q <= '0;
+      cost_rate1_q <= '0;
+      cost_spc_first_q <= '0;
+      cost_spc_q <= '0;
       identity_q <= 1'b0;
     end else if (flush) begin
-      cost_leaf_q <= 1'b0;
-      cost_crc_leaf_q <= 1'b0;
-      cost_rep_q <= 1'b0;
-      cost_rate1_q <= 1'b0;
-      cost_spc_first_q <= 1'b0;
-      cost_spc_q <= 1'b0;
+      cost_leaf_q <= '0;
+      cost_crc_leaf_q <= '0;
+      cost_rep_q <= '0;
+      cost_rate1_q <= '0;
+      cost_spc_first_q <= '0;
+      cost_spc_q <= '0;
       identity_q <= 1'b0;
     end else begin
-      cost_leaf_q <= (walk_sort_op_s0.op == OP_LEAF_INFO) && !walk_sort_op_s0.crc;
-      cost_crc_leaf_q <= (walk_sort_op_s0.op == OP_LEAF_INFO) && walk_sort_op_s0.crc;
-      cost_rep_q <= (walk_sort_op_s0.op == OP_REP);
-      cost_rate1_q <= (walk_sort_op_s0.op == OP_RATE1);
-      cost_spc_first_q <= (walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0);
-      cost_spc_q <= (walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step != '0);
+      cost_leaf_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_LEAF_INFO) && !walk_sort_op_s0.crc}};
+      cost_crc_leaf_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_LEAF_INFO) && walk_sort_op_s0.crc}};
+      cost_rep_q <= {LIST_MAX{walk_sort_op_s0.op == OP_REP}};
+      cost_rate1_q <= {LIST_MAX{walk_sort_op_s0.op == OP_RATE1}};
+      cost_spc_first_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0)}};
+      cost_spc_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step != '0)}};
       identity_q <= ((walk_sort_op_s0.op inside {OP_LEAF_INFO, OP_REP}) && walk_sort_op_s0.crc)
                     || ((walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0));
     end
@@ -274,64 +282,68 @@ module tk_sort
     assign rel = PM_W'(llrpe_sort_rel_mag[l]);
     assign rel0 = PM_W'(llrpe_sort_rel0_mag[l]);
 
+    // Select the costs. The decode flags are one-hot, so the selects are plain AND-OR terms.
     always_comb begin
-      cost_zero[l] = '0;
-      cost_one[l] = '0;
+      cost_zero[l] = ({PM_W{cost_leaf_q[l]}} & leaf_penalty[l])
+                     | ({PM_W{cost_rep_q[l]}} & llrpe_sort_node_pen0[l]);
+      cost_one[l] = ({PM_W{cost_leaf_q[l] && !negative}} & PM_W'(magnitude))
+                    | ({PM_W{cost_rep_q[l]}} & llrpe_sort_node_pen1[l])
+                    | ({PM_W{cost_rate1_q[l]}} & rel)
+                    | ({PM_W{cost_spc_first_q[l]}} & rel0);
+    end
+
+    // Take the node decisions
+    always_comb begin
       decide[l] = 1'b0;
       erasure[l] = 1'b0;
       flip[l] = '0;
-      if (cost_crc_leaf_q) begin
+      if (cost_crc_leaf_q[l]) begin
         decide[l]  = negative;
         erasure[l] = (llrpe_sort_alpha[l] == '0);
       end
-      if (cost_leaf_q) begin
-        cost_zero[l] = leaf_penalty[l];
-        cost_one[l]  = negative ? '0 : PM_W'(magnitude);
+      if (cost_rep_q[l]) begin
+        decide[l] = (llrpe_sort_node_pen1[l] < llrpe_sort_node_pen0[l]);
       end
-      if (cost_rep_q) begin
-        cost_zero[l] = llrpe_sort_node_pen0[l];
-        cost_one[l]  = llrpe_sort_node_pen1[l];
-        decide[l]    = (llrpe_sort_node_pen1[l] < llrpe_sort_node_pen0[l]);
-      end
-      if (cost_rate1_q) begin
-        cost_one[l] = rel;
+      if (cost_rate1_q[l]) begin
         flip[l] = position_hot(llrpe_sort_rel_pos[l]);
       end
-      if (cost_spc_first_q) begin
-        cost_one[l] = rel0;
+      if (cost_spc_first_q[l]) begin
         decide[l] = ^x_q[l];
         flip[l] = position_hot(llrpe_sort_rel0_pos[l]);
       end
-      if (cost_spc_q) begin
+      if (cost_spc_q[l]) begin
         flip[l] = (position_hot(llrpe_sort_rel_pos[l])) |
             (position_hot(llrpe_sort_rel0_pos[l]));
       end
     end
 
-    // Add an SPC step's cost and the metric in one sum, the difference as the inverse plus
-    // one. The least reliable position is the first of the order, so the difference never
-    // goes below zero.
+    // Add an SPC step's cost and the metric in one sum, once with the magnitude of r_0 added
+    // and once with it taken away as its inverse plus one. The flip state only picks one of
+    // the two, so it stays off the adders. The least reliable position is the first of the
+    // order, so the difference never goes below zero.
     always_comb begin
       logic [SUM_W-1:0] term_metric;
       logic [SUM_W-1:0] term_rel;
-      logic [SUM_W-1:0] term_rel0;
-      logic [SUM_W-1:0] save_sum;
-      logic [SUM_W-1:0] save_carry;
-      logic [SUM_W-2:0] majority;
+      logic [SUM_W-1:0] term_plus;
+      logic [SUM_W-1:0] term_minus;
+      logic [SUM_W-1:0] spc_plus;
+      logic [SUM_W-1:0] spc_minus;
 
       term_metric = {1'b0, metric_q[l]};
       term_rel = SUM_W'(rel);
-      term_rel0 = SUM_W'(rel0) ^ {SUM_W{flipped_q[l]}};
-      save_sum = term_metric ^ term_rel ^ term_rel0;
-      majority = (term_metric[SUM_W-2:0] & term_rel[SUM_W-2:0])
-                 | (term_metric[SUM_W-2:0] & term_rel0[SUM_W-2:0])
-                 | (term_rel[SUM_W-2:0] & term_rel0[SUM_W-2:0]);
-      save_carry = {majority, flipped_q[l]};
-      spc_sum[l] = prefix_add(save_sum, save_carry);
+      term_plus = SUM_W'(rel0);
+      term_minus = ~SUM_W'(rel0);
+      spc_plus = prefix_add(term_metric ^ term_rel ^ term_plus,
+                            {majority_bits(term_metric[SUM_W-2:0], term_rel[SUM_W-2:0],
+                                           term_plus[SUM_W-2:0]), 1'b0});
+      spc_minus = prefix_add(term_metric ^ term_rel ^ term_minus,
+                             {majority_bits(term_metric[SUM_W-2:0], term_rel[SUM_W-2:0],
+                                            term_minus[SUM_W-2:0]), 1'b1});
+      spc_sum[l] = flipped_q[l] ? spc_minus : spc_plus;
     end
 
     assign cand_sum[2*l] = prefix_add({1'b0, metric_q[l]}, {1'b0, cost_zero[l]});
-    assign cand_sum[2*l+1] = cost_spc_q ? spc_sum[l]
+    assign cand_sum[2*l+1] = cost_spc_q[l] ? spc_sum[l]
                                         : prefix_add({1'b0, metric_q[l]}, {1'b0, cost_one[l]});
     assign cand_valid[2*l] = live_q[l] && slot_enable[l];
     assign cand_valid[2*l+1] = live_q[l] && slot_enable[l];
