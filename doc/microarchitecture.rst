@@ -73,7 +73,7 @@ The frozen-set generator also returns one decode length per list size (``fset_sc
 Operation stream
 ~~~~~~~~~~~~~~~~
 
-``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``, and ``walk_core_step_s0`` without the start) so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
+``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``) and the stage of the next operation without the start as a one-hot word (``walk_core_step_hot_s0[n_max:0]``), so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. The one-hot stage is formed from a registered one-hot copy of the current stage, which the walk shifts down after the last chunk of an ``F`` or ``G``, up when it leaves a node, and resets to stage 0 at the end of the walk. It does not wait for the node classification, so the copy selects stay off that lookup. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
 
 .. list-table::
    :header-rows: 1
@@ -84,13 +84,13 @@ Operation stream
    * - ``F``, ``G``, ``COMBINE``, ``LEAF_FROZEN``
      - ``PH_PLAIN`` in every chunk.
    * - ``LEAF_INFO``
-     - ``PH_CAND``, ``PH_CMP``, ``PH_SEL``, step 0.
+     - ``PH_CAND``, ``PH_CMP``, ``PH_RANK``, ``PH_SEL``, step 0.
    * - ``RATE0``
      - ``PH_READ`` in chunks 0 to ``R - 1`` (chunk ``c`` reads LLRs ``32c`` to ``32c + 31`` of the node), then ``PH_COMMIT``.
    * - ``REP``
-     - ``PH_READ``, ``PH_CAND``, ``PH_CMP``, ``PH_SEL``, step 0.
+     - ``PH_READ``, ``PH_CAND``, ``PH_CMP``, ``PH_RANK``, ``PH_SEL``, step 0.
    * - ``RATE1``, ``SPC``
-     - ``PH_READ``, ``PH_WAIT``, then for each step ``t`` = 0 to ``T - 1`` ``PH_CAND``, ``PH_CMP`` and ``PH_SEL`` with ``step = t``, then ``PH_COMMIT``.
+     - ``PH_READ``, ``PH_WAIT``, then for each step ``t`` = 0 to ``T - 1`` ``PH_CAND``, ``PH_CMP``, ``PH_RANK`` and ``PH_SEL`` with ``step = t``, then ``PH_COMMIT``.
 
 The walk's order and costs are those of the cycle-cost table. ``F(s)`` and ``G(s)`` chunk ``c`` compute outputs ``32c`` to ``32c + 31`` of stage ``s - 1``.
 
@@ -102,9 +102,26 @@ The channel buffer is stage ``n``. Stages 0 to ``n - 1`` of the LLR memory have 
 Leaf timing
 ~~~~~~~~~~~
 
-``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` forms the candidate sums and their pairwise comparisons in ``PH_CAND`` (on the sums before saturation, with a saturation flag beside them), registers the survivors, the free and second-survivor orders and the new live set in ``PH_CMP``, and matches them into the slot assignment in ``PH_SEL``. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) in ``PH_SEL`` from those registers through a shallow match. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass. At a CRC leaf (``crc`` set) the select is the identity (``parent[l] = l``, ``live`` unchanged, metrics unchanged), ``bit_value[l]`` is the hard decision of slot ``l`` and ``erase[l]`` is set when its LLR is 0. ``erase`` is 0 everywhere else.
+``LEAF_FROZEN`` reads the stage-0 LLR of every live path in its one cycle and updates the metrics at its end. ``LEAF_INFO`` and every other selection run through the four stages of ``tk_sort``:
 
-``tk_crc`` moves each path's syndrome, mask and decided bits at the select edge, folds the new bits and drives ``crc_sort_fail`` in the next cycle, from registers. ``tk_sort`` writes the new path metrics at the end of ``PH_SEL``. After a step of a fast node, which cannot fail a path, it normalizes in the same write. After a leaf, a ``REP``, a ``RATE0`` or the commit of a node it clears the failed live bits and normalizes the metrics of the paths that remain live in the next cycle, when the fail arrives. Because every leaf and fast node is followed by at least one other operation before the next candidates are formed, a pruned path never reaches them. ``sort_core_select.valid`` is high in exactly the ``PH_SEL`` cycles while the core is not halted, and the other units apply the select on that condition.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Phase
+     - Work of ``tk_sort`` and the registers written at the end of the cycle
+   * - ``PH_CAND``
+     - Forms the 16 candidate sums from the metrics and the costs, saturates them at 4095 and registers them (``cand_metric_q``) with their valid bits and the node decisions.
+   * - ``PH_CMP``
+     - Compares every pair of registered metrics, the lower index ahead on a tie, counts the candidates ahead of each and registers the survivors (``survive_q``), the first ``L`` or all.
+   * - ``PH_RANK``
+     - Pairs the survivors by parent slot and registers the kept, free and second-survivor slots, their orders and the new live set.
+   * - ``PH_SEL``
+     - Matches free slots with second survivors of the same order into the slot assignment and writes the new metrics.
+
+Because the sums are saturated before they are registered, two candidates whose sums both reach 4095 compare equal and the lower index goes first. ``tk_sort`` drives ``sort_core_select`` (``tk_select_t``) in ``PH_SEL`` from the ``PH_RANK`` registers through a shallow match. Every unit applies it at the end of that cycle: slot ``l`` takes the state of slot ``parent[l]`` with ``bit_value[l]`` as its decision, and ``live`` becomes the new live set. The next operation sees the new state without bypass. At a CRC leaf (``crc`` set) the select is the identity (``parent[l] = l``, ``live`` unchanged, metrics unchanged), ``bit_value[l]`` is the hard decision of slot ``l`` and ``erase[l]`` is set when its LLR is 0. ``erase`` is 0 everywhere else.
+
+``tk_crc`` moves each path's syndrome, mask and decided bits at the select edge, folds the new bits and drives ``crc_sort_fail`` in the next cycle, from registers. ``tk_sort`` writes the new path metrics at the end of ``PH_SEL``. It sets the live set at the start handshake but clears the metrics and the normalization count one cycle later, to keep the handshake off the metric enables. The walk's first operation is an ``F`` at the root, which reads and writes no metric. After a step of a fast node, which cannot fail a path, it normalizes in the same write. After a leaf, a ``REP``, a ``RATE0`` or the commit of a node it clears the failed live bits and normalizes the metrics of the paths that remain live in the next cycle, when the fail arrives. Because every leaf and fast node is followed by at least one other operation before the next candidates are formed, a pruned path never reaches them. ``sort_core_select.valid`` is high in exactly the ``PH_SEL`` cycles while the core is not halted, and the other units apply the select on that condition.
 
 Fast-node operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -126,7 +143,7 @@ The node operands are per-path state. A fast node's LLRs at stage ``s`` are alwa
    * - ``llrpe_sort_rel0_mag[l]``, ``llrpe_sort_rel0_pos[l]``
      - ``|alpha_(r_0)|`` and ``r_0`` of slot ``l``, from the ``PH_CAND`` chunk of step 0 to the end of ``RATE1`` and ``SPC``.
 
-``tk_sort`` forms the candidates of ``REP`` and of every step of ``RATE1`` and ``SPC`` in ``PH_CAND`` and selects through the same two stages as a leaf. It keeps each slot's ``x`` as path state and drives ``sort_core_node_x[l][31:0]`` (``x`` of slot ``l``) in the ``PH_COMMIT`` chunk of ``RATE1`` and ``SPC``. Steps that split nothing (``SPC`` step 0, ``REP`` on a CRC bit) drive an identity select. In a ``RATE1`` or ``SPC`` step ``bit_value[l]`` tells whether slot ``l`` took the flip, and ``tk_crc`` and ``tk_psum`` only move path state on it. ``RATE0`` adds ``P0`` in its ``PH_COMMIT`` chunk.
+``tk_sort`` forms the candidates of ``REP`` and of every step of ``RATE1`` and ``SPC`` in ``PH_CAND`` and selects through the same stages as a leaf. The flip state of a step (whether bit ``r_0`` of a path's ``x`` still equals ``h_(r_0)``) enters only the ``PH_CAND`` sum, where the SPC cost difference is formed before it is added. It keeps each slot's ``x`` as path state and drives ``sort_core_node_x[l][31:0]`` (``x`` of slot ``l``) in the ``PH_COMMIT`` chunk of ``RATE1`` and ``SPC``. Steps that split nothing (``SPC`` step 0, ``REP`` on a CRC bit) drive an identity select. In a ``RATE1`` or ``SPC`` step ``bit_value[l]`` tells whether slot ``l`` took the flip, and ``tk_crc`` and ``tk_psum`` only move path state on it. ``RATE0`` adds ``P0`` in its ``PH_COMMIT`` chunk.
 
 ``tk_crc`` folds the information bits of a node after its last selection: at the ``PH_SEL`` chunk of ``REP`` from ``bit_value``, and at the ``PH_COMMIT`` chunk of ``RATE1`` and ``SPC`` from ``u = x G`` of ``sort_core_node_x``, taking information bits ``info`` onward (``u_0`` to ``u_(S-1)`` for ``RATE1``, ``u_1`` to ``u_(S-1)`` for ``SPC``). It checks every CRC bit of a ``REP`` or ``RATE1`` node with ``crc`` set, with no erasure, and its fails reach ``tk_sort`` with the timing of a leaf's.
 

@@ -65,7 +65,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-``tk_top`` is the whole block with its two cores. The clock is 1,667 ps (600 MHz) in every row. ``tk_top`` and ``tk_core`` were synthesized on the final RTL of the fast-node core. The three unit rows below them were measured by the same target on each unit's own last version before the units were put together, and the scheduler's list sequencer changed once more after its row (the swap hold now ends with the table walk). ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` were not synthesized again, and their last figures belong to earlier RTL.
+``tk_top`` is the whole block with its two cores. The clock is 1,667 ps (600 MHz) in every row. ``tk_core`` was synthesized on the RTL with the sorter's compare stage. ``tk_top`` was synthesized on the earlier RTL of the fast-node core, before that stage was added, and has not been run since. The three unit rows below them were measured by the same target on each unit's own last version before the units were put together, and the scheduler's list sequencer changed once more after its row (the swap hold now ends with the table walk). ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` were not synthesized again, and their last figures belong to earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -89,12 +89,12 @@ Results
      - −77
    * - ``tk_core``
      - ``make synth SYNTH_TOP=tk_core``
-     - 464,834
-     - 75,863
-     - 65,462
-     - −149.1
-     - −18,491
-     - 20
+     - 466,460
+     - 75,656
+     - 65,379
+     - −25.9
+     - −153
+     - 18
    * - ``tk_out``
      - ``make synth SYNTH_TOP=tk_out``
      - not recorded
@@ -120,7 +120,9 @@ Results
      - 0
      - 1
 
-``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL must change before placement. Its worst paths run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps. The fast-node operands, the node's CRC fold and the Rate-1 and SPC state grew one core from 41,941 µm² to 65,462 µm². The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+``tk_top`` misses the clock in both figures on its RTL, by 155.9 ps in the timing report and by 77 ps in the layout estimate. Its worst paths run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps.
+
+``tk_core`` now misses the timing report by 25.9 ps on 14 endpoints and meets the layout estimate by 18 ps, so its remaining paths are left to placement. They run through the sorter's compare stage, from the registered candidate metrics through the pairwise compares and the survivor count into ``u_sort.survive_q``, and through the order extraction of the fast-node operands, from ``u_llrpe.u_node.taken_q`` into ``rel0_q``, ``rel_q`` and ``order_q``. The paths that missed on the earlier RTL are gone. The sums and the compares now take a cycle each, the walk drives the next stage in one-hot form to the copy selects, and the sort metrics are cleared one cycle after the start handshake (Turku-SCL microarchitecture, sections "Operation stream" and "Leaf timing"). Each PE also forms both ``g`` sums before the partial sum picks one. No multicycle or false path was added. The fast-node operands, the node's CRC fold and the Rate-1 and SPC state grew one core from 41,941 µm² to about 65,400 µm². The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
 
 ``tk_out`` and ``tk_sched`` now meet the clock in both figures. The path of ``tk_out`` from ``cmd_s4`` into the stream's ``slot_due`` was removed by comparing release cycles against counters kept three and four cycles ahead of the cycle count, and the scheduler's push entry by splitting its deadline sum over two cycles.
 
