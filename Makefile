@@ -7,10 +7,8 @@ JOBS   ?= $(shell nproc)
 include tools/tools.mk
 export PYTHON
 
-# Top-level units, checked one by one until tk_top exists.
-UNIT_TOPS   := tk_llrbuf tk_rrec tk_fset tk_sched tk_regs tk_out
-DESIGN_TOPS ?= $(if $(wildcard rtl/units/tk_top.sv),tk_top,\
-                 $(foreach u,$(UNIT_TOPS),$(if $(wildcard rtl/units/$(u).sv),$(u))))
+# The block and its shared-unit subsystem, which layout places as a block of its own
+DESIGN_TOPS ?= tk_top tk_subsys
 COMMON_TOPS := tk_rst_sync tk_ram_1r1w tk_ram_sp
 # tk_ram_sp at each size that maps to a macro (soft bits, results, attempts, set cache).
 RAM_MACROS  := tk_ram_sp:WIDTH=128,DEPTH=224 tk_ram_sp:WIDTH=256,DEPTH=192 \

@@ -56,9 +56,15 @@ lib_dir=$(cfg --lib-dir)
 main_cpp=$(cfg --share)/lib/verilator/verilator.cpp
 
 # Make only the toplevel's own signals visible to cocotb
-# The tests drive and read ports only, and a design made public throughout
+# The tests drive and read the ports, and a design made public throughout
 # compiles to more C++ and runs slower.
 printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' "$top" > "$model/ports.vlt"
+
+# Make the shared units' nets readable under tk_top
+# The top-level tests watch a few of them, and they sit one level down.
+if [[ $top == tk_top ]]; then
+  printf 'public_flat_rd -module "tk_subsys" -var "*"\n' >> "$model/ports.vlt"
+fi
 
 # Make the whole design readable under a testbench top from dv/tests
 # Such tests watch the unit's internal state as well as its ports.

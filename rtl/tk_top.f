@@ -36,4 +36,5 @@ rtl/units/tk_sched_plan.sv
 rtl/units/tk_sched_dispatch.sv
 rtl/units/tk_sched_release.sv
 rtl/units/tk_sched.sv
+rtl/units/tk_subsys.sv
 rtl/units/tk_top.sv

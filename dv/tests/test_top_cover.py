@@ -28,7 +28,7 @@ async def expect_counters(env, carrier, wants):
 
 
 class InputErrorWatch:
-    """Per-cycle input error increments of one carrier, from tk_top's own net."""
+    """Per-cycle input error increments of one carrier, from the net inside tk_subsys."""
 
     def __init__(self, env, carrier):
         self.env = env
@@ -42,7 +42,7 @@ class InputErrorWatch:
             await RisingEdge(dut.clk)
             if env.zero_step is None:
                 continue
-            value = dut.llrbuf_regs_input_error.value
+            value = dut.u_subsys.llrbuf_regs_input_error.value
             if not value.is_resolvable:
                 env.error(f"cycle {env.cycle}: llrbuf_regs_input_error is {value}")
                 continue

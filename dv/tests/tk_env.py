@@ -947,7 +947,7 @@ class TopEnv:
         return speed
 
 class Probe:
-    """Read-only watch of the shared-unit signals inside tk_top.
+    """Read-only watch of the shared-unit signals inside tk_subsys.
 
     reads holds (cycle, bank, quarter, address) of every soft-bit read, commits
     (cycle, carrier, block cycle counter) of every list context handed to the
@@ -961,25 +961,26 @@ class Probe:
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
-        dut, env = self.env.dut, self.env
+        env = self.env
+        dut, subsys = env.dut, env.dut.u_subsys
         while True:
             await RisingEdge(dut.clk)
             if env.zero_step is None:
                 continue
             cycle = env.cycle
-            if env.bit(dut.rrec_llrbuf_rd_valid):
-                self.reads.append((cycle, int(dut.rrec_llrbuf_rd_bank.value),
-                                   int(dut.rrec_llrbuf_rd_quarter.value),
-                                   int(dut.rrec_llrbuf_rd_addr.value)))
-            if env.bit(dut.sched_out_ctx_valid):
-                self.commits.append((cycle, int(dut.sched_out_ctx_carrier.value),
-                                     int(dut.sched_all_now.value)))
-            if env.bit(dut.llrbuf_sched_trigger_valid):
-                self.triggers.append((cycle, int(dut.llrbuf_sched_trigger_carrier.value),
-                                      int(dut.llrbuf_sched_trigger_bank.value)))
-            if env.bit(dut.sched_llrbuf_done_valid):
-                self.dones.append((cycle, int(dut.sched_llrbuf_done_carrier.value),
-                                   int(dut.sched_llrbuf_done_bank.value)))
+            if env.bit(subsys.rrec_llrbuf_rd_valid):
+                self.reads.append((cycle, int(subsys.rrec_llrbuf_rd_bank.value),
+                                   int(subsys.rrec_llrbuf_rd_quarter.value),
+                                   int(subsys.rrec_llrbuf_rd_addr.value)))
+            if env.bit(subsys.sched_out_ctx_valid):
+                self.commits.append((cycle, int(subsys.sched_out_ctx_carrier.value),
+                                     int(subsys.sched_all_now.value)))
+            if env.bit(subsys.llrbuf_sched_trigger_valid):
+                self.triggers.append((cycle, int(subsys.llrbuf_sched_trigger_carrier.value),
+                                      int(subsys.llrbuf_sched_trigger_bank.value)))
+            if env.bit(subsys.sched_llrbuf_done_valid):
+                self.dones.append((cycle, int(subsys.sched_llrbuf_done_carrier.value),
+                                   int(subsys.sched_llrbuf_done_bank.value)))
 
     def reads_between(self, first, last):
         return [r for r in self.reads if first <= r[0] <= last]

@@ -431,7 +431,7 @@ module tk_llrbuf_cover
 
 endmodule : tk_llrbuf_cover
 
-bind tk_top tk_cover u_top_cover (
+bind tk_subsys tk_cover u_subsys_cover (
   .clk                       (clk),
   .rst_n                     (rst_sync_n),
   .res_tvalid                (res_tvalid),
