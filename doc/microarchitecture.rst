@@ -8,6 +8,36 @@ Conventions
 
 Signals between units are named ``source_destination_meaning`` with a stage suffix (``_s0`` for the cycle in which a value is produced, ``_s1`` one register later). Every unit takes ``clk``, the synchronized active-low ``rst_n`` and a synchronous ``flush`` pulse from the soft reset, which returns its control state to the reset state. Pulses are one cycle wide.
 
+Block structure
+---------------
+
+``tk_top`` contains ``tk_subsys`` and the two decoder cores (``g_core[0].u_core`` and ``g_core[1].u_core``) and only the nets between them, so that layout can place each core and the subsystem as blocks of their own. ``tk_subsys`` contains the shared units below, the reset synchronizer and every port of the block. Its ports toward the cores are those of ``tk_core`` with one bit or bus per core, where ``k`` is the core:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 8 50
+
+   * - Signal
+     - Dir
+     - Use
+   * - ``rst_sync_n``, ``regs_all_flush``
+     - out
+     - Synchronized reset and soft-reset flush of both cores.
+   * - ``sched_core_start_valid[k]``, ``core_sched_start_ready[k]``, ``sched_core_job[k]``, ``core_sched_busy[k]``
+     - out, in, out, in
+     - Start handshake, job and busy flag of core ``k``.
+   * - ``rrec_core_wr_valid[k]``, ``rrec_core_wr_row``, ``rrec_core_wr_data``
+     - out
+     - Channel-buffer writes. Row and data are shared by both cores.
+   * - ``fset_core_wr_valid[k]``, ``fset_core_wr_addr``, ``fset_core_wr_data``
+     - out
+     - Set-image writes. Address and data are shared by both cores.
+   * - ``core_out_done_valid[k]``, ``core_out_result[k]``
+     - in
+     - Done pulse and outcome of core ``k``.
+
+Every signal of this table is named as in the tables of the core and of the shared units, and none passes through logic in ``tk_top``.
+
 Decoder core
 ------------
 
@@ -137,6 +167,8 @@ One cycle after ``walk_core_end``, when the last prune has been applied, ``tk_cr
 
 Shared units
 ------------
+
+These units are instantiated in ``tk_subsys``.
 
 .. list-table::
    :header-rows: 1
