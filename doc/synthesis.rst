@@ -50,7 +50,7 @@ Output load                     2 fF
 
 Each side of a port is given 30 % of the period for the logic outside it. A path that crosses one port keeps two thirds of the cycle, and a path between two neighbouring units, which crosses an output and an input, still has 40 % of the cycle for its own logic. The minimum delays are there for the router's hold analysis and do not change synthesis.
 
-``rst_n`` reaches the flip-flops only through the reset synchronizer, whose first stage takes it asynchronously, so its paths are cut. Where a unit is the top, its ``rst_n`` port carries the synchronized reset. That net has no buffers before placement, so only data pins are timed at this stage and recovery is checked after the reset tree is built.
+``rst_n`` reaches the flip-flops only through the reset synchronizer, whose first stage takes it asynchronously, so its paths are cut. The synchronizer sits in ``tk_subsys``, so ``tk_top`` and ``tk_subsys`` take the raw reset, and ``tk_subsys`` passes the synchronized reset to the cores on its output ``rst_sync_n``, which is timed like any other output. Where a unit is the top, its ``rst_n`` port carries the synchronized reset. That net has no buffers before placement, so only data pins are timed at this stage and recovery is checked after the reset tree is built.
 
 Reading the figures
 -------------------
@@ -65,7 +65,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-``tk_top`` is the whole block with its two cores. The clock is 1,667 ps (600 MHz) in every row. ``tk_top`` and ``tk_core`` were synthesized on the final RTL of the fast-node core. The three unit rows below them were measured by the same target on each unit's own last version before the units were put together, and the scheduler's list sequencer changed once more after its row (the swap hold now ends with the table walk). ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` were not synthesized again, and their last figures belong to earlier RTL.
+``tk_top`` is the whole block, and ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"). The other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). Every row except ``tk_core`` was measured on the RTL that has ``tk_subsys``. ``tk_core`` was not synthesized again, and its row comes from the same target on the same core RTL. ``tk_top`` gave exactly the figures that it gave before the shared units were moved into ``tk_subsys``.
 
 .. list-table::
    :header-rows: 1
@@ -95,36 +95,77 @@ Results
      - −149.1
      - −18,491
      - 20
+   * - ``tk_subsys``
+     - ``make synth SYNTH_TOP=tk_subsys``
+     - 180,397
+     - 42,214
+     - 44,212
+     - −62.9
+     - −5,781
+     - 0
+   * - ``tk_llrbuf``
+     - ``make synth SYNTH_TOP=tk_llrbuf``
+     - 3,133
+     - 504
+     - 11,454
+     - 18.1
+     - 0
+     - 197
+   * - ``tk_rrec``
+     - ``make synth SYNTH_TOP=tk_rrec``
+     - 22,212
+     - 4,903
+     - 3,190
+     - 159.1
+     - 0
+     - 38
+   * - ``tk_regs``
+     - ``make synth SYNTH_TOP=tk_regs``
+     - 43,761
+     - 11,605
+     - 7,510
+     - 11.6
+     - 0
+     - 15
    * - ``tk_out``
      - ``make synth SYNTH_TOP=tk_out``
-     - not recorded
-     - not recorded
-     - not recorded
+     - 46,786
+     - 11,557
+     - 10,556
      - 97.7
      - 0
-     - not recorded
+     - 65
    * - ``tk_sched``
      - ``make synth SYNTH_TOP=tk_sched``
-     - 29,649
-     - not recorded
-     - not recorded
-     - 18.6
+     - 29,708
+     - 6,820
+     - 5,349
+     - 2.8
      - 0
      - 3
    * - ``tk_fset``
      - ``make synth SYNTH_TOP=tk_fset``
-     - not recorded
-     - not recorded
+     - 35,359
+     - 7,002
      - 6,188
-     - 64
+     - 64.1
      - 0
      - 1
 
-``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL must change before placement. Its worst paths run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps. The fast-node operands, the node's CRC fold and the Rate-1 and SPC state grew one core from 41,941 µm² to 65,462 µm². The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL of the core must change before placement. The worst paths of its timing report run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. The path that misses the layout estimate runs in core 1 from the node operands (``u_llrpe.node_shadow_q``) into the ``P1`` sum (``u_llrpe.u_node.pen1_q``). The only path of the shared units among the 100 worst endpoints of ``tk_top`` is the frozen-set generator's mark step (``u_fset.u_walk.u_marks.row_q`` to ``value_m1``) at −85.3 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps.
 
-``tk_out`` and ``tk_sched`` now meet the clock in both figures. The path of ``tk_out`` from ``cmd_s4`` into the stream's ``slot_due`` was removed by comparing release cycles against counters kept three and four cycles ahead of the cycle count, and the scheduler's push entry by splitting its deadline sum over two cycles.
+``tk_subsys`` meets the layout estimate with no time to spare and misses by 62.9 ps in the timing report. Every violating endpoint of its report is in the scheduler, apart from one path from the scheduler into the frozen-set generator:
+
+* ``u_sched.u_dispatch.list_rd_q`` to ``u_sched.u_dispatch.list_mem_q``, −62.9 ps and 95 more endpoints down to −49.7 ps. The path reads the head of the admitted-list queue, finds its first valid attempt and clears that attempt's bit.
+* ``u_sched.u_plan.start_q`` to ``u_sched.u_plan.end_q``, −24.4 ps.
+* ``u_sched.u_expand.pinned_map_q`` to ``u_fset.pin_count_q``, −22.7 ps, an unpin from the scheduler counted in the same cycle by the set cache.
+* ``u_sched.u_plan.core_free_q`` to ``u_sched.u_plan.rrec_base_q``, −11.5 ps.
+
+The scheduler meets the clock on its own (2.8 ps), and its list-queue path has more than 89 ps of slack there, so the same RTL loses about 150 ps on that path when it is synthesized inside the larger top. The four units without these paths, ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out``, meet the clock in both figures. None of their endpoints is among the 100 worst of ``tk_subsys``.
+
+The scheduler, the frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_sched``, ``tk_fset``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
 
 What has not been run
 ---------------------
 
-Only setup at the slow corner has been timed, on the netlist of synthesis, and ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` have not been synthesized since their last changes. Placement and routing, hold analysis, the fast corner and the equivalence check of the netlist against the RTL have not been run, and no figure on this page comes from them.
+Only setup at the slow corner has been timed, on the netlist of synthesis. ``tk_core`` was not synthesized again on this RTL. Placement and routing, hold analysis, the fast corner and the equivalence check of the netlist against the RTL have not been run, and no figure on this page comes from them.
