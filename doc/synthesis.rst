@@ -154,7 +154,7 @@ Results
 
 ``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL of the core must change before placement. The worst paths of its timing report run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. The path that misses the layout estimate runs in core 1 from the node operands (``u_llrpe.node_shadow_q``) into the ``P1`` sum (``u_llrpe.u_node.pen1_q``). The only path of the shared units among the 100 worst endpoints of ``tk_top`` is the frozen-set generator's mark step (``u_fset.u_walk.u_marks.row_q`` to ``value_m1``) at −85.3 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps.
 
-``tk_subsys`` meets the layout estimate with no time to spare and misses by 62.9 ps in the timing report. Every violating endpoint of its report is in the scheduler, apart from one path from the scheduler into the frozen-set generator:
+``tk_subsys`` meets the layout estimate with no time to spare and misses by 62.9 ps in the timing report. Each of the 100 worst endpoints in its report is in the scheduler, apart from one path from the scheduler into the frozen-set generator:
 
 * ``u_sched.u_dispatch.list_rd_q`` to ``u_sched.u_dispatch.list_mem_q``, −62.9 ps and 95 more endpoints down to −49.7 ps. The path reads the head of the admitted-list queue, finds its first valid attempt and clears that attempt's bit.
 * ``u_sched.u_plan.start_q`` to ``u_sched.u_plan.end_q``, −24.4 ps.
