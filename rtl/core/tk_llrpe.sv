@@ -421,7 +421,8 @@ module tk_llrpe
       assign f_out = pe_f(a[j], b[j]);
       assign g_plus = prefix_add({b[j][LLR_W-1], b[j]}, {a[j][LLR_W-1], a[j]}, 1'b0);
       assign g_minus = prefix_add({b[j][LLR_W-1], b[j]}, ~{a[j][LLR_W-1], a[j]}, 1'b1);
-      assign g_out = psum_llrpe_beta[l][j] ? saturate($signed(g_minus)) : saturate($signed(g_plus));
+      assign g_out = psum_llrpe_beta[l][j] ? saturate($signed(g_minus))
+                                           : saturate($signed(g_plus));
       assign pe_out[l][j] = !g_q ? f_out : g_out;
     end
 

@@ -262,8 +262,10 @@ module tk_sort
       cost_crc_leaf_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_LEAF_INFO) && walk_sort_op_s0.crc}};
       cost_rep_q <= {LIST_MAX{walk_sort_op_s0.op == OP_REP}};
       cost_rate1_q <= {LIST_MAX{walk_sort_op_s0.op == OP_RATE1}};
-      cost_spc_first_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0)}};
-      cost_spc_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step != '0)}};
+      cost_spc_first_q <= {LIST_MAX{
+          (walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0)}};
+      cost_spc_q <= {LIST_MAX{
+          (walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step != '0)}};
       identity_q <= ((walk_sort_op_s0.op inside {OP_LEAF_INFO, OP_REP}) && walk_sort_op_s0.crc)
                     || ((walk_sort_op_s0.op == OP_SPC) && (walk_sort_op_s0.step == '0));
     end
