@@ -26,7 +26,10 @@ module tk_fset_check
     input logic                              set_generated,
     input logic        [           3:0]      set_code_log,
     input logic        [           3:0]      entry_valid,
-    input logic        [           3:0][7:0] pin_count
+    input logic        [           3:0][7:0] pin_count,
+    input logic        [           3:0]      unpin_pending,
+    input logic                              engine_busy,
+    input logic                              engine_busy_state
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -36,19 +39,27 @@ module tk_fset_check
   localparam logic [AGE_W-1:0] BUILD_BOUND = AGE_W'(SET_GEN_CYCLES + SET_LOAD_CYCLES);
   localparam logic [AGE_W-1:0] GEN_BOUND = AGE_W'(SET_GEN_CYCLES);
 
-  logic                  active_q;
-  logic                  pred_accept;
-  logic                  load_accept;
-  logic                  pred_waiting_q;
-  logic                  load_running_q;
-  logic [     AGE_W-1:0] load_age_q;
-  logic [     AGE_W-1:0] load_bound_q;
-  logic [SET_ADDR_W-1:0] word_count_q;
-  logic                  gen_running_q;
-  logic [     AGE_W-1:0] gen_age_q;
+  logic                       active_q;
+  logic                       pred_accept;
+  logic                       load_accept;
+  logic                       pred_waiting_q;
+  logic                       load_running_q;
+  logic [     AGE_W-1:0]      load_age_q;
+  logic [     AGE_W-1:0]      load_bound_q;
+  logic [SET_ADDR_W-1:0]      word_count_q;
+  logic                       gen_running_q;
+  logic [     AGE_W-1:0]      gen_age_q;
+  logic [   ENTRIES-1:0][7:0] pin_held;
 
   assign pred_accept = sched_fset_pred_valid && fset_sched_pred_ready;
   assign load_accept = sched_fset_load_valid && fset_sched_load_ready;
+
+  // Count the pins held, less an unpin that the unit has registered but not applied
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      pin_held[entry] = pin_count[entry] - 8'(unpin_pending[entry]);
+    end
+  end
 
   // Check from the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,23 +159,32 @@ module tk_fset_check
   a_pred_pinned_entry :
   assert property (@(posedge clk) disable iff (!active_q || flush)
     fset_sched_pred_valid && fset_sched_pred_pinned
-    |-> entry_valid[fset_sched_pred_entry] && pin_count[fset_sched_pred_entry] != '0);
+    |-> entry_valid[fset_sched_pred_entry] && pin_held[fset_sched_pred_entry] != '0);
 
   // Pin counts never drop below zero
   a_unpin_pinned :
   assert property (@(posedge clk) disable iff (!active_q || flush)
-    sched_fset_unpin_valid |-> pin_count[sched_fset_unpin_entry] != '0);
+    sched_fset_unpin_valid |-> pin_held[sched_fset_unpin_entry] != '0);
 
   a_load_pinned :
   assert property (@(posedge clk) disable iff (!active_q || flush)
     load_accept && sched_fset_load_pinned
-    |-> entry_valid[sched_fset_load_entry] && pin_count[sched_fset_load_entry] != '0);
+    |-> entry_valid[sched_fset_load_entry] && pin_held[sched_fset_load_entry] != '0);
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_pins
     a_pin_limit :
     assert property (@(posedge clk) disable iff (!active_q || flush)
-      32'(pin_count[entry]) <= PIN_LIMIT);
+      32'(pin_held[entry]) <= PIN_LIMIT);
+
+    // A registered unpin always finds its pin still counted
+    a_unpin_pending :
+    assert property (@(posedge clk) disable iff (!active_q || flush)
+      unpin_pending[entry] |-> pin_count[entry] != '0);
   end
+
+  // The registered engine claim follows the load state
+  a_engine_busy :
+  assert property (@(posedge clk) disable iff (!active_q) engine_busy == engine_busy_state);
 
   // Loads are never held back by a prediction
   a_load_ready :
@@ -240,5 +260,8 @@ bind tk_fset tk_fset_check u_fset_check (
     .set_generated(load_state_q == LOAD_BUILD && engine_image_valid),
     .set_code_log(engine_code_log),
     .entry_valid(entry_valid_q),
-    .pin_count(pin_count_q)
+    .pin_count(pin_count_q),
+    .unpin_pending(unpin_hot_q),
+    .engine_busy(load_busy_q),
+    .engine_busy_state(load_state_q != LOAD_IDLE && !load_pinned_q)
 );

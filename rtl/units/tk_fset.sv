@@ -62,6 +62,7 @@ module tk_fset
   logic        [             ENTRIES-1:0][LIST_LOGS-1:0][COST_W-1:0] entry_cycles_q;
   logic        [             ENTRIES-1:0][    PIN_W-1:0]             pin_count_q;
   logic        [             ENTRIES-1:0][  ENTRY_W-1:0]             age_q;
+  logic        [             ENTRIES-1:0]                            unpin_hot_q;
 
   // Prediction requests
   pred_state_e                                                       pred_state_q;
@@ -69,6 +70,7 @@ module tk_fset
   logic        [             ENTRY_W-1:0]                            victim_q;
   logic                                                              store_q;
   logic        [        WORD_INDEX_W-1:0]                            store_word_q;
+  logic        [        WORD_INDEX_W-1:0]                            store_next_q;
 
   // Prediction answer
   logic                                                              answer_valid_q;
@@ -84,6 +86,7 @@ module tk_fset
   tk_set_key_t                                                       load_key_q;
   logic        [             ENTRY_W-1:0]                            load_entry_q;
   logic                                                              load_pinned_q;
+  logic                                                              load_busy_q;
   logic        [        WORD_INDEX_W-1:0]                            load_word_q;
 
   // Copy pipeline
@@ -103,6 +106,7 @@ module tk_fset
   logic                                                              pred_start;
   logic                                                              pred_abort;
   logic        [             ENTRIES-1:0]                            hit_vector;
+  logic        [             ENTRIES-1:0]                            hit_hot;
   logic                                                              hit;
   logic        [             ENTRY_W-1:0]                            hit_entry;
   logic        [             ENTRIES-1:0]                            free_vector;
@@ -112,9 +116,12 @@ module tk_fset
   logic                                                              answer_uncached;
   logic                                                              store_write;
   logic        [        WORD_INDEX_W-1:0]                            store_select;
+  logic                                                              store_step;
   logic                                                              store_finish;
   logic                                                              touch_valid;
-  logic        [             ENTRY_W-1:0]                            touch_entry;
+  logic        [             ENTRY_W-1:0]                            touch_age;
+  logic        [             ENTRIES-1:0]                            pin_add;
+  logic        [             ENTRIES-1:0]                            pin_drop_load;
   logic                                                              copy_valid_c0;
   logic                                                              copy_ram_c0;
   logic        [        WORD_INDEX_W-1:0]                            copy_index_c0;
@@ -142,10 +149,11 @@ module tk_fset
   assign pred_accept = sched_fset_pred_valid && fset_sched_pred_ready;
   assign load_accept = sched_fset_load_valid && fset_sched_load_ready;
   assign load_start = load_state_q == LOAD_START;
-  assign load_engine_busy = load_state_q != LOAD_IDLE && !load_pinned_q;
+  assign load_engine_busy = load_busy_q;
 
   // Look up the key
   always_comb begin
+    logic above;
     hit_entry = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       hit_vector[entry] = entry_valid_q[entry] && entry_key_q[entry] == pred_key_q;
@@ -153,14 +161,21 @@ module tk_fset
         hit_entry = ENTRY_W'(entry);
       end
     end
-    hit = |hit_vector;
+    hit   = |hit_vector;
+
+    above = 1'b0;
+    for (int unsigned rank = 0; rank < ENTRIES; rank++) begin
+      hit_hot[ENTRIES-1-rank] = hit_vector[ENTRIES-1-rank] && !above;
+      above = above || hit_vector[ENTRIES-1-rank];
+    end
   end
 
   // Choose the least recently used unpinned entry
   always_comb begin
     victim_entry = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      free_vector[entry] = pin_count_q[entry] == '0;
+      free_vector[entry] = pin_count_q[entry] == '0
+                           || (unpin_hot_q[entry] && pin_count_q[entry] == PIN_W'(1));
     end
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       logic older;
@@ -192,13 +207,42 @@ module tk_fset
 
   // Write the finished set into its entry when no load reads
   // The engine word arrives a cycle after its index, so the store selects the
-  // word that it will write next.
+  // word that it will write next. An abort comes only from a generating load,
+  // which owns the index, so store_step leaves it out.
   assign store_write = pred_state_q == PRED_STORE && !pred_abort && !ram_read;
+  assign store_step = pred_state_q == PRED_STORE && !ram_read;
   assign store_finish = store_write && store_word_q == LAST_WORD;
-  assign store_select = store_word_q + WORD_INDEX_W'(store_write);
+  assign store_select = store_step ? store_next_q : store_word_q;
   assign engine_word_index = load_engine_busy ? load_word_q : store_select;
   assign touch_valid = answer_hit || store_finish;
-  assign touch_entry = answer_hit ? hit_entry : victim_q;
+
+  // Decode the pin changes of each entry
+  // pin_add is also the one-hot form of the touched entry.
+  always_comb begin
+    touch_age = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      pin_add[entry] = (answer_hit && hit_hot[entry])
+                       || (store_finish && victim_q == ENTRY_W'(entry));
+      pin_drop_load[entry] = load_done_c2 && load_pinned_q && load_entry_q == ENTRY_W'(entry);
+      touch_age = touch_age | (pin_add[entry] ? age_q[entry] : '0);
+    end
+  end
+
+  // Register unpin requests
+  // An unpin reaches pin_count_q a cycle late, so that the request from the
+  // scheduler ends at a flop. The victim choice counts the pending unpin, which
+  // keeps every answer as it was.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpin_hot_q <= '0;
+    end else if (flush) begin
+      unpin_hot_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        unpin_hot_q[entry] <= sched_fset_unpin_valid && sched_fset_unpin_entry == ENTRY_W'(entry);
+      end
+    end
+  end
 
   // Prediction control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,10 +252,12 @@ module tk_fset
       victim_q <= '0;
       store_q <= 1'b0;
       store_word_q <= '0;
+      store_next_q <= WORD_INDEX_W'(1);
     end else if (flush) begin
       pred_state_q <= PRED_IDLE;
       store_q <= 1'b0;
       store_word_q <= '0;
+      store_next_q <= WORD_INDEX_W'(1);
     end else begin
       case (pred_state_q)
         PRED_IDLE: begin
@@ -232,6 +278,7 @@ module tk_fset
         PRED_QUEUE: begin
           if (pred_start) begin
             store_word_q <= '0;
+            store_next_q <= WORD_INDEX_W'(1);
             pred_state_q <= PRED_BUILD;
           end
         end
@@ -242,6 +289,7 @@ module tk_fset
             pred_state_q <= PRED_IDLE;
           end else if (store_q && engine_image_valid) begin
             store_word_q <= '0;
+            store_next_q <= WORD_INDEX_W'(1);
             pred_state_q <= PRED_STORE;
           end
         end
@@ -249,7 +297,8 @@ module tk_fset
           if (pred_abort) begin
             pred_state_q <= PRED_QUEUE;
           end else if (store_write) begin
-            store_word_q <= store_word_q + 1'b1;
+            store_word_q <= store_next_q;
+            store_next_q <= store_next_q + 1'b1;
             if (store_finish) begin
               pred_state_q <= PRED_IDLE;
             end
@@ -311,16 +360,16 @@ module tk_fset
       end
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        logic add;
-        logic drop_unpin;
-        logic drop_load;
-        add = touch_valid && touch_entry == ENTRY_W'(entry);
-        drop_unpin = sched_fset_unpin_valid && sched_fset_unpin_entry == ENTRY_W'(entry);
-        drop_load = load_done_c2 && load_pinned_q && load_entry_q == ENTRY_W'(entry);
-        if (add || drop_unpin || drop_load) begin
-          pin_count_q[entry] <= pin_count_q[entry] + PIN_W'(add)
-                                - PIN_W'(drop_unpin) - PIN_W'(drop_load);
-        end
+        // Select a precomputed count, so that the late changes only steer a mux
+        case ({
+          pin_add[entry], unpin_hot_q[entry], pin_drop_load[entry]
+        })
+          3'b100: pin_count_q[entry] <= pin_count_q[entry] + PIN_W'(1);
+          3'b001, 3'b010, 3'b111: pin_count_q[entry] <= pin_count_q[entry] - PIN_W'(1);
+          3'b011: pin_count_q[entry] <= pin_count_q[entry] - PIN_W'(2);
+          default: begin
+          end
+        endcase
         if (pred_state_q == PRED_LOOKUP && !hit && victim_found
             && victim_entry == ENTRY_W'(entry)) begin
           entry_valid_q[entry] <= 1'b0;
@@ -332,18 +381,18 @@ module tk_fset
           entry_rm_q[entry] <= engine_rm;
           entry_cycles_q[entry] <= engine_cycles;
         end
-        if (touch_valid) begin
-          if (touch_entry == ENTRY_W'(entry)) begin
-            age_q[entry] <= '0;
-          end else if (age_q[entry] < age_q[touch_entry]) begin
-            age_q[entry] <= age_q[entry] + 1'b1;
-          end
+        if (pin_add[entry]) begin
+          age_q[entry] <= '0;
+        end else if (touch_valid && age_q[entry] < touch_age) begin
+          age_q[entry] <= age_q[entry] + 1'b1;
         end
       end
     end
   end
 
   // Load control
+  // load_busy_q keeps the engine claim of a generating load in a register,
+  // because the image word index depends on it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_state_q  <= LOAD_IDLE;
@@ -351,16 +400,19 @@ module tk_fset
       load_key_q    <= '0;
       load_entry_q  <= '0;
       load_pinned_q <= 1'b0;
+      load_busy_q   <= 1'b0;
       load_word_q   <= '0;
     end else if (flush) begin
       load_state_q  <= LOAD_IDLE;
       load_pinned_q <= 1'b0;
+      load_busy_q   <= 1'b0;
       load_word_q   <= '0;
     end else if (load_accept) begin
       load_core_q   <= sched_fset_load_core;
       load_key_q    <= sched_fset_load_key;
       load_entry_q  <= sched_fset_load_entry;
       load_pinned_q <= sched_fset_load_pinned;
+      load_busy_q   <= !sched_fset_load_pinned;
       load_word_q   <= '0;
       load_state_q  <= sched_fset_load_pinned ? LOAD_COPY : LOAD_START;
     end else begin
@@ -382,6 +434,7 @@ module tk_fset
         LOAD_FINISH: begin
           if (load_done_c2) begin
             load_state_q <= LOAD_IDLE;
+            load_busy_q  <= 1'b0;
           end
         end
         default: begin
