@@ -30,6 +30,7 @@ module tk_fset_nodes
   localparam int unsigned MID_STAGE = 3;
   localparam int unsigned MID_NODES = SLICE >> MID_STAGE;
   localparam int unsigned HALF_SLICES = (SLICES > 1) ? SLICES / 2 : 1;
+  localparam int unsigned HIGH_NODES = MID_NODES - 1;
 
   // Cost class of a node taken whole
   typedef enum logic [2:0] {
@@ -75,11 +76,13 @@ module tk_fset_nodes
   logic  [    SLICE_W-1:0]                                   slice_q;
   logic  [    SLICE_W-1:0]                                   last_slice_q;
   logic  [            3:0]                                   code_log_q;
+  logic                                                      clear_q;
 
   // Prefix count, stage b
   logic                                                      valid_b;
   logic  [    SLICE_W-1:0]                                   slice_b;
   logic  [      SLICE-1:0]                                   info_b;
+  logic  [     SLICES-1:0]                                   write_c;
 
   // CRC expansion, stage c
   logic                                                      valid_c;
@@ -89,6 +92,7 @@ module tk_fset_nodes
   logic  [    COUNT_W-1:0]                                   count_c;
   logic  [    SHIFT_W-1:0]                                   crc_shift_q;
   logic  [      SLICE-1:0]                                   crc_window;
+  logic  [     SLICES-1:0]                                   write_d;
 
   // Classification, stage d
   logic                                                      valid_d;
@@ -105,8 +109,10 @@ module tk_fset_nodes
   // Upper costs of the slice, stage f
   logic                                                      valid_f;
   logic  [    SLICE_W-1:0]                                   slice_f;
-  node_e [      NODES-1:0]                                   kind_f;
+  logic                                                      root_rate0_f;
   logic  [  MID_NODES-1:0][  LIST_LOGS-1:0][NODE_COST_W-1:0] cost_f;
+  logic  [ HIGH_NODES-1:0]                                   high_split_f;
+  logic  [ HIGH_NODES-1:0][  LIST_LOGS-1:0][NODE_COST_W-1:0] high_cost_f;
 
   // Stages above a slice
   logic                                                      upper_q;
@@ -130,6 +136,8 @@ module tk_fset_nodes
   logic  [      NODES-1:0]                                   rate0_s3;
   logic  [      NODES-1:0][            1:0]                  class_s3;
   logic  [  MID_NODES-1:0][  LIST_LOGS-1:0][NODE_COST_W-1:0] cost_s4;
+  logic  [ HIGH_NODES-1:0]                                   high_split_s4;
+  logic  [ HIGH_NODES-1:0][  LIST_LOGS-1:0][NODE_COST_W-1:0] high_cost_s4;
   logic  [  LIST_LOGS-1:0][NODE_COST_W-1:0]                  cost_s5;
   logic  [HALF_SLICES-1:0]                                   upper_frozen_s6;
   logic  [HALF_SLICES-1:0][  LIST_LOGS-1:0][     COST_W-1:0] upper_cost_s6;
@@ -177,8 +185,9 @@ module tk_fset_nodes
       end
       sums = next;
     end
-    for (int unsigned leaf = 0; leaf < SLICE; leaf++) begin
-      prefix_s1[leaf] = PREFIX_W'(sums[leaf] - COUNT_W'(info_b[leaf]));
+    prefix_s1[0] = '0;
+    for (int unsigned leaf = 1; leaf < SLICE; leaf++) begin
+      prefix_s1[leaf] = PREFIX_W'(sums[leaf-1]);
     end
     count_s1 = sums[SLICE-1];
   end
@@ -293,6 +302,20 @@ module tk_fset_nodes
     end
   end
 
+  // Decode the nodes of stages 4 and 5 a stage early
+  always_comb begin
+    for (int unsigned stage = MID_STAGE + 1; stage <= SLICE_LOG; stage++) begin
+      for (int unsigned node = 0; node < (SLICE >> stage); node++) begin
+        int unsigned here;
+        here = node_index(stage, node);
+        high_split_s4[here] = kind_e[here] == NODE_SPLIT;
+        for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
+          high_cost_s4[here][list_log] = fast_cost(kind_e[here], stage, list_log);
+        end
+      end
+    end
+  end
+
   // Sum stages 4 and 5, the top of the slice being the root when n is 5
   always_comb begin
     logic [2*MID_NODES-2:0][LIST_LOGS-1:0][NODE_COST_W-1:0] cost;
@@ -308,12 +331,12 @@ module tk_fset_nodes
         here = node_index(stage, node);
         left = node_index(stage - 1, 2 * node);
         for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
-          if (kind_f[here] == NODE_SPLIT) begin
+          if (high_split_f[here]) begin
             cost[here][list_log] = NODE_COST_W'(2 * cost_fg(stage)) +
                 NODE_COST_W'((stage == SLICE_LOG && root) ? 0 : COST_COMBINE) +
                 cost[left][list_log] + cost[left+1][list_log];
           end else begin
-            cost[here][list_log] = fast_cost(kind_f[here], stage, list_log);
+            cost[here][list_log] = high_cost_f[here][list_log];
           end
         end
       end
@@ -322,6 +345,8 @@ module tk_fset_nodes
   end
 
   // Pipeline valids
+  // The map writes of stages c and d take a strobe per slice, decoded a stage
+  // early, because each strobe drives a whole slice of map bits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b <= 1'b0;
@@ -329,18 +354,26 @@ module tk_fset_nodes
       valid_d <= 1'b0;
       valid_e <= 1'b0;
       valid_f <= 1'b0;
+      write_c <= '0;
+      write_d <= '0;
     end else if (flush || stop || start) begin
       valid_b <= 1'b0;
       valid_c <= 1'b0;
       valid_d <= 1'b0;
       valid_e <= 1'b0;
       valid_f <= 1'b0;
+      write_c <= '0;
+      write_d <= '0;
     end else begin
       valid_b <= issue_q;
       valid_c <= valid_b;
       valid_d <= valid_c;
       valid_e <= valid_d;
       valid_f <= valid_e;
+      for (int unsigned slice = 0; slice < SLICES; slice++) begin
+        write_c[slice] <= valid_b && slice_b == SLICE_W'(slice);
+      end
+      write_d <= write_c;
     end
   end
 
@@ -359,10 +392,12 @@ module tk_fset_nodes
       slice_e <= '0;
       info_e <= '0;
       slice_f <= '0;
+      root_rate0_f <= 1'b0;
       cost_f <= '0;
+      high_split_f <= '0;
+      high_cost_f <= '0;
       for (int unsigned node = 0; node < NODES; node++) begin
         kind_e[node] <= NODE_SPLIT;
-        kind_f[node] <= NODE_SPLIT;
       end
     end else begin
       if (issue_q) begin
@@ -387,8 +422,10 @@ module tk_fset_nodes
       end
       if (valid_e) begin
         slice_f <= slice_e;
-        kind_f  <= kind_e;
-        cost_f  <= cost_s4;
+        root_rate0_f <= kind_e[0] == NODE_RATE0;
+        cost_f <= cost_s4;
+        high_split_f <= high_split_s4;
+        high_cost_f <= high_cost_s4;
       end
     end
   end
@@ -404,29 +441,43 @@ module tk_fset_nodes
     end
   end
 
+  // Clear the maps a cycle after the start
+  // The clear has a register of its own because it drives every map bit. The
+  // maps are read only once a pass is done, and the first write of a pass
+  // comes three cycles after its start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= start;
+    end
+  end
+
   // Write the maps of each slice
-  // The maps are cleared at the start, so that nodes beyond N read as 0.
+  // The maps are cleared for every pass, so that nodes beyond N read as 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_map   <= '0;
       rate0_map <= '0;
       class_map <= '0;
-    end else if (start) begin
+    end else if (clear_q) begin
       crc_map   <= '0;
       rate0_map <= '0;
       class_map <= '0;
     end else begin
-      if (valid_c) begin
-        crc_map[slice_c*SLICE+:SLICE] <= crc_s2;
-      end
-      if (valid_d) begin
-        for (int unsigned stage = 1; stage <= SLICE_LOG; stage++) begin
-          for (int unsigned node = 0; node < (SLICE >> stage); node++) begin
-            int unsigned field;
-            field = node_offset(stage) + int'(slice_d) * (SLICE >> stage) + node;
-            if (field < CODE_MAX) begin
-              rate0_map[field] <= rate0_s3[node_index(stage, node)];
-              class_map[field] <= class_s3[node_index(stage, node)];
+      for (int unsigned slice = 0; slice < SLICES; slice++) begin
+        if (write_c[slice]) begin
+          crc_map[slice*SLICE+:SLICE] <= crc_s2;
+        end
+        if (write_d[slice]) begin
+          for (int unsigned stage = 1; stage <= SLICE_LOG; stage++) begin
+            for (int unsigned node = 0; node < (SLICE >> stage); node++) begin
+              int unsigned field;
+              field = node_offset(stage) + slice * (SLICE >> stage) + node;
+              if (field < CODE_MAX) begin
+                rate0_map[field] <= rate0_s3[node_index(stage, node)];
+                class_map[field] <= class_s3[node_index(stage, node)];
+              end
             end
           end
         end
@@ -527,7 +578,7 @@ module tk_fset_nodes
       slice_frozen_q <= '0;
       slice_cost_q   <= '0;
     end else if (valid_f) begin
-      slice_frozen_q[slice_f] <= kind_f[0] == NODE_RATE0;
+      slice_frozen_q[slice_f] <= root_rate0_f;
       for (int unsigned list_log = 0; list_log < LIST_LOGS; list_log++) begin
         slice_cost_q[slice_f][list_log] <= COST_W'(cost_s5[list_log]);
       end
