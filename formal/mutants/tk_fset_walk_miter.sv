@@ -69,9 +69,11 @@ module tk_fset_walk_miter
       u.high_cut_q, u.prefreeze_q, u.issue_q, u.row_q, u.remaining_q, \
       u.valid_w1, u.valid_w2, u.valid_w3, u.valid_w4, u.valid_w5, u.pos_w1, u.in_code_w2, \
       u.prefrozen_w2, u.block_w2, u.low_w2, u.pos_w2, u.usable_w3, u.pos_w3, u.usable_w4, \
-      u.prefix_w4, u.count_w4, u.pos_w4, u.take_w5, u.pos_w5, u.frozen_q, u.word, u.nodes_start_q}
+      u.prefix_w4, u.count_w4, u.pos_w4, u.take_w5, u.pos_w5, u.frozen_q, u.word, u.nodes_start_q, \
+      u.marks_start_q}
   `define TK_MARKS_STATE(u) {u.u_marks.running_q, u.u_marks.issue_q, u.u_marks.row_q, \
-      u.u_marks.bcast_q, u.u_marks.k_q, u.u_marks.offset_q, u.u_marks.valid_m1, \
+      u.u_marks.bcast_q, u.u_marks.k_q, u.u_marks.offset_q, u.u_marks.crc_first_q, \
+      u.u_marks.in_table_q, u.u_marks.pattern_q, u.u_marks.valid_m1, \
       u.u_marks.valid_m2, u.u_marks.keep_m1, u.u_marks.value_m1, u.u_marks.count_m2, \
       u.u_marks.packed_m2, u.u_marks.staging_q, u.u_marks.fill_q, u.u_marks.word_q, \
       u.u_marks.marks, u.u_marks.crc_m1, u.u_marks.crc_packed_m2, u.u_marks.crc_order_q}
@@ -81,7 +83,9 @@ module tk_fset_walk_miter
       u.u_nodes.slice_c, u.u_nodes.info_c, u.u_nodes.prefix_c, u.u_nodes.count_c, \
       u.u_nodes.crc_shift_q, u.u_nodes.slice_d, u.u_nodes.info_d, u.u_nodes.crc_d, \
       u.u_nodes.slice_e, u.u_nodes.info_e, u.u_nodes.kind_e, u.u_nodes.slice_f, \
-      u.u_nodes.kind_f, u.u_nodes.cost_f, u.u_nodes.upper_q, u.u_nodes.level_q, \
+      u.u_nodes.root_rate0_f, u.u_nodes.cost_f, u.u_nodes.high_split_f, u.u_nodes.high_cost_f, \
+      u.u_nodes.write_c, u.u_nodes.write_d, u.u_nodes.clear_q, u.u_nodes.upper_q, \
+      u.u_nodes.level_q, \
       u.u_nodes.total_q, u.u_nodes.done_q, u.u_nodes.slice_frozen_q, u.u_nodes.slice_cost_q, \
       u.u_nodes.crc_map, u.u_nodes.rate0_map, u.u_nodes.class_map, u.u_nodes.cycles}
 

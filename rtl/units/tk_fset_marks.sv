@@ -34,6 +34,28 @@ module tk_fset_marks
   localparam int unsigned POSITION_W = WORD_INDEX_W + LANE_W;
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
 
+  typedef logic [STEP_LANES-1:0][MARK_W-1:0] row_marks_t;
+
+  // Pattern entries of one row, zero past the table
+  function automatic row_marks_t row_pattern(input logic [ROW_W-1:0] row);
+    row_marks_t entries;
+    for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
+      logic [INDEX_W-1:0] index;
+      index = {row, LANE_W'(lane)};
+      entries[lane] = (index < INDEX_W'(TK_IL_PATTERN_N)) ? TK_IL_PATTERN[index] : '0;
+    end
+    return entries;
+  endfunction
+
+  // Lanes of one row that fall inside the table
+  function automatic logic [STEP_LANES-1:0] row_in_table(input logic [ROW_W-1:0] row);
+    logic [STEP_LANES-1:0] present;
+    for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
+      present[lane] = {row, LANE_W'(lane)} < INDEX_W'(TK_IL_PATTERN_N);
+    end
+    return present;
+  endfunction
+
   // Row issue
   logic                                    running_q;
   logic                                    issue_q;
@@ -41,6 +63,9 @@ module tk_fset_marks
   logic                                    bcast_q;
   logic [         K_W-1:0]                 k_q;
   logic [         K_W-1:0]                 offset_q;
+  logic [         K_W-1:0]                 crc_first_q;
+  logic [  STEP_LANES-1:0]                 in_table_q;
+  logic [  STEP_LANES-1:0][    MARK_W-1:0] pattern_q;
 
   // Lane select, stage m1
   logic                                    valid_m1;
@@ -73,23 +98,21 @@ module tk_fset_marks
   logic [       COUNT_W:0]                 total_s2;
   logic                                    finish;
 
-  // Pick the pattern entries of this row
+  // Select the lanes of this row
+  // The pattern entries of a row are read into pattern_q a cycle ahead, so
+  // the table lookup stays off the path into stage m1.
   always_comb begin
     for (int unsigned lane = 0; lane < STEP_LANES; lane++) begin
       logic [INDEX_W-1:0] index;
-      logic [ MARK_W-1:0] pattern;
-      logic               in_table;
       index = {row_q, LANE_W'(lane)};
-      in_table = index < INDEX_W'(TK_IL_PATTERN_N);
-      pattern = TK_IL_PATTERN[in_table?index : '0];
       if (bcast_q) begin
         keep_s0[lane]  = index < k_q;
         value_s0[lane] = index;
-        crc_s0[lane]   = index >= k_q - K_W'(CRC_W);
+        crc_s0[lane]   = index >= crc_first_q;
       end else begin
-        keep_s0[lane]  = in_table && (pattern >= offset_q);
-        value_s0[lane] = pattern - offset_q;
-        crc_s0[lane]   = pattern >= FIRST_CRC_MARK;
+        keep_s0[lane]  = in_table_q[lane] && (pattern_q[lane] >= offset_q);
+        value_s0[lane] = pattern_q[lane] - offset_q;
+        crc_s0[lane]   = pattern_q[lane] >= FIRST_CRC_MARK;
       end
     end
   end
@@ -141,6 +164,7 @@ module tk_fset_marks
       bcast_q <= 1'b0;
       k_q <= '0;
       offset_q <= '0;
+      crc_first_q <= '0;
     end else if (flush || stop) begin
       running_q <= 1'b0;
       issue_q <= 1'b0;
@@ -152,6 +176,7 @@ module tk_fset_marks
       bcast_q <= bcast;
       k_q <= k;
       offset_q <= PATTERN_SIZE - k;
+      crc_first_q <= k - K_W'(CRC_W);
     end else begin
       if (issue_q) begin
         row_q <= row_q + 1'b1;
@@ -162,6 +187,20 @@ module tk_fset_marks
       if (finish) begin
         running_q <= 1'b0;
       end
+    end
+  end
+
+  // Read the pattern row that issues next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_table_q <= '0;
+      pattern_q  <= '0;
+    end else if (start) begin
+      in_table_q <= row_in_table('0);
+      pattern_q  <= row_pattern('0);
+    end else if (issue_q) begin
+      in_table_q <= row_in_table(row_q + 1'b1);
+      pattern_q  <= row_pattern(row_q + 1'b1);
     end
   end
 
@@ -201,7 +240,9 @@ module tk_fset_marks
     end
   end
 
-  // Emit full words, then the partial last one
+  // Write the open word and the one behind it on every row
+  // Partial words are written too and later overwritten, so that the word
+  // enables do not wait for the fill count. The marks are read only once done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staging_q <= '0;
@@ -215,8 +256,14 @@ module tk_fset_marks
       marks <= '0;
     end else begin
       if (valid_m2) begin
+        for (int unsigned word = 0; word < MARK_WORDS; word++) begin
+          if (word_q == WORD_INDEX_W'(word)) begin
+            marks[word] <= appended_s2[WORD_W-1:0];
+          end else if (word_q + 1'b1 == WORD_INDEX_W'(word)) begin
+            marks[word] <= appended_s2[STAGE_W-1:WORD_W];
+          end
+        end
         if (total_s2 >= (COUNT_W + 1)'(STEP_LANES)) begin
-          marks[word_q] <= appended_s2[WORD_W-1:0];
           staging_q <= appended_s2 >> WORD_W;
           fill_q <= LANE_W'(total_s2 - (COUNT_W + 1)'(STEP_LANES));
           word_q <= word_q + 1'b1;
@@ -224,9 +271,6 @@ module tk_fset_marks
           staging_q <= appended_s2;
           fill_q <= LANE_W'(total_s2);
         end
-      end
-      if (finish && fill_q != '0) begin
-        marks[word_q] <= staging_q[WORD_W-1:0];
       end
     end
   end

@@ -118,6 +118,7 @@ module tk_fset_walk
   logic           [STEP_LANES-1:0][  BIT_W-1:0] pos_w5;
   logic           [  CODE_MAX-1:0]              frozen_q;
 
+  logic                                         marks_start_q;
   logic                                         marks_done;
   logic           [MARK_WORDS-1:0][ WORD_W-1:0] marks;
   logic           [     K_MAX-1:0]              crc_order;
@@ -181,7 +182,7 @@ module tk_fset_walk
     logic [ CUT_W-1:0] three_quarters;
     logic [ CUT_W-1:0] nine_sixteenths;
     e_wide = WIDE_W'(key_q.e);
-    code_size_s2 = CUT_W'(1) << code_log_q;
+    code_size_s2 = code_size_q;
     size_wide = WIDE_W'(code_size_s2);
     e_short = CUT_W'(key_q.e);
     three_quarters = (code_size_s2 >> 1) + (code_size_s2 >> 2);
@@ -270,9 +271,11 @@ module tk_fset_walk
         2'd1: begin
           code_log_q <= code_log_s1;
           block_shift_q <= SHIFT_W'(code_log_s1 - LOG_W'(CODE_LOG_MIN));
+
+          // Size the code a step early, so that the cuts start from a register
+          code_size_q <= CUT_W'(1) << code_log_s1;
         end
         default: begin
-          code_size_q <= code_size_s2;
           rm_q <= rm_s2;
           low_cut_q <= low_cut_s2;
           high_cut_q <= high_cut_s2;
@@ -456,6 +459,16 @@ module tk_fset_walk
     end
   end
 
+  // Start the marks in the first setup step
+  // The start comes from its own register because it clears every mark word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_start_q <= 1'b0;
+    end else begin
+      marks_start_q <= start && !flush && !stop;
+    end
+  end
+
   tk_fset_marks #(
       .WORD_W(WORD_W),
       .MARK_WORDS(MARK_WORDS)
@@ -463,7 +476,7 @@ module tk_fset_walk
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .start(state_q == WALK_SETUP && setup_step_q == 2'd0),
+      .start(marks_start_q),
       .stop(stop),
       .bcast(key_q.bcast),
       .k(key_q.k),
