@@ -145,12 +145,12 @@ Results
      - 3
    * - ``tk_fset``
      - ``make synth SYNTH_TOP=tk_fset``
-     - 35,359
-     - 7,002
-     - 6,188
-     - 64.1
+     - 35,669
+     - 7,139
+     - 6,267
+     - 170.6
      - 0
-     - 1
+     - 25
 
 ``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL of the core must change before placement. The worst paths of its timing report run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. The path that misses the layout estimate runs in core 1 from the node operands (``u_llrpe.node_shadow_q``) into the ``P1`` sum (``u_llrpe.u_node.pen1_q``). The only path of the shared units among the 100 worst endpoints of ``tk_top`` is the frozen-set generator's mark step (``u_fset.u_walk.u_marks.row_q`` to ``value_m1``) at −85.3 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps.
 
@@ -163,7 +163,21 @@ Results
 
 The scheduler meets the clock on its own (2.8 ps), and its list-queue path has more than 89 ps of slack there, so the same RTL loses about 150 ps on that path when it is synthesized inside the larger top. The four units without these paths, ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out``, meet the clock in both figures. None of their endpoints is among the 100 worst of ``tk_subsys``.
 
-The scheduler, the frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_sched``, ``tk_fset``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+The scheduler, the frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_sched``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+
+Frozen-set generator
+~~~~~~~~~~~~~~~~~~~~
+
+The ``tk_fset`` row was measured on the retimed frozen-set generator, whose ports keep every latency. Before the retiming, ``make synth SYNTH_TOP=tk_fset`` gave 64.1 ps of slack in the timing report and 1 ps in the layout estimate. The retiming made these changes:
+
+* The set cache registers each unpin request before it reaches the pin count, and its victim choice counts an unpin that is still pending, so the cache answers exactly as before. The pin count selects one of three precomputed values, and the index of the image word comes from registers.
+* The mark step reads the interleaver pattern of the next row into registers. Each row writes the open mark word and the word behind it, so the word enables no longer wait for the fill count. The marks start from a register.
+* The node pass decodes its map write strobes and the costs of stages 4 and 5 one stage early, and it clears its maps from a register of its own in the cycle after its start.
+* The walk computes the code size in its second setup step.
+
+The worst path of the timing report now runs from the code size into the puncturing bound (``u_walk.code_size_q`` to ``u_walk.prefreeze_q``). The layout estimate is limited by the mark-word enables (``u_walk.u_marks.word_q`` to ``u_walk.u_marks.marks``), because synthesis trades the remaining time for area.
+
+Inside ``tk_subsys``, ``make synth SYNTH_TOP=tk_subsys`` on the same RTL put no endpoint of the frozen-set generator among the 100 worst of its report. A run of the same target with the endpoint report widened to 5,000 paths gave 22.8 ps of slack for the worst endpoint of the frozen-set generator, the stage 4 and 5 cost sum of the node pass (``u_fset.u_walk.u_nodes.high_split_f`` to ``slice_cost_q``). In that run neither the mark step nor the pin count was among the 5,000 worst endpoints. That run gave −183.6 ps of WNS and 7 ps of estimated slack for ``tk_subsys``, on paths of the register file, the soft-bit buffer and the scheduler. ``tk_top`` was not synthesized again.
 
 What has not been run
 ---------------------
