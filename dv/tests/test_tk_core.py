@@ -9,6 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+from list_cases import RNTI_INDEX, RNTIS, SATURATED_CASES, WINNER_CASES
 from tkmodel.construction import SET_WORDS, construct
 from tkmodel.encoder import bpsk_llrs, build_dci
 from tkmodel.rrec import rate_recover
@@ -94,13 +95,14 @@ def message_length(payload_size, bcast):
 
 def make_attempt(rng, label, payload_size, e, *, bcast=False, list_log=3, mode=None,
                  early_term=0, snr_db=None, scale=4.0, wrong_rnti=False, rnti_mask=None,
-                 carrier=None, attempt=None, channel=None):
+                 carrier=None, attempt=None, channel=None, rntis=None):
     """Build a block, or take a given channel, and ask the model for the outcome."""
     if mode is None:
         mode = MODE_BCAST if bcast else MODE_BLIND
     k = message_length(payload_size, bcast)
     codeset = construct(k, e, bcast=bcast)
-    rntis = rng.sample(range(1 << 16), 8)
+    if rntis is None:
+        rntis = rng.sample(range(1 << 16), 8)
     if rnti_mask is None:
         rnti_mask = rng.randrange(1, 256)
         if mode == MODE_KNOWN:
@@ -579,6 +581,41 @@ async def largest_code(dut):
         if gap > ATTEMPT_BUDGET:
             problems.append(f"{attempt.label}: {gap} cycles from the previous start")
     report(dut, problems, len(attempts))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def saturated_ties(dut):
+    """Candidates tied at the metric limit across the cut; the lower index survives."""
+    rng = random.Random(909)
+    bench = await setup(dut)
+    attempts = []
+    for index, case in enumerate(SATURATED_CASES):
+        dut._log.info("model: %s", case.check())
+        code, _, channel = case.channel()
+        attempts.append(make_attempt(rng, case.label, case.size, case.e, list_log=case.list_log,
+                                     rnti_mask=0xFF, rntis=RNTIS, early_term=index % 2,
+                                     channel=channel))
+        assert attempts[-1].codeset.N == code.N
+    report(dut, await run_attempts(bench, attempts, "saturated ties"), len(attempts))
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def winner_pick(dut):
+    """Two blocks pass every CRC check; the smaller metric, then the lower slot, wins."""
+    rng = random.Random(1010)
+    bench = await setup(dut)
+    attempts = []
+    for index, case in enumerate(WINNER_CASES):
+        dut._log.info("model: %s", case.check())
+        _, _, llrs = case.llrs()
+        code = construct(message_length(case.size, False), case.e)
+        attempts.append(make_attempt(rng, case.label, case.size, case.e, list_log=case.list_log,
+                                     rnti_mask=0xFF, rntis=RNTIS, early_term=index % 2,
+                                     channel=rate_recover(llrs, code)))
+    for attempt in attempts:
+        assert attempt.expect["found"] and attempt.expect["rnti_index"] == RNTI_INDEX, (
+            f"{attempt.label}: model gives no detection for RNTI {RNTI_INDEX}")
+    report(dut, await run_attempts(bench, attempts, "winner pick"), len(attempts))
 
 
 def random_attempts(rng, count, label):
