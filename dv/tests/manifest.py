@@ -91,6 +91,9 @@ COCOTB_TESTS = [
     # Four full lists in one slot, admitted and rejected as planned, then held by the sink.
     dict(name="top_full_lists", toplevel="tk_top", filelist=SIM, module="test_top_full_lists",
          seed=101, timeout=900),
+    # Two paths that pass every CRC check to the end, at L = 8 and L = 4.
+    dict(name="top_winner", toplevel="tk_top", filelist=SIM, module="test_top_winner",
+         seed=102, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=600),
