@@ -152,4 +152,4 @@ Readings not taken
 
 The budget reviewer read the 32,000-cycle figure as holding for each of four carriers at once, which would need about 313 cycles per attempt. The requirement sets 1,200 cycles per attempt on two cores, and 48 attempts at 1,200 cycles on two cores is 28,800 cycles, which fits 32,000 only for one carrier on otherwise idle cores. The figure is therefore read as a single worst-case carrier on idle cores, and overlapping carriers are handled by admission against each list's own deadline.
 
-Two reviewers counted the ``N`` = 512, ``K`` = 164, ``L`` = 8 attempt at about 420 to 460 cycles with the plan's fast-node costs, and found the per-stage pointer scheme safe because all paths work on the same node in the same cycles. With the fast nodes and the CRC-bit rule that attempt takes 809 cycles at ``E`` = 432 and 821 at 864 and 1,728 (``make timing-study``).
+Two reviewers counted the ``N`` = 512, ``K`` = 164, ``L`` = 8 attempt at about 420 to 460 cycles with the plan's fast-node costs, and found the per-stage pointer scheme safe because all paths work on the same node in the same cycles. With the fast nodes, the CRC-bit rule and the registered sort metrics that attempt takes 956 cycles at ``E`` = 432 and 969 at 864 and 1,728 (``make timing-study``).

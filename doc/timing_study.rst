@@ -25,27 +25,27 @@ The figures are for ``N`` = 512 and ``K`` = 164, the longest attempt that the bl
      - Start to next start at ``L`` = 8
    * - 432
      - puncturing
-     - 482
-     - 560
-     - 695
-     - 809
-     - 813
+     - 520
+     - 624
+     - 804
+     - 956
+     - 960
    * - 864
      - repetition
-     - 497
-     - 575
-     - 710
+     - 537
+     - 641
      - 821
-     - 825
+     - 969
+     - 973
    * - 1,728
      - repetition
-     - 497
-     - 575
-     - 710
+     - 537
+     - 641
      - 821
-     - 825
+     - 969
+     - 973
 
-Only the Rate-1 and SPC nodes depend on the list size, so ``L`` = 1 sets the floor. At ``L`` = 8 the Rate-1 and SPC steps take about half of the walk, and the 16 information leaves that stay in stage-1 nodes mixing payload and CRC bits take 48 cycles.
+Only the Rate-1 and SPC nodes depend on the list size, so ``L`` = 1 sets the floor. Every selection registers its candidate metrics before the compares, so a payload or CRC leaf takes 4 cycles, a REP node 5 and each Rate-1 or SPC step 4. At ``L`` = 8 the Rate-1 and SPC steps take close to 60% of the walk (557 of 956 cycles at ``E`` = 432), and the 16 information leaves that stay in stage-1 nodes mixing payload and CRC bits take 64 cycles.
 
 Worst carrier
 -------------
@@ -63,7 +63,7 @@ A carrier with 48 attempts of this size at aggregation level 16, none of whose s
      - 252
      -
    * - Trigger to the last result
-     - 20,704
+     - 24,256
      - 32,000
 
 The two cores alternate, so the set loads (640 cycles for two attempts) stay shorter than a decode and never hold a core idle after the first pair.
