@@ -151,7 +151,7 @@ def visible(outcome):
 
 
 SATURATED_CASES = [
-    SaturatedCase("saturated REP L=4", "REP", 2, 3350403033, 40, 256),
+    SaturatedCase("saturated REP L=4", "REP", 2, 395452012, 94, 512),
     SaturatedCase("saturated REP L=8", "REP", 3, 3280387012, 86, 512),
     SaturatedCase("saturated Rate-1 L=4", "Rate-1 step", 2, 982526257, 94, 512),
     SaturatedCase("saturated Rate-1 L=8", "Rate-1 step", 3, 1363005862, 82, 388),
