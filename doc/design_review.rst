@@ -147,6 +147,23 @@ Three weaknesses found in the design after that (T-2 to T-4) have fixes and test
      - The merge keeps one pending request per bank. The output unit's checker asserts that every release read finds its entry written since the list was admitted, and a test admits a list at the smallest planning margin.
      - ``sched`` (``test_done_merge``) and ``top_margin`` (``smallest_margin``).
 
+A review of the specification change that registers the sort's candidate metrics added row AD-4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AD-4
+     - At a payload leaf with ``L`` = 8, candidate 2 (parent metric 4,000, penalty 127) and candidate 9 (parent metric 4,095, penalty 0) compete for the last place. With saturated sums registered before the compares both are 4,095 and tie, so candidate 2 survives. A carry-save compare of the unsaturated sums sees 4,127 against 4,095 and keeps candidate 9, and its pipeline gives the Rate-1 and SPC split steps another length. Until one pipeline is chosen ``tk_fset`` cannot predict a decode length that the core meets.
+     - Medium
+     - Candidate metrics are saturated and registered before the compares. Every selection takes one cycle more, and the cost table gives ``LEAF_INFO`` 4, ``REP`` 5 and 4 cycles per Rate-1 or SPC step (``3 + 4T``).
+     - ``make test K=top_latency`` and ``core`` (``saturated_ties``: REP nodes, Rate-1 steps and SPC steps at ``L`` = 4 and 8).
+
 Readings not taken
 ------------------
 
