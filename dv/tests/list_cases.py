@@ -152,9 +152,10 @@ def visible(outcome):
 
 SATURATED_CASES = [
     SaturatedCase("saturated REP L=4", "REP", 2, 395452012, 94, 512),
-    SaturatedCase("saturated REP L=8", "REP", 3, 3280387012, 86, 512),
+    SaturatedCase("saturated REP L=8", "REP", 3, 1914825365, 86, 512),
     SaturatedCase("saturated Rate-1 L=4", "Rate-1 step", 2, 982526257, 94, 512),
-    SaturatedCase("saturated Rate-1 L=8", "Rate-1 step", 3, 1363005862, 82, 388),
+    SaturatedCase("saturated Rate-1 L=8", "Rate-1 step", 3, 1248084892, 82, 512),
+    SaturatedCase("saturated Rate-1 L=8 not found", "Rate-1 step", 3, 1363005862, 82, 388),
     SaturatedCase("saturated SPC L=4", "SPC step", 2, 2529745433, 100, 864),
     SaturatedCase("saturated SPC L=8", "SPC step", 3, 2529745433, 100, 864),
 ]
