@@ -127,10 +127,9 @@ class SaturatedCase:
         tie = ties[0]
         kept, dropped = tie.pair()
         index, parent, cost, total, raw = kept
-        other = dropped
-        assert total == other[3] == PM_MAX and raw > PM_MAX and index < other[0], (
+        assert total == dropped[3] == PM_MAX and raw > PM_MAX and index < dropped[0], (
             f"{self.label}: candidates {kept} and {dropped} are not a saturated tie")
-        assert index in tie.kept and other[0] not in tie.kept
+        assert index in tie.kept and dropped[0] not in tie.kept
 
         # Pick on the unsaturated sums at these selections to see if the record moves
         other_outcome, _ = probe_decode(channel, code, self.list_log, MODE_BLIND, 0xFF, RNTIS,
@@ -138,7 +137,7 @@ class SaturatedCase:
         same = visible(outcome) == visible(other_outcome)
         return (f"{self.label}: {self.kind} at stage {tie.stage} leaf {tie.first} step "
                 f"{tie.step}, candidate {index} ({parent} + {cost}) ties with candidate "
-                f"{other[0]} ({other[1]} + {other[2]}) at {PM_MAX} and survives, "
+                f"{dropped[0]} ({dropped[1]} + {dropped[2]}) at {PM_MAX} and survives, "
                 f"{len(ties)} such selections, found={int(outcome['found'])} "
                 f"metric={outcome['metric']}, an unsaturated compare gives "
                 f"{'the same record' if same else 'another record'}")
