@@ -99,6 +99,20 @@ SYNTH_FLIST ?= rtl/tk_top.f
 synth:
 	@bash tools/synth.sh $(SYNTH_TOP) $(SYNTH_FLIST)
 
+# Layout of tk_core and tk_subsys from their synthesis netlists, outside CI
+# (runs in build/pnr/). PNR_BLOCK=tk_core or tk_subsys picks one.
+PNR_BLOCKS := tk_core tk_subsys
+PNR_BLOCK  ?= $(PNR_BLOCKS)
+.PHONY: pnr
+pnr:
+	@rc=0; \
+	for b in $(PNR_BLOCK); do \
+	  echo "RUN  pnr $$b"; \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$b \
+	    && $(PNR) $$b && $(PYTHON) pnr/figures.py $$b || rc=1; \
+	done; \
+	exit $$rc
+
 clean:
 	@# keeps the Python venv of .ci/run
 	if [ -d build ]; then find build -mindepth 1 -maxdepth 1 ! -name venv -exec rm -rf {} +; fi

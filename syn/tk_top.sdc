@@ -24,8 +24,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 $data_outputs
 
 # Reset
-# rst_n is cut because it reaches the flops only through the reset synchronizer,
-# whose first stage takes it asynchronously. Where a unit is the top, the port
-# carries the synchronized reset, and its recovery check waits for placement,
-# because until then the reset net is one unbuffered net with thousands of loads.
+# rst_n reaches the flip-flops only through the reset synchronizer, whose first
+# stage takes it asynchronously. Where a unit is the top, the port carries the
+# synchronized reset, so it gets port delays like a data input.
+set_input_delay  -max 500 -clock clk [get_ports rst_n]
+set_input_delay  -min  30 -clock clk [get_ports rst_n]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_n]
+
+# Cut the reset paths until the reset net is buffered. Synthesis and placement
+# see one unbuffered net with thousands of loads, so only data pins are timed
+# there. The layout takes this cut back at the clock tree stage
+# (pnr/reset_timing.tcl), and recovery and removal are timed from then on.
 set_false_path -from [get_ports rst_n]

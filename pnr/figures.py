@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+"""Layout figures of one block, judged against the pass criteria."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+STAGES = [
+    "1_synth", "2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
+    "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp",
+    "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
+    "5_3_fillcell", "6_1_fill", "6_report", "6_1_merge",
+]
+CORNERS = ["WC", "BC"]
+CHECKS = ["setup", "hold"]
+ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\.")
+SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
+PATH = re.compile(r"^path (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
+UNROUTED = re.compile(r"^unrouted_nets ([0-9]+)$")
+
+
+class Missing(Exception):
+    pass
+
+
+def seconds(text):
+    total = 0.0
+    for part in text.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def read_elapsed(logs):
+    times = {}
+    for stage in STAGES:
+        log = logs / f"{stage}.log"
+        if not log.is_file():
+            raise Missing(f"no log {log}")
+        found = [ELAPSED.match(line) for line in log.read_text(errors="replace").splitlines()]
+        found = [m for m in found if m]
+        if not found:
+            raise Missing(f"no elapsed time in {log}")
+        times[stage] = sum(seconds(m.group(1)) for m in found)
+    return times
+
+
+def read_metric(path, key):
+    if not path.is_file():
+        raise Missing(f"no metrics {path}")
+    metrics = json.loads(path.read_text())
+    if key not in metrics:
+        raise Missing(f"no '{key}' in {path}")
+    return metrics[key]
+
+
+def read_figures(path):
+    if not path.is_file():
+        raise Missing(f"no figures {path}")
+    slack, paths, unrouted = {}, [], None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if m := SLACK.match(line):
+            slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
+        elif m := PATH.match(line):
+            paths.append((m.group(1), m.group(2), float(m.group(3)), m.group(4), m.group(5)))
+        elif m := UNROUTED.match(line):
+            unrouted = int(m.group(1))
+        else:
+            raise Missing(f"unparsed line {number} of {path}: {line!r}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise Missing(f"no {check} slack at {corner} in {path}")
+    if unrouted is None:
+        raise Missing(f"no unrouted net count in {path}")
+    return slack, paths, unrouted
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("block")
+    parser.add_argument("--work", default="build/pnr", help="folder of the layout runs")
+    args = parser.parse_args()
+
+    block = args.block
+    work = Path(args.work) / block
+    logs = work / "logs" / "asap7" / block / "base"
+    reports = work / "reports" / "asap7" / block / "base"
+
+    # Read the reports
+    try:
+        times = read_elapsed(logs)
+        finish = logs / "6_report.json"
+        area = read_metric(finish, "finish__design__instance__area")
+        utilization = read_metric(finish, "finish__design__instance__utilization")
+        cells = read_metric(finish, "finish__design__instance__count__stdcell")
+        die = read_metric(finish, "finish__design__die__area")
+        drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+        slack, paths, unrouted = read_figures(reports / "6_figures.rpt")
+    except (Missing, ValueError) as error:
+        print(f"FAIL pnr {block}: {error}")
+        return 1
+
+    # Print the figures
+    print(f"{block} (clock 1667 ps)")
+    print(f"  die area           {die:12.1f} um2")
+    print(f"  cell area          {area:12.1f} um2")
+    print(f"  utilization        {100 * utilization:12.1f} %")
+    print(f"  cells              {cells:12d}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, total = slack[corner, check]
+            print(f"  {check:5} {corner}  WNS {min(worst, 0.0):9.1f} ps  TNS {total:11.1f} ps"
+                  f"  (worst slack {worst:.1f} ps)")
+    print(f"  unrouted nets      {unrouted:12d}")
+    print(f"  router DRC         {drc:12d}")
+    print(f"  run time           {sum(times.values()) / 60:12.1f} min")
+    for stage, elapsed in times.items():
+        print(f"    {stage:22} {elapsed:8.0f} s")
+
+    # Judge the layout
+    misses = []
+    if unrouted:
+        misses.append(f"{unrouted} unrouted nets")
+    if drc:
+        misses.append(f"{drc} router DRC violations")
+    if slack["WC", "setup"][0] < 0:
+        misses.append(f"setup at WC misses by {-slack['WC', 'setup'][0]:.1f} ps")
+    if slack["BC", "hold"][0] < 0:
+        misses.append(f"hold at BC misses by {-slack['BC', 'hold'][0]:.1f} ps")
+    if paths:
+        print("  failing paths (corner, check, slack ps, start -> end):")
+        for corner, check, value, start, end in paths:
+            print(f"    {corner} {check:5} {value:8.1f}  {start} -> {end}")
+    if misses:
+        print(f"FAIL pnr {block}: " + ", ".join(misses))
+        return 1
+    print(f"PASS pnr {block}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,49 @@
+# Figures of the routed block
+
+set figures_file $::env(REPORTS_DIR)/6_figures.rpt
+set figures [open $figures_file w]
+
+# Write the slack of each corner
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_corner $corner]
+  foreach {check min_max} {setup max hold min} {
+    set worst [expr {[sta::worst_slack_scene $scene $min_max] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $min_max] * 1e12}]
+    puts $figures [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+  }
+}
+
+# List the worst paths of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $min_max -corner $corner \
+      -group_path_count 10 -sort_by_slack -slack_max 0]
+    foreach end $ends {
+      puts $figures [format "path %s %s %.1f %s %s" $corner $check \
+        [get_property $end slack] \
+        [get_full_name [get_property $end startpoint]] \
+        [get_full_name [get_property $end endpoint]]]
+    }
+  }
+}
+
+# Count the signal nets that have pins to join but no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 10} {
+      puts "final_figures: unrouted net [$net getName]"
+    }
+  }
+}
+puts $figures "unrouted_nets $unrouted"
+
+close $figures
+puts "final_figures: figures written to $figures_file"

@@ -1,0 +1,30 @@
+# tk_core layout
+
+TK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = tk_core
+export DESIGN_NICKNAME  = tk_core
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES = $(TK_ROOT)/build/synth/tk_core/tk_core.v
+export SDC_FILE            = $(TK_ROOT)/syn/tk_top.sdc
+
+# Corners
+# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION       = 55
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = 0.05
+
+# Hooks
+export PRE_CTS_TCL           = $(TK_ROOT)/pnr/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(TK_ROOT)/pnr/final_figures.tcl
+
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,39 @@
+# tk_subsys layout
+
+TK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = tk_subsys
+export DESIGN_NICKNAME  = tk_subsys
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES = $(TK_ROOT)/build/synth/tk_subsys/tk_subsys.v
+export SDC_FILE            = $(TK_ROOT)/syn/tk_top.sdc
+
+# Memory macros
+# fakeram_256x128: the eight soft-bit banks of tk_llrbuf
+# fakeram7_256x256: the result store of tk_out
+# fakeram_256x64: the attempt memory of tk_sched and the set cache of tk_fset
+# The macros have one Liberty view, which serves both corners.
+MACROS = fakeram_256x128 fakeram7_256x256 fakeram_256x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION       = 50
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = 0.05
+
+# Hooks
+export PRE_CTS_TCL           = $(TK_ROOT)/pnr/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(TK_ROOT)/pnr/final_figures.tcl
