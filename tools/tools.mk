@@ -19,10 +19,12 @@ SIM_COCOTB  := bash tools/sim_cocotb.sh
 ELAB_CMD    ?= gatesyn lint --rules chip --no-latches
 ELAB        := bash tools/elab.sh
 
-# Synthesis, place and route, equivalence (used by later flow targets).
+# Synthesis, place and route, equivalence. PNR runs the stock OpenROAD flow
+# of FLOW_HOME on one block with laypnr in place of openroad; see tools/pnr.sh.
 SYNTH_CMD   ?= gatesyn
 PNR_CMD     ?= laypnr
 EQCHECK_CMD ?= eqcheck
+PNR         := bash tools/pnr.sh
 
 export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD EQCHECK_CMD
 

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Layout of one block with the router
+#
+#   tools/pnr.sh BLOCK        (config in pnr/BLOCK/config.mk, netlist from make synth)
+set -uo pipefail
+
+block=${1:?block}
+root=$(pwd)
+PNR_CMD=${PNR_CMD:-laypnr}
+cores=${NUM_CORES:-4}
+config=$root/pnr/$block/config.mk
+netlist=$root/build/synth/$block/$block.v
+sdc=$root/syn/tk_top.sdc
+work=$root/build/pnr/$block
+results=$work/results/asap7/$block/base
+
+fail() { echo "FAIL pnr $block: $*" >&2; exit 1; }
+
+# Check the inputs
+[[ -f $config ]] || fail "no layout config $config"
+[[ -s $netlist ]] || fail "no netlist $netlist (run make synth SYNTH_TOP=$block)"
+[[ -f $sdc ]] || fail "no constraints $sdc"
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || fail "no OpenROAD flow under FLOW_HOME"
+router=$(command -v "$PNR_CMD") || fail "$PNR_CMD not found on PATH"
+
+# Start from the synthesis netlist
+# The flow's own synthesis step is skipped: its two outputs are put in place
+# and named to make with -o, or every call would redo the whole flow.
+rm -rf "$work"
+mkdir -p "$results"
+cp -p "$netlist" "$results/1_2_yosys.v"
+cp -p "$sdc" "$results/1_2_yosys.sdc"
+
+# Run the flow to the final report and GDS
+log=$work/flow.log
+echo "pnr $block: $PNR_CMD on $cores cores, log in $log"
+start=$(date +%s)
+make -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$config" WORK_HOME="$work" \
+  OPENROAD_EXE="$router" NUM_CORES="$cores" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+  finish >"$log" 2>&1
+rc=$?
+end=$(date +%s)
+echo "run_time_s $((end - start))" >"$work/run_time.txt"
+if ((rc != 0)); then
+  grep -E '^\[ERROR|^Error|Error [0-9]' "$log" | head -20
+  fail "flow exited with $rc after $((end - start)) s (see $log)"
+fi
+echo "pnr $block done in $((end - start)) s"
