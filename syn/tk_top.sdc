@@ -24,15 +24,18 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 $data_outputs
 
 # Reset
-# rst_n reaches the flip-flops only through the reset synchronizer, whose first
-# stage takes it asynchronously. Where a unit is the top, the port carries the
-# synchronized reset, so it gets port delays like a data input.
+# Where the block holds the reset synchronizer (tk_top, tk_subsys), rst_n is the
+# raw reset and the synchronizer's first stage takes it asynchronously, so its
+# paths stay cut. Elsewhere (tk_core, a unit synthesized alone) rst_n carries
+# the synchronized reset and has the port delays of a data input.
 set_input_delay  -max 500 -clock clk [get_ports rst_n]
 set_input_delay  -min  30 -clock clk [get_ports rst_n]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_n]
-
-# Cut the reset paths until the reset net is buffered. Synthesis and placement
-# see one unbuffered net with thousands of loads, so only data pins are timed
-# there. The layout takes this cut back at the clock tree stage
-# (pnr/reset_timing.tcl), and recovery and removal are timed from then on.
 set_false_path -from [get_ports rst_n]
+
+# Cut recovery and removal until the reset net is buffered
+# Synthesis and placement see the reset as one unbuffered net with thousands
+# of loads, so only data pins are timed there. The layout takes this cut back
+# at the clock tree stage (pnr/reset_timing.tcl), together with the cut on a
+# synchronized rst_n, and times recovery and removal from then on.
+set_false_path -to [all_registers -async_pins]

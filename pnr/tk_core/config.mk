@@ -1,6 +1,6 @@
 # tk_core layout
 
-TK_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = tk_core
