@@ -95,6 +95,7 @@ def main():
         area = read_metric(finish, "finish__design__instance__area")
         utilization = read_metric(finish, "finish__design__instance__utilization")
         cells = read_metric(finish, "finish__design__instance__count__stdcell")
+        macros = read_metric(finish, "finish__design__instance__count__macros")
         die = read_metric(finish, "finish__design__die__area")
         drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
         slack, paths, unrouted = read_figures(reports / "6_figures.rpt")
@@ -105,9 +106,10 @@ def main():
     # Print the figures
     print(f"{block} (clock 1667 ps)")
     print(f"  die area           {die:12.1f} um2")
-    print(f"  cell area          {area:12.1f} um2")
+    print(f"  cell area          {area:12.1f} um2  (macros included)")
     print(f"  utilization        {100 * utilization:12.1f} %")
-    print(f"  cells              {cells:12d}")
+    print(f"  standard cells     {cells:12d}  (taps included, fillers not)")
+    print(f"  macros             {macros:12d}")
     for corner in CORNERS:
         for check in CHECKS:
             worst, total = slack[corner, check]
