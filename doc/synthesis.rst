@@ -41,16 +41,17 @@ Constraint                      Value
 =============================== ==========================================
 Clock ``clk``                   1,667 ps (600 MHz)
 Setup uncertainty               50 ps
-Input delay, every data input   500 ps max, 30 ps min
-Output delay, every data output 500 ps max, 30 ps min
+Input delay, every input        500 ps max, 30 ps min (``rst_n`` too)
+Output delay, every output      500 ps max, 30 ps min
 Input drive                     ``BUFx2_ASAP7_75t_R``
 Output load                     2 fF
-``rst_n``                       false path
+Paths from ``rst_n``            false path
+Paths into asynchronous pins    false path until the clock tree stage
 =============================== ==========================================
 
 Each side of a port is given 30 % of the period for the logic outside it. A path that crosses one port keeps two thirds of the cycle, and a path between two neighbouring units, which crosses an output and an input, still has 40 % of the cycle for its own logic. The minimum delays are there for the router's hold analysis and do not change synthesis.
 
-``rst_n`` reaches the flip-flops only through the reset synchronizer, whose first stage takes it asynchronously, so its paths are cut. Where a unit is the top, its ``rst_n`` port carries the synchronized reset. That net has no buffers before placement, so only data pins are timed at this stage and recovery is checked after the reset tree is built.
+In ``tk_top`` and ``tk_subsys``, ``rst_n`` reaches the flip-flops only through the reset synchronizer, whose first stage takes it asynchronously, so its paths are cut. Where the core or a unit is the top, its ``rst_n`` port carries the synchronized reset. The reset net has no buffers before placement, so synthesis and placement time data pins only, and every path into an asynchronous set or reset pin is cut. The layout takes these cuts back at the clock tree stage, as described in section "Layout".
 
 Reading the figures
 -------------------
@@ -124,7 +125,139 @@ Results
 
 ``tk_out`` and ``tk_sched`` now meet the clock in both figures. The path of ``tk_out`` from ``cmd_s4`` into the stream's ``slot_due`` was removed by comparing release cycles against counters kept three and four cycles ahead of the cycle count, and the scheduler's push entry by splitting its deadline sum over two cycles.
 
+Layout
+------
+
+Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores, and it has not been laid out as a whole. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+Run it from the repository root::
+
+  make pnr                                  # tk_core, then tk_subsys
+  make pnr PNR_BLOCK=tk_core                # one block
+  make pnr PNR_BLOCK=tk_subsys NUM_CORES=2  # on two threads
+
+Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
+
+=============================== ==============================================================
+File                            Contents
+=============================== ==============================================================
+``pnr/<block>/config.mk``       Floorplan, corners, macros and hooks of the block
+``pnr/reset_timing.tcl``        Takes the reset cuts back at the clock tree stage
+``pnr/final_figures.tcl``       Writes slack per corner, failing paths and unrouted nets
+``pnr/figures.py``              Reads the reports and judges the block
+=============================== ==============================================================
+
+The run of a block leaves these files in ``build/pnr/<block>/``:
+
+=================================================== ==============================================
+File                                                Contents
+=================================================== ==============================================
+``flow.log``                                        Output of the flow
+``results/asap7/<block>/base/6_final.gds``          Layout, macros left empty
+``results/asap7/<block>/base/6_final.v``            Routed netlist
+``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, failing paths, unrouted nets
+``reports/asap7/<block>/base/6_finish.rpt``         Final timing report of the flow
+``reports/asap7/<block>/base/5_route_drc.rpt``      Violations left by the router
+``logs/asap7/<block>/base/``                        Log and metrics of every stage
+=================================================== ==============================================
+
+Blocks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Block
+     - Contents
+     - Floorplan
+   * - ``tk_core``
+     - One decoder core at ``LIST_MAX`` 8 and ``CODE_MAX`` 512 (``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort``, ``tk_crc``). Its memories are flip-flops, and it has no macro.
+     - Square, 55 % of the core area in cells, placement density 5 % above the lowest the placer allows
+   * - ``tk_subsys``
+     - The reset synchronizer, ``tk_regs``, ``tk_llrbuf``, ``tk_sched``, ``tk_fset``, ``tk_rrec`` and ``tk_out``, with the ports of both cores, and eleven macros: eight ``fakeram_256x128`` (the soft-bit banks of ``tk_llrbuf``, 128 by 224 bits each), one ``fakeram7_256x256`` (the result store of ``tk_out``, 256 by 192), and two ``fakeram_256x64`` (the attempt memory of ``tk_sched``, 64 by 192, and the set cache of ``tk_fset``, 64 by 256)
+     - Square, 50 % of the core area in cells and macros, macros placed by the flow with a 2 µm halo
+
+The macros have one Liberty view, which is used at both corners, and no GDS, so they are empty boxes in the final GDS.
+
+Constraints and resets
+~~~~~~~~~~~~~~~~~~~~~~
+
+The layout reads ``syn/tk_top.sdc``, as synthesis does, and keeps the setup uncertainty of 50 ps after the clock tree is built. Every input and output has its own maximum and minimum delay (500 and 30 ps), taken from the ideal clock at the port, so a port path gains the clock tree's latency at a register that captures it and loses it at a register that launches it.
+
+Until the clock tree stage, every path into an asynchronous set or reset pin is cut, and so are the paths from ``rst_n``. At the start of the clock tree stage, ``pnr/reset_timing.tcl`` takes back the cut on the asynchronous pins, and the one on ``rst_n`` where the block holds no reset synchronizer (``tk_core``). By then the design repair of placement has buffered the reset net, and the clock tree is built in the same stage, so recovery and removal are timed and repaired from then on and count in every figure below. In ``tk_subsys`` the paths from ``rst_n`` stay cut, because only the synchronizer takes it, and the synchronized reset is timed from the synchronizer's output.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+A block passes when, at the clock of 1,667 ps:
+
+* every net is routed,
+* the router leaves no DRC violation,
+* the worst setup slack at WC is zero or more, and
+* the worst hold slack at BC is zero or more.
+
+Setup at BC and hold at WC are printed but not judged.
+
+Layout results
+~~~~~~~~~~~~~~
+
+``tk_subsys`` was laid out on the RTL of the merged subsystem, whose core is the same as the one below. ``tk_core`` was laid out on the final RTL of the fast-node core. Both were synthesized by ``make synth`` first. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack beside it gives the margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
+     - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
+   * - Die area
+     - 121,696 µm²
+     - 91,831 µm²
+   * - Cell area, macros included
+     - 73,828 µm² after global routing
+     - 47,522 µm²
+   * - Utilization of the core area
+     - 62.2 % after global routing
+     - 53.2 %
+   * - Standard cells (taps included, fillers not)
+     - 571,524 after global routing, no macro
+     - 220,034 and 11 macros
+   * - Setup at WC, WNS / TNS
+     - Not reached. After global routing, worst setup slack 99.8 ps over both corners
+     - 0 / 0 ps (worst slack 177.4 ps)
+   * - Hold at BC, WNS / TNS
+     - Not reached. After global routing, worst hold slack 4.8 ps over both corners
+     - 0 / 0 ps (worst slack 9.4 ps)
+   * - Setup at BC, WNS / TNS
+     - Not reached
+     - 0 / 0 ps (worst slack 678.8 ps)
+   * - Hold at WC, WNS / TNS
+     - Not reached
+     - 0 / 0 ps (worst slack 59.9 ps)
+   * - Unrouted nets
+     - Not reached
+     - 0
+   * - Router DRC violations
+     - Not reached
+     - 0
+   * - Run time of the flow
+     - 99 min to the end of global routing (placement 31 min on 4 threads, clock tree 43 min and global routing 23 min on 2 threads), and over 20 min in detailed routing without an end
+     - 62 min on 2 threads (clock tree 15 min, global route 7 min, detailed route 7 min, GDS 7 min)
+   * - Result
+     - Open, detailed routing did not complete
+     - Pass
+
+The core's run did not reach the end of detailed routing in the time it was given, so its final figures and its pass or fail are open. The figures in its column come from the end of global routing, where the flow times both corners together with the global router's parasitics. The core met setup there by 99.8 ps and hold by 4.8 ps, so no path of the core is known to miss. The run was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``.
+
+The clock tree stage of the core took 43 minutes, most of them in the repair of hold on 16,784 endpoints at up to −364 ps. These are the paths from the inputs. Their minimum delay of 30 ps is taken from the ideal clock at the port, while the tree's latency at the registers is about 415 ps at WC, so each such path needs about 400 ps of delay buffers at WC. The same latency adds to the setup slack of every input path and takes from that of every output path. Port delays taken from a clock that follows the tree's latency would describe the neighbouring block better and save most of these buffers, and they have not been tried.
+
+The run times were measured on a shared machine whose load was about twice its core count, and the flow's steps got about half a core each. They are an upper bound for a machine of your own.
+
 What has not been run
 ---------------------
 
-Only setup at the slow corner has been timed, on the netlist of synthesis, and ``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` have not been synthesized since their last changes. Placement and routing, hold analysis, the fast corner and the equivalence check of the netlist against the RTL have not been run, and no figure on this page comes from them.
+``tk_llrbuf``, ``tk_rrec`` and ``tk_regs`` have not been synthesized alone since their last changes. ``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and neither gate-level simulation nor a DRC or LVS run beyond the router's own check has been made on them.
