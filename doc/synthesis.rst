@@ -176,7 +176,7 @@ Blocks
      - Floorplan
    * - ``tk_core``
      - One decoder core at ``LIST_MAX`` 8 and ``CODE_MAX`` 512 (``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort``, ``tk_crc``). Its memories are flip-flops, and it has no macro.
-     - Square, 55 % of the core area in cells, placement density 5 % above the lowest the placer allows
+     - Square, 55 % of the core area in cells, target density of placement 0.05 above the lowest that the placer allows
    * - ``tk_subsys``
      - The reset synchronizer, ``tk_regs``, ``tk_llrbuf``, ``tk_sched``, ``tk_fset``, ``tk_rrec`` and ``tk_out``, with the ports of both cores, and eleven macros: eight ``fakeram_256x128`` (the soft-bit banks of ``tk_llrbuf``, 128 by 224 bits each), one ``fakeram7_256x256`` (the result store of ``tk_out``, 256 by 192), and two ``fakeram_256x64`` (the attempt memory of ``tk_sched``, 64 by 192, and the set cache of ``tk_fset``, 64 by 256)
      - Square, 50 % of the core area in cells and macros, macros placed by the flow with a 2 µm halo
