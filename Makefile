@@ -99,6 +99,9 @@ synth:
 
 # Layout of tk_core and tk_subsys from their synthesis netlists, outside CI
 # (runs in build/pnr/). PNR_BLOCK=tk_core or tk_subsys picks one.
+# Synthesis is called without $(MAKE), so that make -n runs nothing: a line
+# that names $(MAKE) runs even then, and the layout starts by deleting its
+# earlier run.
 PNR_BLOCKS := tk_core tk_subsys
 PNR_BLOCK  ?= $(PNR_BLOCKS)
 .PHONY: pnr
@@ -106,7 +109,7 @@ pnr:
 	@rc=0; \
 	for b in $(PNR_BLOCK); do \
 	  echo "RUN  pnr $$b"; \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$b \
+	  bash tools/synth.sh $$b $(SYNTH_FLIST) \
 	    && $(PNR) $$b && $(PYTHON) pnr/figures.py $$b || rc=1; \
 	done; \
 	exit $$rc

@@ -245,13 +245,13 @@ Layout results
      - Not reached
      - 0
    * - Run time of the flow
-     - 99 min to the end of global routing (placement 31 min on 4 threads, clock tree 43 min and global routing 23 min on 2 threads), and over 20 min in detailed routing without an end
+     - 99 min to the end of global routing (placement 31 min on 4 threads, clock tree 43 min and global routing 23 min on 2 threads), then 14 min in detailed routing before it was stopped
      - 62 min on 2 threads (clock tree 15 min, global route 7 min, detailed route 7 min, GDS 7 min)
    * - Result
-     - Open, detailed routing did not complete
+     - Open, the run was stopped in detailed routing
      - Pass
 
-The core's run did not reach the end of detailed routing in the time it was given, so its final figures and its pass or fail are open. The figures in its column come from the end of global routing, where the flow times both corners together with the global router's parasitics. The core met setup there by 99.8 ps and hold by 4.8 ps, so no path of the core is known to miss. The run was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``.
+The core's run was stopped during detailed routing, so its final figures and its pass or fail are open. The figures in its column come from the end of global routing, where the flow times both corners together with the global router's parasitics. The core met setup there by 99.8 ps and hold by 4.8 ps, so no path of the core is known to miss. The run was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``.
 
 The clock tree stage of the core took 43 minutes, most of them in the repair of hold on 16,784 endpoints at up to −364 ps. These are the paths from the inputs. Their minimum delay of 30 ps is taken from the ideal clock at the port, while the tree's latency at the registers is about 415 ps at WC, so each such path needs about 400 ps of delay buffers at WC. The same latency adds to the setup slack of every input path and takes from that of every output path. Port delays taken from a clock that follows the tree's latency would describe the neighbouring block better and save most of these buffers, and they have not been tried.
 
