@@ -218,40 +218,40 @@ Layout results
      - 121,696 µm²
      - 91,831 µm²
    * - Cell area, macros included
-     - 73,828 µm² after global routing
+     - 73,828 µm²
      - 47,522 µm²
    * - Utilization of the core area
-     - 62.2 % after global routing
+     - 62.2 %
      - 53.2 %
    * - Standard cells (taps included, fillers not)
-     - 571,524 after global routing, no macro
+     - 571,524, no macro
      - 220,034 and 11 macros
    * - Setup at WC, WNS / TNS
-     - Not reached. After global routing, worst setup slack 99.8 ps over both corners
+     - 0 / 0 ps (worst slack 66.3 ps)
      - 0 / 0 ps (worst slack 177.4 ps)
    * - Hold at BC, WNS / TNS
-     - Not reached. After global routing, worst hold slack 4.8 ps over both corners
+     - 0 / 0 ps (worst slack 23.9 ps)
      - 0 / 0 ps (worst slack 9.4 ps)
    * - Setup at BC, WNS / TNS
-     - Not reached
+     - 0 / 0 ps (worst slack 620.8 ps)
      - 0 / 0 ps (worst slack 678.8 ps)
    * - Hold at WC, WNS / TNS
-     - Not reached
+     - 0 / 0 ps (worst slack 64.0 ps)
      - 0 / 0 ps (worst slack 59.9 ps)
    * - Unrouted nets
-     - Not reached
+     - 0
      - 0
    * - Router DRC violations
-     - Not reached
+     - 0
      - 0
    * - Run time of the flow
-     - 99 min to the end of global routing (placement 31 min on 4 threads, clock tree 43 min and global routing 23 min on 2 threads), then 14 min in detailed routing before it was stopped
+     - about 122 min without the GDS (placement 31 min on 4 threads, clock tree 43 min, global routing 23 min and detailed routing about 21 min on 2 threads, final report 1 min on 4)
      - 62 min on 2 threads (clock tree 15 min, global route 7 min, detailed route 7 min, GDS 7 min)
    * - Result
-     - Open, the run was stopped in detailed routing
+     - Pass, GDS not written
      - Pass
 
-The core's run was stopped during detailed routing, so its final figures and its pass or fail are open. The figures in its column come from the end of global routing, where the flow times both corners together with the global router's parasitics. The core met setup there by 99.8 ps and hold by 4.8 ps, so no path of the core is known to miss. The run was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``.
+The core's run was not one call of ``make pnr``. It was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. During detailed routing its work folder was deleted by a dry run of the target (``make -n pnr``, which now runs nothing). The router ran on to the end and wrote its database, and the fill and final report stages were then run on it alone, without the GDS merge. The stage logs up to global routing were lost with the folder, so ``pnr/figures.py`` cannot judge this run, and the figures above were read from the router's metrics, the final report's metrics and ``6_figures.rpt``, with the stage times read from the logs before they were lost. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``. A clean run of ``make pnr PNR_BLOCK=tk_core`` has not been made.
 
 The clock tree stage of the core took 43 minutes, most of them in the repair of hold on 16,784 endpoints at up to −364 ps. These are the paths from the inputs. Their minimum delay of 30 ps is taken from the ideal clock at the port, while the tree's latency at the registers is about 415 ps at WC, so each such path needs about 400 ps of delay buffers at WC. The same latency adds to the setup slack of every input path and takes from that of every output path. Port delays taken from a clock that follows the tree's latency would describe the neighbouring block better and save most of these buffers, and they have not been tried.
 
