@@ -138,7 +138,7 @@ The attempt count is the number of attempts that the expansion below would make,
 Expansion
 ~~~~~~~~~
 
-Otherwise the active candidate table is expanded into attempts. Lists are expanded and planned one at a time in the order of their checks. The expansion takes one step per cycle, and a step either makes one attempt or passes a candidate that has no enabled size left (or is not valid). It stalls while seven predictions of the list are outstanding, so its length depends on the frozen-set cache and is not part of any rule that you must meet. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
+Otherwise the active candidate table is expanded into attempts. Lists are expanded and planned one at a time in the order of their checks. The expansion makes one attempt in two cycles and passes a candidate in one cycle. Every candidate walked is passed once, after its last enabled size or at once when it is not valid or has no enabled size. The expansion stalls while seven predictions of the list are outstanding, so its length depends on the frozen-set cache and is not part of any rule that you must meet. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
 
 The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables, the slot count latched for the region and the window copied at the trigger. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that falls due between the region's first beat and the end of its expansion waits until the expansion has ended.
 
@@ -191,6 +191,8 @@ Two constants bound ``ADMIT_LEAD`` (144):
 * The shortest possible planned span from a commit to ``D`` is ``DISPATCH_LEAD + SET_LOAD + C_min + RESULT_LATENCY`` = 4 + 64 + 60 + 16 = 144 cycles, where ``C_min`` = 60 is the shortest decode length of any valid attempt (broadcast mode, ``A`` = 84, AL 1, ``L`` = 1, ``N`` = 128). ``ADMIT_LEAD`` is at most this span, so a list that commits after ``D - ADMIT_LEAD`` would miss ``D`` anyway and no list that could have been admitted is lost.
 
 A one-attempt list of that shortest kind, with its set in the cache and both cores idle, that commits exactly at ``D - ADMIT_LEAD`` plans its end at ``D - RESULT_LATENCY`` and is admitted, and its record leaves on ``D``.
+
+A list whose sets are all in the frozen-set cache, and that meets no other list, set load or prediction walk, commits exactly ``12 + W + 2n + 4v`` cycles after its check cycle. Here ``n`` is its attempt count, ``v`` the number of its valid attempts and ``W`` the number of candidates walked, 48 in blind mode and 1 in known-candidate and broadcast modes.
 
 Dispatch
 ~~~~~~~~
