@@ -192,7 +192,7 @@ Two constants bound ``ADMIT_LEAD`` (144):
 
 A one-attempt list of that shortest kind, with its set in the cache and both cores idle, that commits exactly at ``D - ADMIT_LEAD`` plans its end at ``D - RESULT_LATENCY`` and is admitted, and its record leaves on ``D``.
 
-A list whose sets are all in the frozen-set cache, and that meets no other list, set load or prediction walk, commits exactly ``12 + W + 2n + 4v`` cycles after its check cycle. Here ``n`` is its attempt count, ``v`` the number of its valid attempts and ``W`` the number of candidates walked, 48 in blind mode and 1 in known-candidate and broadcast modes.
+A list whose sets are all in the frozen-set cache, and that meets no other list, set load or prediction walk, commits or is rejected by its plan (``DEADLINE`` or ``WINDOW``) exactly ``12 + W + 2n + 4v`` cycles after its check cycle. Here ``n`` is its attempt count, ``v`` the number of its valid attempts and ``W`` the number of candidates walked, 48 in blind mode and 1 in known-candidate and broadcast modes.
 
 Dispatch
 ~~~~~~~~
