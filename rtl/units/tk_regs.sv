@@ -29,6 +29,7 @@ module tk_regs
   input  logic            [     CARRIER_W-1:0] sched_regs_cand_carrier,
   input  logic            [        CAND_W-1:0] sched_regs_cand_index,
   output tk_cand_t                             regs_sched_cand,
+  output logic            [      CARRIERS-1:0][7:0] regs_sched_attempt_count,
   input  logic            [      CARRIERS-1:0] sched_regs_expanding,
   input  logic            [      CARRIERS-1:0] llrbuf_regs_region_open,
   input  logic                                 sched_regs_slot_start,
@@ -610,7 +611,8 @@ module tk_regs
     .settings_regs_shadow_window_count(shadow_window_count),
     .sched_regs_cand_carrier      (sched_regs_cand_carrier),
     .sched_regs_cand_index        (sched_regs_cand_index),
-    .regs_sched_cand              (regs_sched_cand)
+    .regs_sched_cand              (regs_sched_cand),
+    .regs_sched_attempt_count     (regs_sched_attempt_count)
   );
 
   // Select the read word

@@ -20,7 +20,8 @@ module tk_regs_settings
   output logic            [      CARRIERS-1:0][2:0] settings_regs_shadow_window_count,
   input  logic            [     CARRIER_W-1:0] sched_regs_cand_carrier,
   input  logic            [        CAND_W-1:0] sched_regs_cand_index,
-  output tk_cand_t                             regs_sched_cand
+  output tk_cand_t                             regs_sched_cand,
+  output logic            [      CARRIERS-1:0][7:0] regs_sched_attempt_count
 );
 
   // Carrier word indices (offset from the carrier base / 4)
@@ -165,17 +166,57 @@ module tk_regs_settings
     end
   end
 
+  // Keep the blind attempt count of each shadow table up to date, one candidate write at a time
+  function automatic logic [2:0] cand_sizes(input logic valid, input logic [SIZES-1:0] mask);
+    return valid ? 3'(mask[0]) + 3'(mask[1]) + 3'(mask[2]) + 3'(mask[3]) : 3'd0;
+  endfunction
+
+  logic [CARRIERS-1:0][7:0] shadow_blind_count;
+  logic [CARRIERS-1:0][7:0] active_blind_count;
+  logic [2:0] write_cand_sizes;
+
+  assign write_cand_sizes = cand_sizes(regs_settings_write_data[31],
+                                       regs_settings_write_data[15:12]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_blind_count <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (regs_settings_write[c] && write_cand && write_cand_index < 7'(CAND_MAX)) begin
+          shadow_blind_count[c] <= shadow_blind_count[c] + 8'(write_cand_sizes)
+              - 8'(cand_sizes(shadow_cands[c][write_cand_index[CAND_W-1:0]].valid,
+                              shadow_cands[c][write_cand_index[CAND_W-1:0]].size_mask));
+        end
+      end
+    end
+  end
+
   // Copy shadow to active
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_settings <= '0;
       active_cands <= '0;
+      active_blind_count <= '0;
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
         if (regs_settings_swap[c]) begin
           active_settings[c] <= shadow_settings[c];
           active_cands[c] <= shadow_cands[c];
+          active_blind_count[c] <= shadow_blind_count[c];
         end
+      end
+    end
+  end
+
+  // Count the attempts of each active table, candidate 0 alone outside blind mode
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (regs_all_cfg[c].mode == MODE_BLIND) begin
+        regs_sched_attempt_count[c] = active_blind_count[c];
+      end else begin
+        regs_sched_attempt_count[c] = 8'(active_cands[c][0].valid
+                                         && active_cands[c][0].size_mask != '0);
       end
     end
   end
