@@ -34,6 +34,7 @@ rtl/units/tk_sched_list.sv
 rtl/units/tk_sched_expand.sv
 rtl/units/tk_sched_plan.sv
 rtl/units/tk_sched_dispatch.sv
+rtl/units/tk_sched_reject.sv
 rtl/units/tk_sched_release.sv
 rtl/units/tk_sched.sv
 rtl/units/tk_top.sv

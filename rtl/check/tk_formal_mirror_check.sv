@@ -284,14 +284,12 @@ module tk_sched_base_mirror_check
   input logic                        clk,
   input logic                        rst_n,
   input logic                        flush,
-  input logic                        list_top_done_valid,
-  input logic [CARRIER_W-1:0]        list_top_done_carrier,
-  input logic                        list_top_done_bank,
+  input logic [CARRIERS*BANKS-1:0]   list_top_done_mask,
   input logic [CARRIERS*BANKS-1:0]   pending_q
 );
 
   a_done_request_kept: assert property (@(posedge clk) disable iff (!rst_n || flush)
-    list_top_done_valid |-> !pending_q[{list_top_done_carrier, list_top_done_bank}]);
+    (list_top_done_mask & pending_q) == '0);
 
 endmodule : tk_sched_base_mirror_check
 
@@ -357,9 +355,7 @@ bind tk_sched_base tk_sched_base_mirror_check u_base_mirror_check (
   .clk(clk),
   .rst_n(rst_n),
   .flush(flush),
-  .list_top_done_valid(list_top_done_valid),
-  .list_top_done_carrier(list_top_done_carrier),
-  .list_top_done_bank(list_top_done_bank),
+  .list_top_done_mask(list_top_done_mask),
   .pending_q(pending_q)
 );
 

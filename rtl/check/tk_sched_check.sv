@@ -45,21 +45,23 @@ module tk_sched_check
   input logic [CARRIER_W-1:0]                   list_plan_carrier,
   input logic [ATTEMPT_MAX-1:0]                 list_plan_valid_map,
   input logic                                   list_release_insert_list,
-  input logic                                   list_release_insert_reject,
+  input logic                                   window_insert_reject,
+  input logic [CARRIER_W-1:0]                   window_insert_carrier,
   input logic [CARRIER_W-1:0]                   list_release_carrier,
   input logic [ATTEMPT_W:0]                     list_release_query_count,
   input logic                                   sched_out_ctx_valid,
   input logic [CYCLE_W-1:0]                     plan_now,
-  input logic                                   sched_out_reject_valid,
-  input logic [CARRIER_W-1:0]                   sched_out_reject_carrier,
-  input logic                                   reject_window_new,
   input logic [2:0]                             release_queue_count,
-  input logic [2*CARRIERS-1:0]                  window_valid,
   input logic [2*CARRIERS-1:0]                  window_held,
   input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_start,
   input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_end,
-  input logic [3:0]                             trigger_write,
-  input logic [3:0]                             trigger_read
+  input logic [CARRIERS-1:0]                    reject_new,
+  input logic [CARRIERS-1:0]                    reject_note_new,
+  input logic [CARRIERS-1:0][2:0]               reject_note_count,
+  input logic [CARRIERS-1:0][2:0]               reject_count_next,
+  input logic [CARRIERS-1:0]                    list_slot_valid,
+  input logic [CARRIER_W-1:0]                   check_carrier,
+  input logic                                   check_pass
 );
 
   localparam int unsigned Slots = 2 * CARRIERS;
@@ -108,9 +110,21 @@ module tk_sched_check
   assert property (@(posedge clk) disable iff (reset_active)
     sched_out_ctx_valid |-> plan_now == now + DispatchLead);
 
-  a_trigger_queue_bound :
+  // A list that passed its check is the only one of its carrier
+  a_check_one_list :
   assert property (@(posedge clk) disable iff (reset_active)
-    trigger_write - trigger_read <= 4'(Slots));
+    check_pass |-> !list_slot_valid[check_carrier]);
+
+  // A rejection record opens only where none waits, and counts never overflow
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_reject_note
+    a_reject_new_once :
+    assert property (@(posedge clk) disable iff (reset_active)
+      reject_new[c] |-> !reject_note_new[c]);
+
+    a_reject_count_room :
+    assert property (@(posedge clk) disable iff (reset_active)
+      reject_count_next[c] >= reject_note_count[c]);
+  end
 
   // Windows never overlap, and none leaves the table before its end
   for (genvar i = 0; i < Slots; i++) begin : g_window_i
@@ -126,12 +140,20 @@ module tk_sched_check
   logic window_insert;
   logic [$clog2(Slots)-1:0] window_insert_slot;
 
-  assign window_insert = list_release_insert_list || list_release_insert_reject;
-  assign window_insert_slot = {list_release_insert_reject, list_release_carrier};
+  assign window_insert = list_release_insert_list || window_insert_reject;
+  assign window_insert_slot = window_insert_reject ? {1'b1, window_insert_carrier}
+                              : {1'b0, list_release_carrier};
 
   a_window_insert_free :
   assert property (@(posedge clk) disable iff (reset_active)
     window_insert |-> !window_held[window_insert_slot] || window_end[window_insert_slot] == now);
+
+  // Every window starts well after its insertion, so a rejection window can leave the table
+  // when its record is taken
+  a_window_insert_ahead :
+  assert property (@(posedge clk) disable iff (reset_active)
+    window_insert |=> !is_before(window_start[$past(window_insert_slot)],
+                                 now + OutPrep + OutPrep));
 
   // The swap of a carrier is held from its trigger to the end of its expansion
   a_swap_hold_trigger :
@@ -172,12 +194,6 @@ module tk_sched_check
   a_release_queue_bound :
   assert property (@(posedge clk) disable iff (reset_active)
     release_queue_count <= 3'd4);
-
-  // A rejection counted into a waiting record reaches tk_out before that record's command
-  a_reject_counted_waiting :
-  assert property (@(posedge clk) disable iff (reset_active)
-    sched_out_reject_valid && !reject_window_new
-    |-> window_valid[CARRIERS + int'(sched_out_reject_carrier)]);
 
   a_reject_last :
   assert property (@(posedge clk) disable iff (reset_active)
@@ -390,19 +406,21 @@ bind tk_sched tk_sched_check u_sched_check (
   .list_plan_carrier           (list_plan_carrier),
   .list_plan_valid_map         (list_plan_valid_map),
   .list_release_insert_list    (list_release_insert_list),
-  .list_release_insert_reject  (list_release_insert_reject),
+  .window_insert_reject        (u_release.insert_reject),
+  .window_insert_carrier       (u_release.gap_carrier_q),
   .list_release_carrier        (list_release_carrier),
   .list_release_query_count    (list_release_query_count),
   .sched_out_ctx_valid         (sched_out_ctx_valid),
   .plan_now                    (u_plan.plan_now_q),
-  .sched_out_reject_valid      (sched_out_reject_valid),
-  .sched_out_reject_carrier    (sched_out_reject_carrier),
-  .reject_window_new           (u_list.gap_used_q),
   .release_queue_count         (u_release.fifo_count_q),
-  .window_valid                (u_release.valid_q),
   .window_held                 (u_release.held_q),
   .window_start                (u_release.start_q),
   .window_end                  (u_release.end_q),
-  .trigger_write               (u_list.trig_wr_q),
-  .trigger_read                (u_list.trig_rd_q)
+  .reject_new                  (u_reject.new_now),
+  .reject_note_new             (u_reject.note_new_q),
+  .reject_note_count           (u_reject.note_count_q),
+  .reject_count_next           (u_reject.has_count),
+  .list_slot_valid             (u_list.slot_valid_q),
+  .check_carrier               (u_list.check.carrier),
+  .check_pass                  (u_list.check_pass)
 );

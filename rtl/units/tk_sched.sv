@@ -12,6 +12,7 @@ module tk_sched
   output logic [CARRIER_W-1:0]                      sched_regs_cand_carrier,
   output logic [CAND_W-1:0]                         sched_regs_cand_index,
   input  tk_cand_t                                  regs_sched_cand,
+  input  logic [CARRIERS-1:0][7:0]                  regs_sched_attempt_count,
   output logic [CARRIERS-1:0]                       sched_regs_expanding,
   output logic                                      sched_regs_slot_start,
   output logic [31:0]                               sched_regs_slot_count,
@@ -95,9 +96,7 @@ module tk_sched
   logic [CARRIERS-1:0] region_seen;
   logic [CARRIERS-1:0][CYCLE_W-1:0] region_cycle;
   logic [CARRIERS-1:0][31:0] region_count;
-  logic list_top_done_valid;
-  logic [CARRIER_W-1:0] list_top_done_carrier;
-  logic list_top_done_bank;
+  logic [CARRIERS*BANKS-1:0] list_top_done_mask;
   logic dispatch_top_done_valid;
   logic [CARRIER_W-1:0] dispatch_top_done_carrier;
   logic dispatch_top_done_bank;
@@ -118,9 +117,7 @@ module tk_sched
     .region_seen(region_seen),
     .region_cycle(region_cycle),
     .region_count(region_count),
-    .list_top_done_valid(list_top_done_valid),
-    .list_top_done_carrier(list_top_done_carrier),
-    .list_top_done_bank(list_top_done_bank),
+    .list_top_done_mask(list_top_done_mask),
     .dispatch_top_done_valid(dispatch_top_done_valid),
     .dispatch_top_done_carrier(dispatch_top_done_carrier),
     .dispatch_top_done_bank(dispatch_top_done_bank),
@@ -199,22 +196,35 @@ module tk_sched
 
   // Unit links
   logic [CARRIERS-1:0] release_list_busy;
-  logic [CARRIERS-1:0] release_list_reject_waiting;
-  logic [CARRIERS-1:0] release_list_reject_held;
   logic release_list_overlap;
-  logic release_list_gap_done;
+  logic release_list_table_busy;
+  logic release_reject_gap_busy;
+  logic [CARRIERS-1:0] release_reject_passed;
+  logic [CARRIERS-1:0] release_reject_next;
   logic list_release_query_valid;
   logic [CYCLE_W-1:0] list_release_query_deadline;
   logic [ATTEMPT_W:0] list_release_query_count;
-  logic list_release_gap_valid;
-  logic [CYCLE_W-1:0] list_release_gap_deadline;
-  logic list_release_gap_seen;
   logic list_release_insert_list;
-  logic list_release_insert_reject;
   logic [CARRIER_W-1:0] list_release_carrier;
+  logic reject_release_gap_valid;
+  logic [CARRIER_W-1:0] reject_release_gap_carrier;
+  logic [CYCLE_W-1:0] reject_release_gap_base;
+  logic reject_list_alloc_busy;
+  logic list_check_reject_valid;
+  logic [CARRIER_W-1:0] list_check_reject_carrier;
+  tk_reason_e list_check_reject_reason;
+  logic [CYCLE_W-1:0] list_check_reject_base;
+  logic [31:0] list_check_reject_timestamp;
+  logic [1:0] list_check_reject_list_log;
+  logic [CARRIERS-1:0] list_reject_valid;
+  tk_reason_e [CARRIERS-1:0] list_reject_reason;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] list_reject_base;
+  logic [CARRIERS-1:0][31:0] list_reject_timestamp;
+  logic [CARRIERS-1:0][1:0] list_reject_list_log;
   logic list_expand_idle;
   logic list_expand_load;
   logic list_expand_walk;
+  logic list_expand_abort;
   logic list_expand_unpin;
   logic [CARRIER_W-1:0] list_expand_carrier;
   logic list_expand_bank;
@@ -222,7 +232,6 @@ module tk_sched
   logic [2:0] list_expand_window_count;
   logic expand_list_walk_done;
   logic expand_list_drained;
-  logic expand_list_too_many;
   logic [ATTEMPT_W:0] expand_list_attempt_count;
   logic [ATTEMPT_W:0] expand_list_valid_count;
   logic [ATTEMPT_MAX-1:0] expand_list_valid_map;
@@ -230,6 +239,7 @@ module tk_sched
   tk_mode_e expand_list_mode;
   tk_carrier_cfg_t expand_list_cfg;
   logic list_plan_start;
+  logic list_plan_abort;
   logic [ATTEMPT_W:0] list_plan_count;
   logic [ATTEMPT_MAX-1:0] list_plan_valid_map;
   logic [CYCLE_W-1:0] list_plan_deadline;
@@ -260,9 +270,9 @@ module tk_sched
     .region_cycle(region_cycle),
     .region_count(region_count),
     .regs_all_cfg(regs_all_cfg),
+    .regs_sched_attempt_count(regs_sched_attempt_count),
     .sched_regs_expanding(sched_regs_expanding),
     .sched_regs_in_flight(sched_regs_in_flight),
-    .sched_regs_reject(sched_regs_reject),
     .llrbuf_sched_trigger_valid(llrbuf_sched_trigger_valid),
     .llrbuf_sched_trigger_carrier(llrbuf_sched_trigger_carrier),
     .llrbuf_sched_trigger_bank(llrbuf_sched_trigger_bank),
@@ -271,14 +281,10 @@ module tk_sched
     .sched_out_ctx_valid(sched_out_ctx_valid),
     .sched_out_ctx_carrier(sched_out_ctx_carrier),
     .sched_out_ctx(sched_out_ctx),
-    .sched_out_reject_valid(sched_out_reject_valid),
-    .sched_out_reject_carrier(sched_out_reject_carrier),
-    .sched_out_reject_reason(sched_out_reject_reason),
-    .sched_out_reject_timestamp(sched_out_reject_timestamp),
-    .sched_out_reject_list_log(sched_out_reject_list_log),
     .list_expand_idle(list_expand_idle),
     .list_expand_load(list_expand_load),
     .list_expand_walk(list_expand_walk),
+    .list_expand_abort(list_expand_abort),
     .list_expand_unpin(list_expand_unpin),
     .list_expand_carrier(list_expand_carrier),
     .list_expand_bank(list_expand_bank),
@@ -286,7 +292,6 @@ module tk_sched
     .list_expand_window_count(list_expand_window_count),
     .expand_list_walk_done(expand_list_walk_done),
     .expand_list_drained(expand_list_drained),
-    .expand_list_too_many(expand_list_too_many),
     .expand_list_attempt_count(expand_list_attempt_count),
     .expand_list_valid_count(expand_list_valid_count),
     .expand_list_valid_map(expand_list_valid_map),
@@ -294,20 +299,16 @@ module tk_sched
     .expand_list_mode(expand_list_mode),
     .expand_list_cfg(expand_list_cfg),
     .release_list_busy(release_list_busy),
-    .release_list_reject_waiting(release_list_reject_waiting),
-    .release_list_reject_held(release_list_reject_held),
     .release_list_overlap(release_list_overlap),
-    .release_list_gap_done(release_list_gap_done),
+    .release_list_table_busy(release_list_table_busy),
+    .reject_list_alloc_busy(reject_list_alloc_busy),
     .list_release_query_valid(list_release_query_valid),
     .list_release_query_deadline(list_release_query_deadline),
     .list_release_query_count(list_release_query_count),
-    .list_release_gap_valid(list_release_gap_valid),
-    .list_release_gap_deadline(list_release_gap_deadline),
-    .list_release_gap_seen(list_release_gap_seen),
     .list_release_insert_list(list_release_insert_list),
-    .list_release_insert_reject(list_release_insert_reject),
     .list_release_carrier(list_release_carrier),
     .list_plan_start(list_plan_start),
+    .list_plan_abort(list_plan_abort),
     .list_plan_count(list_plan_count),
     .list_plan_valid_map(list_plan_valid_map),
     .list_plan_deadline(list_plan_deadline),
@@ -323,9 +324,48 @@ module tk_sched
     .list_dispatch_core_map(list_dispatch_core_map),
     .list_dispatch_ctx(list_dispatch_ctx),
     .list_dispatch_bank(list_dispatch_bank),
-    .list_top_done_valid(list_top_done_valid),
-    .list_top_done_carrier(list_top_done_carrier),
-    .list_top_done_bank(list_top_done_bank)
+    .list_check_reject_valid(list_check_reject_valid),
+    .list_check_reject_carrier(list_check_reject_carrier),
+    .list_check_reject_reason(list_check_reject_reason),
+    .list_check_reject_base(list_check_reject_base),
+    .list_check_reject_timestamp(list_check_reject_timestamp),
+    .list_check_reject_list_log(list_check_reject_list_log),
+    .list_reject_valid(list_reject_valid),
+    .list_reject_reason(list_reject_reason),
+    .list_reject_base(list_reject_base),
+    .list_reject_timestamp(list_reject_timestamp),
+    .list_reject_list_log(list_reject_list_log),
+    .list_top_done_mask(list_top_done_mask)
+  );
+
+  tk_sched_reject u_reject (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .list_check_reject_valid(list_check_reject_valid),
+    .list_check_reject_carrier(list_check_reject_carrier),
+    .list_check_reject_reason(list_check_reject_reason),
+    .list_check_reject_base(list_check_reject_base),
+    .list_check_reject_timestamp(list_check_reject_timestamp),
+    .list_check_reject_list_log(list_check_reject_list_log),
+    .list_reject_valid(list_reject_valid),
+    .list_reject_reason(list_reject_reason),
+    .list_reject_base(list_reject_base),
+    .list_reject_timestamp(list_reject_timestamp),
+    .list_reject_list_log(list_reject_list_log),
+    .release_reject_passed(release_reject_passed),
+    .release_reject_next(release_reject_next),
+    .release_reject_gap_busy(release_reject_gap_busy),
+    .reject_release_gap_valid(reject_release_gap_valid),
+    .reject_release_gap_carrier(reject_release_gap_carrier),
+    .reject_release_gap_base(reject_release_gap_base),
+    .reject_list_alloc_busy(reject_list_alloc_busy),
+    .sched_out_reject_valid(sched_out_reject_valid),
+    .sched_out_reject_carrier(sched_out_reject_carrier),
+    .sched_out_reject_reason(sched_out_reject_reason),
+    .sched_out_reject_timestamp(sched_out_reject_timestamp),
+    .sched_out_reject_list_log(sched_out_reject_list_log),
+    .sched_regs_reject(sched_regs_reject)
   );
 
   tk_sched_expand u_expand (
@@ -350,6 +390,7 @@ module tk_sched
     .list_expand_idle(list_expand_idle),
     .list_expand_load(list_expand_load),
     .list_expand_walk(list_expand_walk),
+    .list_expand_abort(list_expand_abort),
     .list_expand_unpin(list_expand_unpin),
     .list_expand_carrier(list_expand_carrier),
     .list_expand_bank(list_expand_bank),
@@ -358,7 +399,6 @@ module tk_sched
     .llrbuf_sched_complete(llrbuf_sched_complete),
     .expand_list_walk_done(expand_list_walk_done),
     .expand_list_drained(expand_list_drained),
-    .expand_list_too_many(expand_list_too_many),
     .expand_list_attempt_count(expand_list_attempt_count),
     .expand_list_valid_count(expand_list_valid_count),
     .expand_list_valid_map(expand_list_valid_map),
@@ -381,6 +421,7 @@ module tk_sched
     .flush(flush),
     .now(now_q),
     .list_plan_start(list_plan_start),
+    .list_plan_abort(list_plan_abort),
     .list_plan_count(list_plan_count),
     .list_plan_valid_map(list_plan_valid_map),
     .list_plan_deadline(list_plan_deadline),
@@ -449,17 +490,17 @@ module tk_sched
     .list_release_query_valid(list_release_query_valid),
     .list_release_query_deadline(list_release_query_deadline),
     .list_release_query_count(list_release_query_count),
-    .list_release_gap_valid(list_release_gap_valid),
-    .list_release_gap_deadline(list_release_gap_deadline),
-    .list_release_gap_seen(list_release_gap_seen),
     .list_release_insert_list(list_release_insert_list),
-    .list_release_insert_reject(list_release_insert_reject),
     .list_release_carrier(list_release_carrier),
+    .reject_release_gap_valid(reject_release_gap_valid),
+    .reject_release_gap_carrier(reject_release_gap_carrier),
+    .reject_release_gap_base(reject_release_gap_base),
     .release_list_overlap(release_list_overlap),
-    .release_list_gap_done(release_list_gap_done),
+    .release_list_table_busy(release_list_table_busy),
     .release_list_busy(release_list_busy),
-    .release_list_reject_waiting(release_list_reject_waiting),
-    .release_list_reject_held(release_list_reject_held),
+    .release_reject_gap_busy(release_reject_gap_busy),
+    .release_reject_passed(release_reject_passed),
+    .release_reject_next(release_reject_next),
     .release_mem_req(release_mem_req),
     .release_mem_addr(release_mem_addr),
     .mem_release_grant(mem_release_grant),

@@ -18,9 +18,7 @@ module tk_sched_base
   output logic [CARRIERS-1:0]                   region_seen,
   output logic [CARRIERS-1:0][CYCLE_W-1:0]      region_cycle,
   output logic [CARRIERS-1:0][31:0]             region_count,
-  input  logic                                  list_top_done_valid,
-  input  logic [CARRIER_W-1:0]                  list_top_done_carrier,
-  input  logic                                  list_top_done_bank,
+  input  logic [CARRIERS*BANKS-1:0]             list_top_done_mask,
   input  logic                                  dispatch_top_done_valid,
   input  logic [CARRIER_W-1:0]                  dispatch_top_done_carrier,
   input  logic                                  dispatch_top_done_bank,
@@ -90,6 +88,7 @@ module tk_sched_base
 
   // Keep one list-done request per bank until the merge takes it. Dispatch goes first because
   // its done is a pulse, and a bank has at most one request because it has one trigger open.
+  // Several lists can be rejected in one cycle, so requests arrive as a mask.
   logic [Banks-1:0] pending_q;
   logic [Banks-1:0] pending_pick;
   logic [BankW-1:0] pending_index;
@@ -117,7 +116,7 @@ module tk_sched_base
       pending_q <= '0;
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        if (list_top_done_valid && {list_top_done_carrier, list_top_done_bank} == BankW'(b)) begin
+        if (list_top_done_mask[b]) begin
           pending_q[b] <= 1'b1;
         end else if (list_take && pending_pick[b]) begin
           pending_q[b] <= 1'b0;

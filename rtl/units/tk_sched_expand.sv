@@ -24,6 +24,7 @@ module tk_sched_expand
   input  logic                             list_expand_idle,
   input  logic                             list_expand_load,
   input  logic                             list_expand_walk,
+  input  logic                             list_expand_abort,
   input  logic                             list_expand_unpin,
   input  logic [CARRIER_W-1:0]             list_expand_carrier,
   input  logic                             list_expand_bank,
@@ -32,7 +33,6 @@ module tk_sched_expand
   input  logic [BANKS-1:0][QUARTERS*QUARTER_CCES-1:0] llrbuf_sched_complete,
   output logic                             expand_list_walk_done,
   output logic                             expand_list_drained,
-  output logic                             expand_list_too_many,
   output logic [ATTEMPT_W:0]               expand_list_attempt_count,
   output logic [ATTEMPT_W:0]               expand_list_valid_count,
   output logic [ATTEMPT_MAX-1:0]           expand_list_valid_map,
@@ -91,7 +91,6 @@ module tk_sched_expand
   logic cand_last_q;
   logic [CAND_W-1:0] fetch_index_q;
   logic [ATTEMPT_W:0] attempt_count_q;
-  logic too_many_q;
   logic walk_done_q;
   tk_carrier_cfg_t load_cfg;
   tk_mode_e load_mode;
@@ -122,10 +121,13 @@ module tk_sched_expand
     return code;
   endfunction
 
-  // Emission of one candidate-size pair per cycle
+  // Make one attempt in two cycles or pass one candidate in one. The idle cycle after each
+  // attempt keeps the requests no closer than a cached prediction takes, so that a list whose
+  // sets are all cached expands in a fixed time.
   logic [PendPtrW:0] pend_count;
   logic x1_valid_q;
   logic walk_room;
+  logic walk_rest_q;
   logic cand_has;
   logic [SIZES-1:0] size_pick;
   logic [SIZES-1:0] size_rest;
@@ -135,47 +137,48 @@ module tk_sched_expand
 
   assign walk_room = pend_count + (PendPtrW + 1)'(x1_valid_q)
                      < (PendPtrW + 1)'(PendDepth - 1);
-  assign cand_has = cand_q.valid && size_left_q != '0;
+  assign cand_has = cand_q.valid && size_left_q != '0
+                    && attempt_count_q != (ATTEMPT_W + 1)'(ATTEMPT_MAX);
   assign size_pick = lowest_size(size_left_q);
   assign size_rest = size_left_q & ~size_pick;
-  assign walk_step = list_expand_walk && !walk_done_q && walk_room;
-  assign walk_emit = walk_step && cand_has && attempt_count_q != (ATTEMPT_W + 1)'(ATTEMPT_MAX);
-  assign walk_advance = walk_step && (!cand_has || size_rest == '0);
+  assign walk_step = list_expand_walk && !walk_done_q && !walk_rest_q && walk_room;
+  assign walk_emit = walk_step && cand_has;
+  assign walk_advance = walk_step && !cand_has;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_index_q <= '0;
       attempt_count_q <= '0;
-      too_many_q <= 1'b0;
       walk_done_q <= 1'b0;
+      walk_rest_q <= 1'b0;
     end else if (flush) begin
       fetch_index_q <= '0;
       attempt_count_q <= '0;
-      too_many_q <= 1'b0;
       walk_done_q <= 1'b0;
+      walk_rest_q <= 1'b0;
     end else if (list_expand_load) begin
       fetch_index_q <= CAND_W'(1);
       attempt_count_q <= '0;
-      too_many_q <= 1'b0;
       walk_done_q <= 1'b0;
-    end else if (walk_step) begin
-      if (cand_has && !walk_emit) begin
-        too_many_q <= 1'b1;
-        walk_done_q <= 1'b1;
-      end else begin
-        if (walk_emit) begin
-          attempt_count_q <= attempt_count_q + 1'b1;
-        end
-        if (walk_advance) begin
-          if (cand_last_q) begin
-            walk_done_q <= 1'b1;
-          end else begin
-            fetch_index_q <= fetch_index_q + 1'b1;
-          end
+      walk_rest_q <= 1'b0;
+    end else if (list_expand_abort) begin
+      walk_done_q <= 1'b1;
+      walk_rest_q <= 1'b0;
+    end else begin
+      walk_rest_q <= walk_emit;
+      if (walk_emit) begin
+        attempt_count_q <= attempt_count_q + 1'b1;
+      end
+      if (walk_advance) begin
+        if (cand_last_q) begin
+          walk_done_q <= 1'b1;
+        end else begin
+          fetch_index_q <= fetch_index_q + 1'b1;
         end
       end
-    end else if (list_expand_idle) begin
-      fetch_index_q <= '0;
+      if (list_expand_idle) begin
+        fetch_index_q <= '0;
+      end
     end
   end
 
@@ -193,7 +196,7 @@ module tk_sched_expand
                      : lowest_size(regs_sched_cand.size_mask);
       cand_last_q <= load_mode != MODE_BLIND;
       mode_q <= load_mode;
-    end else if (walk_step && !(cand_has && !walk_emit)) begin
+    end else begin
       if (walk_emit) begin
         size_left_q <= size_rest;
       end
@@ -326,7 +329,11 @@ module tk_sched_expand
   logic pend_head_valid;
   tk_attempt_t pend_head_attempt;
   logic pend_req_open;
+  logic pend_req_send;
   logic pend_req_step;
+  logic drop_q;
+  logic req_hold_q;
+  logic [PendPtrW:0] outstanding_q;
   logic pend_write_ready;
   logic pend_pop;
 
@@ -336,9 +343,34 @@ module tk_sched_expand
   assign pend_head_valid = pend_mem_q[pend_rd_q[PendPtrW-1:0]].valid;
   assign pend_head_attempt = pend_mem_q[pend_rd_q[PendPtrW-1:0]].attempt;
   assign pend_req_open = pend_req_q != pend_wr_q;
-  assign sched_fset_pred_valid = pend_req_open && pend_req_valid;
+  assign pend_req_send = pend_req_valid && (!drop_q || req_hold_q);
+  assign sched_fset_pred_valid = pend_req_open && pend_req_send;
   assign sched_fset_pred_key = pend_req_key;
-  assign pend_req_step = pend_req_open && (!pend_req_valid || fset_sched_pred_ready);
+  assign pend_req_step = pend_req_open && (!pend_req_send || fset_sched_pred_ready);
+
+  // Drop the list's requests not yet presented once it is rejected, keeping the one that is
+  // presented until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+      req_hold_q <= 1'b0;
+      outstanding_q <= '0;
+    end else if (flush) begin
+      drop_q <= 1'b0;
+      req_hold_q <= 1'b0;
+      outstanding_q <= '0;
+    end else begin
+      if (list_expand_load) begin
+        drop_q <= 1'b0;
+      end else if (list_expand_abort) begin
+        drop_q <= 1'b1;
+      end
+      req_hold_q <= sched_fset_pred_valid && !fset_sched_pred_ready;
+      outstanding_q <= outstanding_q + (PendPtrW + 1)'(sched_fset_pred_valid
+                                                     && fset_sched_pred_ready)
+                       - (PendPtrW + 1)'(fset_sched_pred_valid);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (x1_valid_q) begin
@@ -375,8 +407,14 @@ module tk_sched_expand
   logic [ATTEMPT_MAX-1:0] pinned_map_q;
   logic [ATTEMPT_MAX-1:0][1:0] entry_map_q;
 
-  assign pend_write_ready = pend_rd_q != pend_req_q && (!pend_head_valid || pred_ready);
+  assign pend_write_ready = !drop_q && pend_rd_q != pend_req_q
+                            && (!pend_head_valid || pred_ready);
   assign expand_mem_req = pend_write_ready;
+
+  // Take every answer of a dropped list, keeping its pin for the unpin walk
+  logic drop_take;
+
+  assign drop_take = drop_q && pred_ready;
   assign pend_pop = pend_write_ready && mem_expand_grant;
   assign expand_mem_addr = {list_expand_carrier, 5'd0} + {1'b0, list_expand_carrier, 4'd0}
                            + {2'b0, write_index_q};
@@ -416,13 +454,15 @@ module tk_sched_expand
       if (pend_req_step) begin
         pend_req_q <= pend_req_q + 1'b1;
       end
-      if (pend_pop) begin
+      if (drop_q) begin
+        pend_rd_q <= pend_req_q;
+      end else if (pend_pop) begin
         pend_rd_q <= pend_rd_q + 1'b1;
       end
       if (fset_sched_pred_valid) begin
         pred_wr_q <= pred_wr_q + 1'b1;
       end
-      if (pend_pop && pend_head_valid) begin
+      if ((pend_pop && pend_head_valid) || drop_take) begin
         pred_rd_q <= pred_rd_q + 1'b1;
       end
     end
@@ -473,7 +513,7 @@ module tk_sched_expand
       written_valid_q <= pend_pop && pend_head_valid;
       if (list_expand_load) begin
         write_index_q <= '0;
-      end else if (pend_pop) begin
+      end else if (pend_pop || (drop_take && pred_head.pinned)) begin
         write_index_q <= write_index_q + 1'b1;
       end
     end
@@ -506,11 +546,17 @@ module tk_sched_expand
       valid_count_q <= '0;
       valid_map_q <= '0;
       pinned_map_q <= '0;
-    end else if (written_valid_q) begin
-      valid_count_q <= valid_count_q + 1'b1;
-      valid_map_q[written_index_q] <= 1'b1;
-      pinned_map_q[written_index_q] <= written_pinned_q;
-      entry_map_q[written_index_q] <= written_entry_q;
+    end else if (written_valid_q || drop_take) begin
+      if (written_valid_q) begin
+        valid_count_q <= valid_count_q + 1'b1;
+        valid_map_q[written_index_q] <= 1'b1;
+        pinned_map_q[written_index_q] <= written_pinned_q;
+        entry_map_q[written_index_q] <= written_entry_q;
+      end
+      if (drop_take && pred_head.pinned) begin
+        pinned_map_q[write_index_q] <= 1'b1;
+        entry_map_q[write_index_q] <= pred_head.entry;
+      end
     end else if (sched_fset_unpin_valid) begin
       pinned_map_q <= pinned_map_q & ~unpin_pick;
     end else if (list_expand_idle) begin
@@ -520,8 +566,8 @@ module tk_sched_expand
 
   // Results for the list sequence
   assign expand_list_walk_done = walk_done_q;
-  assign expand_list_drained = walk_done_q && !x1_valid_q && pend_count == '0 && !written_q;
-  assign expand_list_too_many = too_many_q;
+  assign expand_list_drained = walk_done_q && !x1_valid_q && pend_count == '0 && !written_q
+                               && outstanding_q == '0 && !pred_ready;
   assign expand_list_attempt_count = attempt_count_q;
   assign expand_list_valid_count = valid_count_q;
   assign expand_list_valid_map = valid_map_q;

@@ -11,9 +11,9 @@ module tk_sched_list
   input  logic [CARRIERS-1:0][CYCLE_W-1:0] region_cycle,
   input  logic [CARRIERS-1:0][31:0]        region_count,
   input  tk_carrier_cfg_t [CARRIERS-1:0]   regs_all_cfg,
+  input  logic [CARRIERS-1:0][7:0]         regs_sched_attempt_count,
   output logic [CARRIERS-1:0]              sched_regs_expanding,
   output logic [CARRIERS-1:0]              sched_regs_in_flight,
-  output logic [CARRIERS-1:0]              sched_regs_reject,
   input  logic                             llrbuf_sched_trigger_valid,
   input  logic [CARRIER_W-1:0]             llrbuf_sched_trigger_carrier,
   input  logic                             llrbuf_sched_trigger_bank,
@@ -22,14 +22,10 @@ module tk_sched_list
   output logic                             sched_out_ctx_valid,
   output logic [CARRIER_W-1:0]             sched_out_ctx_carrier,
   output tk_list_ctx_t                     sched_out_ctx,
-  output logic                             sched_out_reject_valid,
-  output logic [CARRIER_W-1:0]             sched_out_reject_carrier,
-  output tk_reason_e                       sched_out_reject_reason,
-  output logic [31:0]                      sched_out_reject_timestamp,
-  output logic [1:0]                       sched_out_reject_list_log,
   output logic                             list_expand_idle,
   output logic                             list_expand_load,
   output logic                             list_expand_walk,
+  output logic                             list_expand_abort,
   output logic                             list_expand_unpin,
   output logic [CARRIER_W-1:0]             list_expand_carrier,
   output logic                             list_expand_bank,
@@ -37,7 +33,6 @@ module tk_sched_list
   output logic [2:0]                       list_expand_window_count,
   input  logic                             expand_list_walk_done,
   input  logic                             expand_list_drained,
-  input  logic                             expand_list_too_many,
   input  logic [ATTEMPT_W:0]               expand_list_attempt_count,
   input  logic [ATTEMPT_W:0]               expand_list_valid_count,
   input  logic [ATTEMPT_MAX-1:0]           expand_list_valid_map,
@@ -45,20 +40,16 @@ module tk_sched_list
   input  tk_mode_e                         expand_list_mode,
   input  tk_carrier_cfg_t                  expand_list_cfg,
   input  logic [CARRIERS-1:0]              release_list_busy,
-  input  logic [CARRIERS-1:0]              release_list_reject_waiting,
-  input  logic [CARRIERS-1:0]              release_list_reject_held,
   input  logic                             release_list_overlap,
-  input  logic                             release_list_gap_done,
+  input  logic                             release_list_table_busy,
+  input  logic                             reject_list_alloc_busy,
   output logic                             list_release_query_valid,
   output logic [CYCLE_W-1:0]               list_release_query_deadline,
   output logic [ATTEMPT_W:0]               list_release_query_count,
-  output logic                             list_release_gap_valid,
-  output logic [CYCLE_W-1:0]               list_release_gap_deadline,
-  output logic                             list_release_gap_seen,
   output logic                             list_release_insert_list,
-  output logic                             list_release_insert_reject,
   output logic [CARRIER_W-1:0]             list_release_carrier,
   output logic                             list_plan_start,
+  output logic                             list_plan_abort,
   output logic [ATTEMPT_W:0]               list_plan_count,
   output logic [ATTEMPT_MAX-1:0]           list_plan_valid_map,
   output logic [CYCLE_W-1:0]               list_plan_deadline,
@@ -74,451 +65,481 @@ module tk_sched_list
   output logic [ATTEMPT_MAX-1:0]           list_dispatch_core_map,
   output tk_list_ctx_t                     list_dispatch_ctx,
   output logic                             list_dispatch_bank,
-  output logic                             list_top_done_valid,
-  output logic [CARRIER_W-1:0]             list_top_done_carrier,
-  output logic                             list_top_done_bank
+  output logic                             list_check_reject_valid,
+  output logic [CARRIER_W-1:0]             list_check_reject_carrier,
+  output tk_reason_e                       list_check_reject_reason,
+  output logic [CYCLE_W-1:0]               list_check_reject_base,
+  output logic [31:0]                      list_check_reject_timestamp,
+  output logic [1:0]                       list_check_reject_list_log,
+  output logic [CARRIERS-1:0]              list_reject_valid,
+  output tk_reason_e [CARRIERS-1:0]        list_reject_reason,
+  output logic [CARRIERS-1:0][CYCLE_W-1:0] list_reject_base,
+  output logic [CARRIERS-1:0][31:0]        list_reject_timestamp,
+  output logic [CARRIERS-1:0][1:0]         list_reject_list_log,
+  output logic [CARRIERS*BANKS-1:0]        list_top_done_mask
 );
 
-  localparam int unsigned TrigDepth = 2 * CARRIERS;
-  localparam int unsigned TrigPtrW = $clog2(TrigDepth);
-  localparam logic [CYCLE_W-1:0] ReleaseLead = RELEASE_LEAD;
-  localparam int unsigned HalfW = CYCLE_W / 2;
+  localparam int unsigned Banks = CARRIERS * BANKS;
+  localparam int unsigned CheckStages = TRIGGER_CHECK - 2;
+  localparam logic [CYCLE_W-1:0] ArriveToCheck = CheckStages - 1;
+  localparam logic [CYCLE_W-1:0] AdmitLead = ADMIT_LEAD;
+  localparam logic [CYCLE_W-1:0] RejectLatency = REJECT_LATENCY;
+  localparam int unsigned PadCycles = 3;
 
-  // Queued trigger, checked on arrival
+  function automatic logic is_before(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
+    return $signed(a - b) < 0;
+  endfunction
+
+  // Trigger on its way to the check, and a list that passed it
   typedef struct packed {
     logic [CARRIER_W-1:0] carrier;
     logic bank;
+    logic seen;
+    logic late;
+    logic lead_next;
+    logic empty;
+    logic too_many;
+    logic deadline_carry;
+    logic [CYCLE_W-1:0] check;
+    logic [CYCLE_W-1:0] cycle;
+    logic [CYCLE_W-1:0] offset;
     logic [CYCLE_W-1:0] deadline;
+    logic [CYCLE_W-1:0] lead;
+    logic [CYCLE_W-1:0] lead_last;
+    logic [CYCLE_W-1:0] reject_min;
     logic [31:0] timestamp;
     logic [1:0] list_log;
     logic [1:0] window_base;
     logic [2:0] window_count;
-    logic seen;
-    tk_reason_e reason;
   } trigger_t;
 
-  typedef enum logic [3:0] {
+  typedef struct packed {
+    logic bank;
+    logic [CYCLE_W-1:0] deadline;
+    logic [CYCLE_W-1:0] lead_last;
+    logic [31:0] timestamp;
+    logic [1:0] list_log;
+    logic [1:0] window_base;
+    logic [2:0] window_count;
+  } slot_t;
+
+  typedef enum logic [2:0] {
     LIST_IDLE,
     LIST_LOAD,
     LIST_EXPAND,
     LIST_DRAIN,
     LIST_PLAN,
-    LIST_REJECT,
-    LIST_GAP,
-    LIST_NOTIFY,
+    LIST_RESULT,
+    LIST_DROP,
     LIST_UNPIN
   } list_state_e;
 
-  list_state_e state_q;
-  trigger_t cur_q;
-  tk_reason_e reason_q;
-  logic gap_used_q;
-  logic [CARRIERS-1:0][1:0] queued_q;
-
-  // Keep the release lead ahead of the counter
-  logic [CYCLE_W-1:0] lead_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_q <= ReleaseLead;
-    end else begin
-      lead_q <= now + ReleaseLead + 1'b1;
-    end
-  end
-
-  // Register the trigger with its carrier's offset and region slot
-  logic arrive_valid_q;
-  logic [CARRIER_W-1:0] arrive_carrier_q;
-  logic arrive_bank_q;
-  logic [CYCLE_W-1:0] arrive_offset_q;
-  logic [CYCLE_W-1:0] arrive_cycle_q;
-  logic [CYCLE_W-1:0] arrive_lead_q;
-  logic [31:0] arrive_timestamp_q;
-  logic [1:0] arrive_list_log_q;
-  logic [1:0] arrive_window_base_q;
-  logic [2:0] arrive_window_count_q;
-  logic arrive_seen_q;
+  // Take the trigger with its carrier's offset and region slot
+  logic [CheckStages-1:0] stage_valid_q;
+  trigger_t [CheckStages-1:0] stage_q;
   tk_carrier_cfg_t arrive_cfg;
-  logic arrive_region_seen;
+  trigger_t arrive;
 
   assign arrive_cfg = regs_all_cfg[llrbuf_sched_trigger_carrier];
-  assign arrive_region_seen = region_seen[llrbuf_sched_trigger_carrier];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_valid_q <= 1'b0;
-    end else if (flush) begin
-      arrive_valid_q <= 1'b0;
-    end else begin
-      arrive_valid_q <= llrbuf_sched_trigger_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_carrier_q <= '0;
-      arrive_bank_q <= 1'b0;
-      arrive_offset_q <= '0;
-      arrive_cycle_q <= '0;
-      arrive_lead_q <= '0;
-      arrive_timestamp_q <= '0;
-      arrive_list_log_q <= '0;
-      arrive_window_base_q <= '0;
-      arrive_window_count_q <= '0;
-      arrive_seen_q <= 1'b0;
-    end else if (llrbuf_sched_trigger_valid) begin
-      arrive_carrier_q <= llrbuf_sched_trigger_carrier;
-      arrive_bank_q <= llrbuf_sched_trigger_bank;
-      arrive_offset_q <= arrive_cfg.deadline_offset;
-      arrive_cycle_q <= region_cycle[llrbuf_sched_trigger_carrier];
-      arrive_lead_q <= lead_q;
-      arrive_timestamp_q <= arrive_region_seen ? region_count[llrbuf_sched_trigger_carrier]
-                            : 32'd0;
-      arrive_list_log_q <= arrive_cfg.list_log;
-      arrive_window_base_q <= llrbuf_sched_trigger_window_base;
-      arrive_window_count_q <= llrbuf_sched_trigger_window_count;
-      arrive_seen_q <= arrive_region_seen;
-    end
-  end
-
-  // Add the deadline and the late margin in two halves over two cycles, so that no carry runs
-  // through 32 bits in one cycle. The margin D - lead is the carry-save sum of the slot cycle,
-  // the offset and the inverted lead, plus one.
-  logic sum_valid_q;
-  logic [HalfW:0] sum_deadline_low_q;
-  logic sum_margin_low_carry_q;
-  logic [HalfW-1:0] sum_cycle_high_q;
-  logic [HalfW-1:0] sum_offset_high_q;
-  logic [HalfW-1:0] sum_save_high_q;
-  logic [HalfW-1:0] sum_carry_high_q;
-  logic sum_in_flight_q;
-  trigger_t sum_entry_q;
-  logic [CYCLE_W-1:0] margin_save;
-  logic [CYCLE_W-1:0] margin_carry;
-  logic [HalfW:0] margin_low;
-
-  assign margin_save = arrive_cycle_q ^ arrive_offset_q ^ ~arrive_lead_q;
-  assign margin_carry = {(arrive_cycle_q[CYCLE_W-2:0] & arrive_offset_q[CYCLE_W-2:0])
-                         | (arrive_cycle_q[CYCLE_W-2:0] & ~arrive_lead_q[CYCLE_W-2:0])
-                         | (arrive_offset_q[CYCLE_W-2:0] & ~arrive_lead_q[CYCLE_W-2:0]), 1'b1};
-  assign margin_low = {1'b0, margin_save[HalfW-1:0]} + {1'b0, margin_carry[HalfW-1:0]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_valid_q <= 1'b0;
-    end else if (flush) begin
-      sum_valid_q <= 1'b0;
-    end else begin
-      sum_valid_q <= arrive_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_deadline_low_q <= '0;
-      sum_margin_low_carry_q <= 1'b0;
-      sum_cycle_high_q <= '0;
-      sum_offset_high_q <= '0;
-      sum_save_high_q <= '0;
-      sum_carry_high_q <= '0;
-      sum_in_flight_q <= 1'b0;
-      sum_entry_q <= '0;
-    end else if (arrive_valid_q) begin
-      sum_deadline_low_q <= {1'b0, arrive_cycle_q[HalfW-1:0]}
-                            + {1'b0, arrive_offset_q[HalfW-1:0]};
-      sum_margin_low_carry_q <= margin_low[HalfW];
-      sum_cycle_high_q <= arrive_cycle_q[CYCLE_W-1:HalfW];
-      sum_offset_high_q <= arrive_offset_q[CYCLE_W-1:HalfW];
-      sum_save_high_q <= margin_save[CYCLE_W-1:HalfW];
-      sum_carry_high_q <= margin_carry[CYCLE_W-1:HalfW];
-      sum_in_flight_q <= release_list_busy[arrive_carrier_q]
-                         || queued_q[arrive_carrier_q] != 2'd0;
-      sum_entry_q <= '{
-        carrier: arrive_carrier_q,
-        bank: arrive_bank_q,
-        deadline: '0,
-        timestamp: arrive_timestamp_q,
-        list_log: arrive_list_log_q,
-        window_base: arrive_window_base_q,
-        window_count: arrive_window_count_q,
-        seen: arrive_seen_q,
-        reason: REASON_NONE
-      };
-    end
-  end
-
-  // Finish both sums and check the trigger
-  logic push_valid_q;
-  trigger_t push_entry_q;
-  logic push_late_q;
-  logic push_in_flight_q;
-  trigger_t push_entry;
-  trigger_t push_next;
-  logic [HalfW-1:0] margin_high;
-
-  assign margin_high = sum_save_high_q + sum_carry_high_q + HalfW'(sum_margin_low_carry_q);
 
   always_comb begin
-    push_next = sum_entry_q;
-    push_next.deadline = {sum_cycle_high_q + sum_offset_high_q + HalfW'(sum_deadline_low_q[HalfW]),
-                          sum_deadline_low_q[HalfW-1:0]};
+    arrive = '0;
+    arrive.carrier = llrbuf_sched_trigger_carrier;
+    arrive.bank = llrbuf_sched_trigger_bank;
+    arrive.seen = region_seen[llrbuf_sched_trigger_carrier];
+    arrive.check = now + ArriveToCheck + 1'b1;
+    arrive.cycle = region_cycle[llrbuf_sched_trigger_carrier];
+    arrive.offset = arrive_cfg.deadline_offset;
+    arrive.timestamp = arrive.seen ? region_count[llrbuf_sched_trigger_carrier] : 32'd0;
+    arrive.list_log = arrive_cfg.list_log;
+    arrive.window_base = llrbuf_sched_trigger_window_base;
+    arrive.window_count = llrbuf_sched_trigger_window_count;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_valid_q <= 1'b0;
-    end else if (flush) begin
-      push_valid_q <= 1'b0;
-    end else begin
-      push_valid_q <= sum_valid_q;
-    end
-  end
+  // Form the deadline, the lead cycle and the earliest rejection window over the stages, one
+  // 32-bit sum or compare per stage and the deadline in two halves. Take the attempt count a
+  // cycle before the check, which is safe because the carrier's swap is held from its region's
+  // first beat.
+  localparam int unsigned HalfW = CYCLE_W / 2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_entry_q <= '0;
-      push_late_q <= 1'b0;
-      push_in_flight_q <= 1'b0;
-    end else if (sum_valid_q) begin
-      push_entry_q <= push_next;
-      push_late_q <= margin_high[HalfW-1];
-      push_in_flight_q <= sum_in_flight_q;
-    end
-  end
+  trigger_t [CheckStages-1:0] stage_next;
+  logic [7:0] count_early;
+  logic [HalfW:0] deadline_low;
 
-  // Take the first reason in rule order
+  assign count_early = regs_sched_attempt_count[stage_q[4].carrier];
+  assign deadline_low = {1'b0, stage_q[0].cycle[HalfW-1:0]} + {1'b0, stage_q[0].offset[HalfW-1:0]};
+
   always_comb begin
-    push_entry = push_entry_q;
-    if (!push_entry_q.seen) begin
-      push_entry.reason = REJECT_NO_SLOT;
-    end else if (push_in_flight_q) begin
-      push_entry.reason = REJECT_IN_FLIGHT;
-    end else if (push_late_q) begin
-      push_entry.reason = REJECT_LATE_TRIGGER;
+    stage_next[0] = arrive;
+    for (int i = 1; i < CheckStages; i++) begin
+      stage_next[i] = stage_q[i-1];
     end
+    stage_next[1].deadline[HalfW-1:0] = deadline_low[HalfW-1:0];
+    stage_next[1].deadline_carry = deadline_low[HalfW];
+    stage_next[1].reject_min = stage_q[0].check + RejectLatency;
+    stage_next[2].deadline[CYCLE_W-1:HalfW] = stage_q[1].cycle[CYCLE_W-1:HalfW]
+                                              + stage_q[1].offset[CYCLE_W-1:HalfW]
+                                              + HalfW'(stage_q[1].deadline_carry);
+    stage_next[3].lead = stage_q[2].deadline - AdmitLead;
+    if (stage_q[2].seen && is_before(stage_q[2].reject_min, stage_q[2].deadline)) begin
+      stage_next[3].reject_min = stage_q[2].deadline;
+    end
+    stage_next[4].lead_last = stage_q[3].lead - 1'b1;
+    stage_next[5].late = !is_before(stage_q[4].check, stage_q[4].lead);
+    stage_next[5].lead_next = !is_before(stage_q[4].check, stage_q[4].lead_last);
+    stage_next[5].empty = count_early == '0;
+    stage_next[5].too_many = count_early > 8'(ATTEMPT_MAX);
   end
 
-  // Trigger queue, deep enough for both banks of every carrier. A checked trigger passes the
-  // empty queue straight to an idle sequence.
-  trigger_t trig_mem_q[TrigDepth];
-  logic [TrigPtrW:0] trig_wr_q;
-  logic [TrigPtrW:0] trig_rd_q;
-  logic trig_empty;
-  logic trig_pop;
-  logic trig_bypass;
-  logic trig_take;
-  trigger_t trig_head;
-  logic list_end;
-
-  assign trig_empty = trig_wr_q == trig_rd_q;
-  assign trig_head = trig_empty ? push_entry : trig_mem_q[trig_rd_q[TrigPtrW-1:0]];
-  assign trig_pop = state_q == LIST_IDLE && !trig_empty;
-  assign trig_bypass = state_q == LIST_IDLE && trig_empty && push_valid_q;
-  assign trig_take = trig_pop || trig_bypass;
-
-  always_ff @(posedge clk) begin
-    if (push_valid_q && !trig_bypass) begin
-      trig_mem_q[trig_wr_q[TrigPtrW-1:0]] <= push_entry;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else if (flush) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[CheckStages-2:0], llrbuf_sched_trigger_valid};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trig_wr_q <= '0;
-      trig_rd_q <= '0;
-    end else if (flush) begin
-      trig_wr_q <= '0;
-      trig_rd_q <= '0;
+      stage_q <= '0;
     end else begin
-      if (push_valid_q && !trig_bypass) begin
-        trig_wr_q <= trig_wr_q + 1'b1;
+      if (llrbuf_sched_trigger_valid) begin
+        stage_q[0] <= stage_next[0];
       end
-      if (trig_pop) begin
-        trig_rd_q <= trig_rd_q + 1'b1;
+      for (int i = 1; i < CheckStages; i++) begin
+        if (stage_valid_q[i-1]) begin
+          stage_q[i] <= stage_next[i];
+        end
       end
     end
   end
 
-  // Count the lists of each carrier between trigger and decision
+  // Check the trigger, first rule first
+  logic check_valid;
+  trigger_t check;
+  logic check_late;
+  logic check_in_flight;
+  tk_reason_e check_reason;
+  logic check_pass;
+  logic [CARRIERS-1:0] slot_valid_q;
+
+  assign check_valid = stage_valid_q[CheckStages-1];
+  assign check = stage_q[CheckStages-1];
+  assign check_late = check.late;
+  assign check_in_flight = release_list_busy[check.carrier] || slot_valid_q[check.carrier];
+
+  always_comb begin
+    check_reason = REASON_NONE;
+    if (!check.seen) begin
+      check_reason = REJECT_NO_SLOT;
+    end else if (check_in_flight) begin
+      check_reason = REJECT_IN_FLIGHT;
+    end else if (check_late) begin
+      check_reason = REJECT_LATE_TRIGGER;
+    end else if (check.empty) begin
+      check_reason = REJECT_EMPTY;
+    end else if (check.too_many) begin
+      check_reason = REJECT_TOO_MANY;
+    end
+  end
+
+  assign check_pass = check_valid && check_reason == REASON_NONE;
+  assign list_check_reject_valid = check_valid && check_reason != REASON_NONE;
+  assign list_check_reject_carrier = check.carrier;
+  assign list_check_reject_reason = check_reason;
+  assign list_check_reject_base = check.reject_min;
+  assign list_check_reject_timestamp = check.timestamp;
+  assign list_check_reject_list_log = check.list_log;
+
+  // Lists that passed their checks and are undecided, one per carrier, in check order
+  slot_t [CARRIERS-1:0] slot_q;
+  logic [CARRIERS-1:0] slot_lead_q;
+  logic [CARRIERS-1:0][CARRIERS-1:0] slot_older_q;
+  logic [CARRIERS-1:0] slot_pick;
+  logic [CARRIERS-1:0] slot_clear;
+  logic [CARRIERS-1:0] lead_reject;
+  list_state_e state_q;
+  logic [CARRIER_W-1:0] cur_q;
+  slot_t cur;
+  logic take;
+
+  assign cur = slot_q[cur_q];
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      slot_pick[c] = slot_valid_q[c] && !slot_lead_q[c];
+      for (int d = 0; d < CARRIERS; d++) begin
+        if (d != c && slot_valid_q[d] && slot_older_q[d][c]) begin
+          slot_pick[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign take = state_q == LIST_IDLE && slot_pick != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queued_q <= '0;
+      slot_valid_q <= '0;
+      slot_lead_q <= '0;
+      slot_older_q <= '0;
     end else if (flush) begin
-      queued_q <= '0;
+      slot_valid_q <= '0;
+      slot_lead_q <= '0;
+      slot_older_q <= '0;
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
-        case ({arrive_valid_q && arrive_carrier_q == CARRIER_W'(c),
-               list_end && cur_q.carrier == CARRIER_W'(c)})
-          2'b10: queued_q[c] <= queued_q[c] + 2'd1;
-          2'b01: queued_q[c] <= queued_q[c] - 2'd1;
-          default: queued_q[c] <= queued_q[c];
+        if (check_pass && check.carrier == CARRIER_W'(c)) begin
+          slot_valid_q[c] <= 1'b1;
+          slot_lead_q[c] <= check.lead_next;
+          for (int d = 0; d < CARRIERS; d++) begin
+            if (d != c) begin
+              slot_older_q[d][c] <= slot_valid_q[d] && !slot_clear[d];
+              slot_older_q[c][d] <= 1'b0;
+            end
+          end
+        end else begin
+          if (slot_clear[c]) begin
+            slot_valid_q[c] <= 1'b0;
+          end
+          slot_lead_q[c] <= slot_valid_q[c] && !is_before(now, slot_q[c].lead_last);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (check_pass && check.carrier == CARRIER_W'(c)) begin
+          slot_q[c] <= '{
+            bank: check.bank,
+            deadline: check.deadline,
+            lead_last: check.lead_last,
+            timestamp: check.timestamp,
+            list_log: check.list_log,
+            window_base: check.window_base,
+            window_count: check.window_count
+          };
+        end
+      end
+    end
+  end
+
+  // Sequence one list at a time through expansion and planning
+  logic plan_admit;
+  logic plan_blocked;
+  logic plan_outcome;
+  logic cur_lead;
+  logic cur_open;
+  logic drain_to_plan;
+  logic replan_q;
+  logic [1:0] pad_q;
+  tk_reason_e result_q;
+
+  assign cur_open = state_q inside {LIST_LOAD, LIST_EXPAND, LIST_DRAIN, LIST_PLAN};
+  assign cur_lead = cur_open && slot_valid_q[cur_q] && slot_lead_q[cur_q];
+  assign plan_outcome = state_q == LIST_PLAN && plan_list_done && !cur_lead;
+
+  // Admit only when every window decided before this cycle is in the table and no rejection is
+  // decided in it, or plan again from the new cycle. A rejection that only counts blocks too,
+  // which keeps the release handshake off this path.
+  assign plan_blocked = reject_list_alloc_busy || release_list_table_busy
+                        || list_check_reject_valid || lead_reject != '0;
+  assign plan_admit = plan_outcome && !plan_list_miss && !plan_blocked && !release_list_overlap;
+  assign drain_to_plan = state_q == LIST_DRAIN && pad_q == '0 && expand_list_drained && !cur_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= LIST_IDLE;
+      cur_q <= '0;
+      replan_q <= 1'b0;
+      pad_q <= '0;
+      result_q <= REASON_NONE;
+    end else if (flush) begin
+      state_q <= LIST_IDLE;
+      replan_q <= 1'b0;
+      pad_q <= '0;
+      result_q <= REASON_NONE;
+    end else begin
+      replan_q <= 1'b0;
+      if (cur_lead) begin
+        state_q <= LIST_DROP;
+      end else begin
+        case (state_q)
+          LIST_IDLE: begin
+            for (int c = 0; c < CARRIERS; c++) begin
+              if (slot_pick[c]) begin
+                cur_q <= CARRIER_W'(c);
+              end
+            end
+            if (take) begin
+              state_q <= LIST_LOAD;
+            end
+          end
+          LIST_LOAD: begin
+            state_q <= LIST_EXPAND;
+          end
+          LIST_EXPAND: begin
+            pad_q <= 2'(PadCycles);
+            if (expand_list_walk_done) begin
+              state_q <= LIST_DRAIN;
+            end
+          end
+          LIST_DRAIN: begin
+            if (pad_q != '0) begin
+              pad_q <= pad_q - 1'b1;
+            end
+            if (drain_to_plan) begin
+              state_q <= LIST_PLAN;
+            end
+          end
+          LIST_PLAN: begin
+            if (plan_outcome) begin
+              if (plan_list_miss) begin
+                result_q <= REJECT_DEADLINE;
+                state_q <= LIST_RESULT;
+              end else if (plan_blocked) begin
+                replan_q <= 1'b1;
+              end else if (release_list_overlap) begin
+                result_q <= REJECT_WINDOW;
+                state_q <= LIST_RESULT;
+              end else begin
+                state_q <= LIST_IDLE;
+              end
+            end
+          end
+          LIST_RESULT: begin
+            state_q <= expand_list_pinned ? LIST_UNPIN : LIST_IDLE;
+          end
+          LIST_DROP: begin
+            if (expand_list_drained) begin
+              state_q <= LIST_UNPIN;
+            end
+          end
+          LIST_UNPIN: begin
+            if (!expand_list_pinned) begin
+              state_q <= LIST_IDLE;
+            end
+          end
+          default: begin
+            state_q <= LIST_IDLE;
+          end
         endcase
       end
     end
   end
 
-  // Hold each carrier's swap from its trigger until its table walk has ended or its trigger
-  // has been rejected. Predictions and planning read only the settings copied at the load, so
-  // the hold ends with the walk. A carrier has at most one trigger per bank open.
+  // Decisions of this cycle
+  logic plan_reject;
+
+  assign plan_reject = state_q == LIST_RESULT;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      lead_reject[c] = slot_valid_q[c] && slot_lead_q[c]
+                       && !(plan_reject && cur_q == CARRIER_W'(c));
+      slot_clear[c] = lead_reject[c]
+                      || ((plan_admit || plan_reject) && cur_q == CARRIER_W'(c));
+      list_reject_valid[c] = lead_reject[c] || (plan_reject && cur_q == CARRIER_W'(c));
+      list_reject_reason[c] = lead_reject[c] ? REJECT_UNDECIDED : result_q;
+      list_reject_base[c] = slot_q[c].deadline;
+      list_reject_timestamp[c] = slot_q[c].timestamp;
+      list_reject_list_log[c] = slot_q[c].list_log;
+    end
+  end
+
+  // Hold each carrier's swap from its trigger until its table walk has ended or its list has
+  // been rejected. A carrier has at most one trigger per bank open.
   logic [CARRIERS-1:0][1:0] hold_q;
-  logic hold_drop;
-  logic [CARRIER_W-1:0] hold_drop_carrier;
+  logic [CARRIERS-1:0] walked_q;
+  logic [CARRIERS-1:0][1:0] hold_drop;
+  logic walk_end;
 
-  assign hold_drop = (trig_take && trig_head.reason != REASON_NONE)
-                     || (state_q == LIST_EXPAND && expand_list_walk_done);
-  assign hold_drop_carrier = state_q == LIST_IDLE ? trig_head.carrier : cur_q.carrier;
+  assign walk_end = state_q == LIST_EXPAND && expand_list_walk_done && !cur_lead;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      hold_drop[c] = 2'(list_check_reject_valid && check.carrier == CARRIER_W'(c))
+                     + 2'(lead_reject[c] && !walked_q[c])
+                     + 2'(walk_end && cur_q == CARRIER_W'(c));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= '0;
+      walked_q <= '0;
     end else if (flush) begin
       hold_q <= '0;
+      walked_q <= '0;
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
-        case ({llrbuf_sched_trigger_valid && llrbuf_sched_trigger_carrier == CARRIER_W'(c),
-               hold_drop && hold_drop_carrier == CARRIER_W'(c)})
-          2'b10: hold_q[c] <= hold_q[c] + 2'd1;
-          2'b01: hold_q[c] <= hold_q[c] - 2'd1;
-          default: hold_q[c] <= hold_q[c];
-        endcase
+        hold_q[c] <= hold_q[c] - hold_drop[c]
+                     + 2'(llrbuf_sched_trigger_valid
+                          && llrbuf_sched_trigger_carrier == CARRIER_W'(c));
+        if (check_pass && check.carrier == CARRIER_W'(c)) begin
+          walked_q[c] <= 1'b0;
+        end else if (walk_end && cur_q == CARRIER_W'(c)) begin
+          walked_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the triggers of each carrier still on their way to the check
+  logic [CARRIERS-1:0][1:0] checking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= '0;
+    end else if (flush) begin
+      checking_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        checking_q[c] <= checking_q[c]
+            + 2'(llrbuf_sched_trigger_valid && llrbuf_sched_trigger_carrier == CARRIER_W'(c))
+            - 2'(check_valid && check.carrier == CARRIER_W'(c));
       end
     end
   end
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_in_flight
-    assign sched_regs_in_flight[c] = release_list_busy[c] || queued_q[c] != 2'd0;
-    assign sched_regs_expanding[c] = hold_q[c] != 2'd0
+    assign sched_regs_in_flight[c] = release_list_busy[c] || slot_valid_q[c]
+                                     || checking_q[c] != '0;
+    assign sched_regs_expanding[c] = hold_q[c] != '0
                                      || (llrbuf_sched_trigger_valid
                                          && llrbuf_sched_trigger_carrier == CARRIER_W'(c));
   end
 
   // Expansion control
   assign list_expand_idle = state_q == LIST_IDLE;
-  assign list_expand_load = state_q == LIST_LOAD;
+  assign list_expand_load = state_q == LIST_LOAD && !cur_lead;
   assign list_expand_walk = state_q == LIST_EXPAND;
+  assign list_expand_abort = cur_lead;
   assign list_expand_unpin = state_q == LIST_UNPIN;
-  assign list_expand_carrier = cur_q.carrier;
-  assign list_expand_bank = cur_q.bank;
-  assign list_expand_window_base = cur_q.window_base;
-  assign list_expand_window_count = cur_q.window_count;
-
-  // A waiting rejection record can be taken between the decision and the notice. The notice then
-  // goes back through the gap search because tk_out must not count into a record already taken.
-  logic plan_admit;
-  logic plan_reject;
-  logic notify;
-  logic waiting;
-  logic reject_held;
-
-  assign plan_admit = state_q == LIST_PLAN && plan_list_done && !plan_list_miss
-                      && !release_list_overlap;
-  assign plan_reject = state_q == LIST_PLAN && plan_list_done && !plan_admit;
-  assign waiting = release_list_reject_waiting[cur_q.carrier];
-  assign reject_held = release_list_reject_held[cur_q.carrier];
-  assign notify = state_q == LIST_NOTIFY && (gap_used_q || waiting);
-  assign list_end = plan_admit || notify;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= LIST_IDLE;
-      cur_q <= '0;
-      reason_q <= REASON_NONE;
-      gap_used_q <= 1'b0;
-    end else if (flush) begin
-      state_q <= LIST_IDLE;
-      reason_q <= REASON_NONE;
-      gap_used_q <= 1'b0;
-    end else begin
-      case (state_q)
-        LIST_IDLE: begin
-          if (trig_take) begin
-            cur_q <= trig_head;
-            reason_q <= trig_head.reason;
-            gap_used_q <= 1'b0;
-            state_q <= trig_head.reason == REASON_NONE ? LIST_LOAD : LIST_REJECT;
-          end
-        end
-        LIST_LOAD: begin
-          state_q <= LIST_EXPAND;
-        end
-        LIST_EXPAND: begin
-          if (expand_list_walk_done) begin
-            state_q <= LIST_DRAIN;
-          end
-        end
-        LIST_DRAIN: begin
-          if (expand_list_drained) begin
-            if (expand_list_too_many) begin
-              reason_q <= REJECT_TOO_MANY;
-              state_q <= LIST_REJECT;
-            end else if (expand_list_attempt_count == '0) begin
-              reason_q <= REJECT_EMPTY;
-              state_q <= LIST_REJECT;
-            end else begin
-              state_q <= LIST_PLAN;
-            end
-          end
-        end
-        LIST_PLAN: begin
-          if (plan_admit) begin
-            state_q <= LIST_IDLE;
-          end else if (plan_reject) begin
-            reason_q <= plan_list_miss ? REJECT_DEADLINE : REJECT_WINDOW;
-            state_q <= LIST_REJECT;
-          end
-        end
-        LIST_REJECT: begin
-          if (waiting) begin
-            state_q <= LIST_NOTIFY;
-          end else if (!reject_held) begin
-            state_q <= LIST_GAP;
-          end
-        end
-        LIST_GAP: begin
-          if (release_list_gap_done) begin
-            gap_used_q <= 1'b1;
-            state_q <= LIST_NOTIFY;
-          end
-        end
-        LIST_NOTIFY: begin
-          if (!notify) begin
-            state_q <= LIST_REJECT;
-          end else begin
-            state_q <= expand_list_pinned ? LIST_UNPIN : LIST_IDLE;
-          end
-        end
-        LIST_UNPIN: begin
-          if (!expand_list_pinned) begin
-            state_q <= LIST_IDLE;
-          end
-        end
-        default: begin
-          state_q <= LIST_IDLE;
-        end
-      endcase
-    end
-  end
+  assign list_expand_carrier = cur_q;
+  assign list_expand_bank = cur.bank;
+  assign list_expand_window_base = cur.window_base;
+  assign list_expand_window_count = cur.window_count;
 
   // Planner and window requests
-  logic drain_to_plan;
-
-  assign drain_to_plan = state_q == LIST_DRAIN && expand_list_drained && !expand_list_too_many
-                         && expand_list_attempt_count != '0;
-  assign list_plan_start = drain_to_plan;
+  assign list_plan_start = drain_to_plan || replan_q;
+  assign list_plan_abort = cur_lead;
   assign list_plan_count = expand_list_valid_count;
   assign list_plan_valid_map = expand_list_valid_map;
-  assign list_plan_deadline = cur_q.deadline;
-  assign list_plan_carrier = cur_q.carrier;
+  assign list_plan_deadline = cur.deadline;
+  assign list_plan_carrier = cur_q;
   assign list_plan_commit = plan_admit;
   assign list_release_query_valid = drain_to_plan;
-  assign list_release_query_deadline = cur_q.deadline;
+  assign list_release_query_deadline = cur.deadline;
   assign list_release_query_count = expand_list_attempt_count;
-  assign list_release_gap_valid = state_q == LIST_REJECT && !waiting && !reject_held;
-  assign list_release_gap_deadline = cur_q.deadline;
-  assign list_release_gap_seen = cur_q.seen;
   assign list_release_insert_list = plan_admit;
-  assign list_release_insert_reject = notify && gap_used_q;
-  assign list_release_carrier = cur_q.carrier;
+  assign list_release_carrier = cur_q;
 
   // List context
   tk_list_ctx_t ctx;
@@ -527,41 +548,32 @@ module tk_sched_list
     mode: expand_list_mode,
     list_log: expand_list_cfg.list_log,
     early_term: expand_list_cfg.early_term,
-    deadline: cur_q.deadline,
+    deadline: cur.deadline,
     threshold: expand_list_cfg.threshold,
     rnti_enable: expand_list_cfg.rnti_enable,
     rnti: expand_list_cfg.rnti,
-    timestamp: cur_q.timestamp,
+    timestamp: cur.timestamp,
     attempt_count: expand_list_attempt_count,
-    window_base: cur_q.window_base,
-    window_count: cur_q.window_count
+    window_base: cur.window_base,
+    window_count: cur.window_count
   };
 
   assign list_dispatch_admit = plan_admit && expand_list_valid_count != '0;
-  assign list_dispatch_carrier = cur_q.carrier;
+  assign list_dispatch_carrier = cur_q;
   assign list_dispatch_valid_map = expand_list_valid_map;
   assign list_dispatch_count = expand_list_valid_count;
   assign list_dispatch_core_map = plan_list_core_map;
   assign list_dispatch_ctx = ctx;
-  assign list_dispatch_bank = cur_q.bank;
+  assign list_dispatch_bank = cur.bank;
 
-  // Events to tk_out and the registers
+  // Context to tk_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_out_ctx_valid <= 1'b0;
-      sched_out_reject_valid <= 1'b0;
-      sched_regs_reject <= '0;
     end else if (flush) begin
       sched_out_ctx_valid <= 1'b0;
-      sched_out_reject_valid <= 1'b0;
-      sched_regs_reject <= '0;
     end else begin
       sched_out_ctx_valid <= plan_admit;
-      sched_out_reject_valid <= notify;
-      sched_regs_reject <= '0;
-      if (notify) begin
-        sched_regs_reject[cur_q.carrier] <= 1'b1;
-      end
     end
   end
 
@@ -570,29 +582,26 @@ module tk_sched_list
       sched_out_ctx_carrier <= '0;
       sched_out_ctx <= '0;
     end else if (plan_admit) begin
-      sched_out_ctx_carrier <= cur_q.carrier;
+      sched_out_ctx_carrier <= cur_q;
       sched_out_ctx <= ctx;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_out_reject_carrier <= '0;
-      sched_out_reject_reason <= REASON_NONE;
-      sched_out_reject_timestamp <= '0;
-      sched_out_reject_list_log <= '0;
-    end else if (notify) begin
-      sched_out_reject_carrier <= cur_q.carrier;
-      sched_out_reject_reason <= reason_q;
-      sched_out_reject_timestamp <= cur_q.timestamp;
-      sched_out_reject_list_log <= cur_q.list_log;
+  // List-done of every list that needs no read, taken by the merge in tk_sched_base
+  always_comb begin
+    list_top_done_mask = '0;
+    if (list_check_reject_valid) begin
+      list_top_done_mask[{check.carrier, check.bank}] = 1'b1;
+    end
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (list_reject_valid[c]) begin
+        list_top_done_mask[{CARRIER_W'(c), slot_q[c].bank}] = 1'b1;
+      end
+    end
+    if (plan_admit && expand_list_valid_count == '0) begin
+      list_top_done_mask[{cur_q, cur.bank}] = 1'b1;
     end
   end
-
-  // List-done of a list that needs no read, taken by the merge in tk_sched_base
-  assign list_top_done_valid = notify || (plan_admit && expand_list_valid_count == '0);
-  assign list_top_done_carrier = cur_q.carrier;
-  assign list_top_done_bank = cur_q.bank;
 
   // Fields read elsewhere or not at all
   logic unused_fields;
@@ -603,6 +612,7 @@ module tk_sched_list
                            arrive_cfg.enable, arrive_cfg.mode, arrive_cfg.early_term,
                            arrive_cfg.window_base, arrive_cfg.window_count,
                            arrive_cfg.threshold, arrive_cfg.sizes, arrive_cfg.rnti_enable,
-                           arrive_cfg.rnti, cur_q.reason, margin_low[HalfW-1:0]};
+                           arrive_cfg.rnti, check.cycle, check.offset, check.lead, check.check,
+                           check.deadline_carry, cur.deadline, cur.lead_last, cur.list_log, Banks};
 
 endmodule : tk_sched_list

@@ -8,6 +8,7 @@ module tk_sched_plan
   input  logic                         flush,
   input  logic [CYCLE_W-1:0]           now,
   input  logic                         list_plan_start,
+  input  logic                         list_plan_abort,
   input  logic [ATTEMPT_W:0]           list_plan_count,
   input  logic [ATTEMPT_MAX-1:0]       list_plan_valid_map,
   input  logic [CYCLE_W-1:0]           list_plan_deadline,
@@ -139,7 +140,7 @@ module tk_sched_plan
       remain_q <= '0;
       end_check_q <= 1'b0;
       miss_q <= 1'b0;
-    end else if (flush) begin
+    end else if (flush || list_plan_abort) begin
       state_q <= PLAN_IDLE;
       remain_q <= '0;
       end_check_q <= 1'b0;

@@ -10,17 +10,17 @@ module tk_sched_release
   input  logic                             list_release_query_valid,
   input  logic [CYCLE_W-1:0]               list_release_query_deadline,
   input  logic [ATTEMPT_W:0]               list_release_query_count,
-  input  logic                             list_release_gap_valid,
-  input  logic [CYCLE_W-1:0]               list_release_gap_deadline,
-  input  logic                             list_release_gap_seen,
   input  logic                             list_release_insert_list,
-  input  logic                             list_release_insert_reject,
   input  logic [CARRIER_W-1:0]             list_release_carrier,
+  input  logic                             reject_release_gap_valid,
+  input  logic [CARRIER_W-1:0]             reject_release_gap_carrier,
+  input  logic [CYCLE_W-1:0]               reject_release_gap_base,
   output logic                             release_list_overlap,
-  output logic                             release_list_gap_done,
+  output logic                             release_list_table_busy,
   output logic [CARRIERS-1:0]              release_list_busy,
-  output logic [CARRIERS-1:0]              release_list_reject_waiting,
-  output logic [CARRIERS-1:0]              release_list_reject_held,
+  output logic                             release_reject_gap_busy,
+  output logic [CARRIERS-1:0]              release_reject_passed,
+  output logic [CARRIERS-1:0]              release_reject_next,
   output logic                             release_mem_req,
   output logic [STORE_ADDR_W-1:0]          release_mem_addr,
   input  logic                             mem_release_grant,
@@ -44,16 +44,12 @@ module tk_sched_release
   localparam int unsigned Depth = 4;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam logic [CYCLE_W-1:0] RecordCycles = RECORD_BEATS;
-  localparam logic [CYCLE_W-1:0] ReleaseLead = RELEASE_LEAD;
   localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
-
-  typedef enum logic [2:0] {
-    GAP_IDLE,
-    GAP_BASE,
-    GAP_ADD,
-    GAP_COMPARE,
-    GAP_SELECT
-  } gap_state_e;
+  localparam int unsigned Cands = Slots + 1;
+  localparam int unsigned RelW = 12;
+  localparam int unsigned GapStages = 7;
+  localparam logic [RelW-1:0] RelMax = '1;
+  localparam logic [RelW:0] RecordRel = (RelW + 1)'(RECORD_BEATS);
 
   // Prepared release command
   typedef struct packed {
@@ -106,121 +102,167 @@ module tk_sched_release
                           && is_before(start_q[i], query_end_q);
   end
 
-  // Gap search for a rejection window
-  gap_state_e gap_state_q;
-  logic [CYCLE_W-1:0] gap_lead_q;
-  logic [CYCLE_W-1:0] gap_deadline_q;
-  logic gap_seen_q;
+  // Find the first free gap of one record at or after the base, in a fixed number of cycles.
+  // Every time is taken relative to the base and clipped to RelW bits. The gap lies at most the
+  // length of every window in the table past the base (8 x 240 cycles), well inside that range.
+  // The candidates are the base itself and the end of every window after it.
+  logic [GapStages-1:0] gap_valid_q;
+  logic [CARRIER_W-1:0] gap_carrier_q;
+  logic [CYCLE_W-1:0] gap_base_q;
+  logic [Slots-1:0] gap_relevant_q;
+  logic [Slots-1:0][RelW-1:0] gap_rel_start_q;
+  logic [Slots-1:0][RelW-1:0] gap_rel_end_q;
+  logic [Cands-1:0] gap_free_q;
+  logic [Cands-1:0][RelW-1:0] gap_cand_q;
+  logic [Cands-1:0][Cands-1:0] gap_below_q;
+  logic [Cands-1:0] gap_free_keep_q;
+  logic [Cands-1:0][RelW-1:0] gap_cand_keep_q;
+  logic [RelW-1:0] gap_offset_q;
   logic [CYCLE_W-1:0] gap_start_q;
   logic [CYCLE_W-1:0] gap_end_q;
-  logic [Slots-1:0] gap_below_end_q;
-  logic [Slots-1:0] gap_hit_q;
-  logic [CYCLE_W-1:0] gap_jump;
+
+  assign release_reject_gap_busy = gap_valid_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_valid_q <= '0;
+    end else if (flush) begin
+      gap_valid_q <= '0;
+    end else begin
+      gap_valid_q <= {gap_valid_q[GapStages-2:0], reject_release_gap_valid};
+    end
+  end
+
+  // Take the times relative to the base
+  logic [Slots-1:0][CYCLE_W-1:0] rel_start;
+  logic [Slots-1:0][CYCLE_W-1:0] rel_end;
 
   always_comb begin
-    gap_jump = gap_start_q;
-    for (int i = Slots - 1; i >= 0; i--) begin
-      if (gap_hit_q[i]) begin
-        gap_jump = end_q[i];
+    for (int i = 0; i < Slots; i++) begin
+      rel_start[i] = start_q[i] - gap_base_q;
+      rel_end[i] = end_q[i] - gap_base_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_carrier_q <= '0;
+      gap_base_q <= '0;
+      gap_relevant_q <= '0;
+      gap_rel_start_q <= '0;
+      gap_rel_end_q <= '0;
+    end else begin
+      if (reject_release_gap_valid) begin
+        gap_carrier_q <= reject_release_gap_carrier;
+        gap_base_q <= reject_release_gap_base;
+      end
+      if (gap_valid_q[0]) begin
+        for (int i = 0; i < Slots; i++) begin
+          gap_relevant_q[i] <= held_q[i] && !rel_end[i][CYCLE_W-1] && rel_end[i] != '0;
+          if (rel_start[i][CYCLE_W-1]) begin
+            gap_rel_start_q[i] <= '0;
+          end else if (rel_start[i][CYCLE_W-2:RelW] != '0) begin
+            gap_rel_start_q[i] <= RelMax;
+          end else begin
+            gap_rel_start_q[i] <= rel_start[i][RelW-1:0];
+          end
+          if (rel_end[i][CYCLE_W-2:RelW] != '0) begin
+            gap_rel_end_q[i] <= RelMax;
+          end else begin
+            gap_rel_end_q[i] <= rel_end[i][RelW-1:0];
+          end
+        end
       end
     end
   end
 
-  assign release_list_gap_done = gap_state_q == GAP_SELECT && gap_hit_q == '0;
+  // Mark every candidate that no window overlaps
+  logic [Cands-1:0] cand_exists;
+  logic [Cands-1:0][RelW-1:0] cand_value;
+  logic [Cands-1:0] cand_free;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_state_q <= GAP_IDLE;
-    end else if (flush) begin
-      gap_state_q <= GAP_IDLE;
-    end else begin
-      case (gap_state_q)
-        GAP_IDLE: begin
-          if (list_release_gap_valid) begin
-            gap_state_q <= GAP_BASE;
-          end
+  always_comb begin
+    cand_exists[0] = 1'b1;
+    cand_value[0] = '0;
+    for (int i = 0; i < Slots; i++) begin
+      cand_exists[i+1] = gap_relevant_q[i];
+      cand_value[i+1] = gap_rel_end_q[i];
+    end
+    for (int k = 0; k < Cands; k++) begin
+      cand_free[k] = cand_exists[k];
+      for (int j = 0; j < Slots; j++) begin
+        if (gap_relevant_q[j] && {1'b0, gap_rel_start_q[j]} < {1'b0, cand_value[k]} + RecordRel
+            && gap_rel_end_q[j] > cand_value[k]) begin
+          cand_free[k] = 1'b0;
         end
-        GAP_BASE: begin
-          gap_state_q <= GAP_ADD;
+      end
+    end
+  end
+
+  // Order the candidates, then pick the earliest free one
+  logic [Cands-1:0] cand_pick;
+  logic [RelW-1:0] cand_offset;
+
+  always_comb begin
+    cand_offset = '0;
+    for (int a = 0; a < Cands; a++) begin
+      cand_pick[a] = gap_free_keep_q[a];
+      for (int b = 0; b < Cands; b++) begin
+        if (b != a && gap_free_keep_q[b] && gap_below_q[b][a]) begin
+          cand_pick[a] = 1'b0;
         end
-        GAP_ADD: begin
-          gap_state_q <= GAP_COMPARE;
-        end
-        GAP_COMPARE: begin
-          gap_state_q <= GAP_SELECT;
-        end
-        GAP_SELECT: begin
-          gap_state_q <= gap_hit_q == '0 ? GAP_IDLE : GAP_ADD;
-        end
-        default: begin
-          gap_state_q <= GAP_IDLE;
-        end
-      endcase
+      end
+      if (cand_pick[a]) begin
+        cand_offset = cand_offset | gap_cand_keep_q[a];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_lead_q <= '0;
-      gap_deadline_q <= '0;
-      gap_seen_q <= 1'b0;
+      gap_free_q <= '0;
+      gap_cand_q <= '0;
+      gap_below_q <= '0;
+      gap_free_keep_q <= '0;
+      gap_cand_keep_q <= '0;
+      gap_offset_q <= '0;
       gap_start_q <= '0;
       gap_end_q <= '0;
-      gap_below_end_q <= '0;
-      gap_hit_q <= '0;
     end else begin
-      case (gap_state_q)
-        GAP_IDLE: begin
-          if (list_release_gap_valid) begin
-            gap_lead_q <= now + ReleaseLead;
-            gap_deadline_q <= list_release_gap_deadline;
-            gap_seen_q <= list_release_gap_seen;
+      if (gap_valid_q[1]) begin
+        gap_free_q <= cand_free;
+        gap_cand_q <= cand_value;
+      end
+      if (gap_valid_q[2]) begin
+        gap_free_keep_q <= gap_free_q;
+        gap_cand_keep_q <= gap_cand_q;
+        for (int a = 0; a < Cands; a++) begin
+          for (int b = 0; b < Cands; b++) begin
+            gap_below_q[a][b] <= gap_cand_q[a] < gap_cand_q[b];
           end
         end
-        GAP_BASE: begin
-          gap_start_q <= gap_seen_q && is_before(gap_lead_q, gap_deadline_q) ? gap_deadline_q
-                         : gap_lead_q;
-        end
-        GAP_ADD: begin
-          gap_end_q <= gap_start_q + RecordCycles;
-          for (int i = 0; i < Slots; i++) begin
-            gap_below_end_q[i] <= is_before(gap_start_q, end_q[i]);
-          end
-        end
-        GAP_COMPARE: begin
-          for (int i = 0; i < Slots; i++) begin
-            gap_hit_q[i] <= held_q[i] && gap_below_end_q[i] && is_before(start_q[i], gap_end_q);
-          end
-        end
-        GAP_SELECT: begin
-          if (gap_hit_q != '0) begin
-            gap_start_q <= gap_jump;
-          end
-        end
-        default: begin
-        end
-      endcase
+      end
+      if (gap_valid_q[3]) begin
+        gap_offset_q <= cand_offset;
+      end
+      if (gap_valid_q[4]) begin
+        gap_start_q <= gap_base_q + CYCLE_W'(gap_offset_q);
+        gap_end_q <= gap_base_q + CYCLE_W'(gap_offset_q) + RecordCycles;
+      end
     end
   end
 
   // Compare the next window to insert with the table a cycle ahead of its insertion. Its start
   // is settled by then and the table only changes at insertions.
-  logic reject_next_q;
   logic [CYCLE_W-1:0] insert_start;
   logic [Slots-1:0] before_q;
 
-  assign insert_start = reject_next_q ? gap_start_q : query_start_q;
+  assign insert_start = gap_valid_q[GapStages-1:GapStages-2] != '0 ? gap_start_q : query_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reject_next_q <= 1'b0;
       before_q <= '0;
     end else begin
-      if (list_release_query_valid) begin
-        reject_next_q <= 1'b0;
-      end else if (list_release_gap_valid) begin
-        reject_next_q <= 1'b1;
-      end
       for (int i = 0; i < Slots; i++) begin
         before_q[i] <= is_before(insert_start, start_q[i]);
       end
@@ -229,15 +271,31 @@ module tk_sched_release
 
   // Insertion
   logic insert;
+  logic insert_reject;
+  logic insert_q;
   logic [SlotW-1:0] insert_slot;
   logic [CYCLE_W-1:0] insert_end;
   logic [ATTEMPT_W:0] insert_count;
   logic [Slots-1:0] later_slots;
 
-  assign insert = list_release_insert_list || list_release_insert_reject;
-  assign insert_slot = {list_release_insert_reject, list_release_carrier};
-  assign insert_end = list_release_insert_reject ? gap_end_q : query_end_q;
-  assign insert_count = list_release_insert_reject ? (ATTEMPT_W + 1)'(1) : query_count_q;
+  assign insert_reject = gap_valid_q[GapStages-1];
+  assign insert = list_release_insert_list || insert_reject;
+  assign insert_slot = insert_reject ? {1'b1, gap_carrier_q} : {1'b0, list_release_carrier};
+  assign insert_end = insert_reject ? gap_end_q : query_end_q;
+  assign insert_count = insert_reject ? (ATTEMPT_W + 1)'(1) : query_count_q;
+
+  // Keep admissions off the cycle after an insertion, whose overlap flag is not yet new
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_q <= 1'b0;
+    end else if (flush) begin
+      insert_q <= 1'b0;
+    end else begin
+      insert_q <= insert;
+    end
+  end
+
+  assign release_list_table_busy = insert_q;
 
   for (genvar i = 0; i < Slots; i++) begin : g_later
     assign later_slots[i] = insert && before_q[i] && valid_q[i] && insert_slot != SlotW'(i);
@@ -467,7 +525,7 @@ module tk_sched_release
           valid_q[i] <= 1'b1;
           prep_open_q[i] <= 1'b1;
         end else begin
-          if (end_q[i] == now) begin
+          if (end_q[i] == now || (fire_here[i] && head.last && i >= CARRIERS)) begin
             held_q[i] <= 1'b0;
           end
           if (fire_here[i] && head.last) begin
@@ -533,13 +591,12 @@ module tk_sched_release
     end
   end
 
-  // A rejection record waits until its command is taken, and its window stays in the table
-  // until its end
+  // A rejection window leaves the table when its record is taken. Every later window starts
+  // at least REJECT_LATENCY less the allocation wait after its decision, past that record's end.
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
     assign release_list_busy[c] = list_open_q[c];
-    assign release_list_reject_held[c] = held_q[CARRIERS+c];
-    assign release_list_reject_waiting[c] = valid_q[CARRIERS+c]
-                                            && !(remove && head.slot == SlotW'(CARRIERS + c));
+    assign release_reject_passed[c] = remove && head.slot == SlotW'(CARRIERS + c);
+    assign release_reject_next[c] = head_valid && head.slot == SlotW'(CARRIERS + c);
   end
 
 endmodule : tk_sched_release

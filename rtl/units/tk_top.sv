@@ -58,6 +58,7 @@ module tk_top
   logic [CARRIER_W-1:0]               sched_regs_cand_carrier;
   logic [CAND_W-1:0]                  sched_regs_cand_index;
   tk_cand_t                           regs_sched_cand;
+  logic [CARRIERS-1:0][7:0]           regs_sched_attempt_count;
   logic [CARRIERS-1:0]                sched_regs_expanding;
   logic                               sched_regs_slot_start;
   logic [31:0]                        sched_regs_slot_count;
@@ -189,6 +190,7 @@ module tk_top
     .sched_regs_cand_carrier (sched_regs_cand_carrier),
     .sched_regs_cand_index   (sched_regs_cand_index),
     .regs_sched_cand         (regs_sched_cand),
+    .regs_sched_attempt_count(regs_sched_attempt_count),
     .sched_regs_expanding    (sched_regs_expanding),
     .sched_regs_slot_start   (sched_regs_slot_start),
     .sched_regs_slot_count   (sched_regs_slot_count),
@@ -303,6 +305,7 @@ module tk_top
     .sched_regs_cand_carrier           (sched_regs_cand_carrier),
     .sched_regs_cand_index             (sched_regs_cand_index),
     .regs_sched_cand                   (regs_sched_cand),
+    .regs_sched_attempt_count          (regs_sched_attempt_count),
     .sched_regs_expanding              (sched_regs_expanding),
     .sched_regs_slot_start             (sched_regs_slot_start),
     .sched_regs_slot_count             (sched_regs_slot_count),
