@@ -9,6 +9,7 @@ module tk_sched_conserve_props
   input logic                            tb_strobe,
   input logic [31:0]                     tb_count,
   input tk_carrier_cfg_t [CARRIERS-1:0]  regs_all_cfg,
+  input logic [CARRIERS-1:0][7:0]        regs_sched_attempt_count,
   input logic                            llrbuf_sched_trigger_valid,
   input logic [CARRIER_W-1:0]            llrbuf_sched_trigger_carrier,
   input logic                            llrbuf_sched_trigger_bank,
@@ -18,7 +19,6 @@ module tk_sched_conserve_props
   input logic [CARRIER_W-1:0]            llrbuf_sched_region_carrier,
   input logic                            expand_list_walk_done,
   input logic                            expand_list_drained,
-  input logic                            expand_list_too_many,
   input logic [ATTEMPT_W:0]              expand_list_attempt_count,
   input logic [ATTEMPT_W:0]              expand_list_valid_count,
   input logic [ATTEMPT_MAX-1:0]          expand_list_valid_map,
@@ -56,6 +56,27 @@ module tk_sched_conserve_props
   logic [CARRIERS-1:0] sched_regs_expanding;
   logic [CARRIERS-1:0] sched_regs_in_flight;
   logic [CARRIERS-1:0] sched_regs_reject;
+  logic list_expand_abort;
+  logic list_plan_abort;
+  logic release_list_table_busy;
+  logic release_reject_gap_busy;
+  logic [CARRIERS-1:0] release_reject_passed;
+  logic [CARRIERS-1:0] release_reject_next;
+  logic reject_release_gap_valid;
+  logic [CARRIER_W-1:0] reject_release_gap_carrier;
+  logic [CYCLE_W-1:0] reject_release_gap_base;
+  logic reject_list_alloc_busy;
+  logic list_check_reject_valid;
+  logic [CARRIER_W-1:0] list_check_reject_carrier;
+  tk_reason_e list_check_reject_reason;
+  logic [CYCLE_W-1:0] list_check_reject_base;
+  logic [31:0] list_check_reject_timestamp;
+  logic [1:0] list_check_reject_list_log;
+  logic [CARRIERS-1:0] list_reject_valid;
+  tk_reason_e [CARRIERS-1:0] list_reject_reason;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] list_reject_base;
+  logic [CARRIERS-1:0][31:0] list_reject_timestamp;
+  logic [CARRIERS-1:0][1:0] list_reject_list_log;
   logic sched_out_ctx_valid;
   logic [CARRIER_W-1:0] sched_out_ctx_carrier;
   tk_list_ctx_t sched_out_ctx;
@@ -73,18 +94,11 @@ module tk_sched_conserve_props
   logic [1:0] list_expand_window_base;
   logic [2:0] list_expand_window_count;
   logic [CARRIERS-1:0] release_list_busy;
-  logic [CARRIERS-1:0] release_list_reject_waiting;
-  logic [CARRIERS-1:0] release_list_reject_held;
   logic release_list_overlap;
-  logic release_list_gap_done;
   logic list_release_query_valid;
   logic [CYCLE_W-1:0] list_release_query_deadline;
   logic [ATTEMPT_W:0] list_release_query_count;
-  logic list_release_gap_valid;
-  logic [CYCLE_W-1:0] list_release_gap_deadline;
-  logic list_release_gap_seen;
   logic list_release_insert_list;
-  logic list_release_insert_reject;
   logic [CARRIER_W-1:0] list_release_carrier;
   logic list_plan_start;
   logic [ATTEMPT_W:0] list_plan_count;
@@ -99,9 +113,7 @@ module tk_sched_conserve_props
   logic [ATTEMPT_MAX-1:0] list_dispatch_core_map;
   tk_list_ctx_t list_dispatch_ctx;
   logic list_dispatch_bank;
-  logic list_top_done_valid;
-  logic [CARRIER_W-1:0] list_top_done_carrier;
-  logic list_top_done_bank;
+  logic [CARRIERS*BANKS-1:0] list_top_done_mask;
   logic release_mem_req;
   logic [STORE_ADDR_W-1:0] release_mem_addr;
   logic sched_out_release_valid;
@@ -115,6 +127,8 @@ module tk_sched_conserve_props
   tk_sched_base u_base (.*);
 
   tk_sched_list u_list (.*);
+
+  tk_sched_reject u_reject (.*);
 
   tk_sched_release u_release (.*);
 
@@ -134,8 +148,9 @@ module tk_sched_conserve_props
     .list_release_query_deadline(list_release_query_deadline),
     .list_release_query_count(list_release_query_count),
     .list_release_insert_list(list_release_insert_list),
-    .list_release_insert_reject(list_release_insert_reject),
     .list_release_carrier(list_release_carrier),
+    .window_insert_reject(u_release.insert_reject),
+    .window_insert_carrier(u_release.gap_carrier_q),
     .sched_out_release_valid(sched_out_release_valid),
     .out_sched_release_ready(out_sched_release_ready),
     .sched_out_release_carrier(sched_out_release_carrier),
@@ -203,8 +218,7 @@ module tk_sched_conserve_props
     end
   end
 
-  // Let the planner answer no sooner than its fastest plan, once per start, and meet the
-  // deadline with at least the release lead to spare when it admits
+  // Let the planner answer no sooner than its fastest plan, once per start
   logic plan_busy_q;
   logic [1:0] plan_age_q;
 
@@ -212,7 +226,7 @@ module tk_sched_conserve_props
     if (!rst_n) begin
       plan_busy_q <= 1'b0;
       plan_age_q <= '0;
-    end else if (flush) begin
+    end else if (flush || list_plan_abort) begin
       plan_busy_q <= 1'b0;
     end else if (list_plan_start) begin
       plan_busy_q <= 1'b1;
@@ -226,9 +240,9 @@ module tk_sched_conserve_props
   always_comb begin
     if (rst_n && !flush && plan_list_done) begin
       assume (plan_busy_q && plan_age_q == 2'd3 && !list_plan_start);
-      if (!plan_list_miss) assume (!is_before(list_plan_deadline, now + CYCLE_W'(RELEASE_LEAD)));
     end
   end
+
 
   // Check that every trigger ends in one list-done and that none is lost on the way
   always_comb begin
@@ -236,10 +250,10 @@ module tk_sched_conserve_props
       if (sched_llrbuf_done_valid) begin
         assert (trigger_open_q[sched_llrbuf_done_carrier][sched_llrbuf_done_bank]);
       end
-      if (list_top_done_valid) begin
-        assert (!u_base.pending_q[{list_top_done_carrier, list_top_done_bank}]);
+      assert ((list_top_done_mask & u_base.pending_q) == '0);
+      if (list_release_insert_list) begin
+        assert (!is_before(list_release_query_deadline, now + CYCLE_W'(ADMIT_LEAD)));
       end
-      assert (4'(u_list.trig_wr_q - u_list.trig_rd_q) <= 4'(SLOTS));
     end
   end
 

@@ -9,12 +9,11 @@ module tk_sched_release_props
   input logic                            list_release_query_valid,
   input logic [CYCLE_W-1:0]              list_release_query_deadline,
   input logic [ATTEMPT_W:0]              list_release_query_count,
-  input logic                            list_release_gap_valid,
-  input logic [CYCLE_W-1:0]              list_release_gap_deadline,
-  input logic                            list_release_gap_seen,
   input logic                            list_release_insert_list,
-  input logic                            list_release_insert_reject,
   input logic [CARRIER_W-1:0]            list_release_carrier,
+  input logic                            reject_release_gap_valid,
+  input logic [CARRIER_W-1:0]            reject_release_gap_carrier,
+  input logic [CYCLE_W-1:0]              reject_release_gap_base,
   input logic                            mem_release_grant,
   input tk_attempt_t                     mem_release_attempt,
   input logic                            out_sched_release_ready,
@@ -27,10 +26,11 @@ module tk_sched_release_props
 
   logic [CYCLE_W-1:0] now;
   logic release_list_overlap;
-  logic release_list_gap_done;
+  logic release_list_table_busy;
   logic [CARRIERS-1:0] release_list_busy;
-  logic [CARRIERS-1:0] release_list_reject_waiting;
-  logic [CARRIERS-1:0] release_list_reject_held;
+  logic release_reject_gap_busy;
+  logic [CARRIERS-1:0] release_reject_passed;
+  logic [CARRIERS-1:0] release_reject_next;
   logic release_mem_req;
   logic [STORE_ADDR_W-1:0] release_mem_addr;
   logic sched_out_release_valid;
@@ -64,85 +64,69 @@ module tk_sched_release_props
     if (init_q) assume (!rst_n);
   end
 
-  // Follow the list controller: one request at a time, an admission at least four cycles after
-  // its query and only without overlap, a rejection window only after its gap search and once
-  // the carrier's last rejection window has ended. An admitted deadline is never earlier than
-  // the release lead.
-  typedef enum logic [1:0] {
+  // Follow the list controller and the rejection unit: an admission at least four cycles after
+  // its query, only without overlap and never next to a rejection window's insertion, and one
+  // rejection window at a time per carrier, none before its last record was taken. Every window
+  // starts well after its request, as the admission lead and REJECT_LATENCY make sure.
+  typedef enum logic [0:0] {
     ENV_IDLE,
-    ENV_QUERY,
-    ENV_GAP,
-    ENV_FOUND
+    ENV_QUERY
   } env_state_e;
 
   env_state_e env_q;
   logic [1:0] age_q;
   logic [CARRIER_W-1:0] env_carrier_q;
+  logic [CARRIERS-1:0] reject_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       env_q <= ENV_IDLE;
       age_q <= '0;
       env_carrier_q <= '0;
+      reject_open_q <= '0;
     end else if (flush) begin
       env_q <= ENV_IDLE;
+      reject_open_q <= '0;
     end else begin
       if (age_q != 2'd3) age_q <= age_q + 2'd1;
-      case (env_q)
-        ENV_IDLE: begin
-          if (list_release_query_valid) begin
-            env_q <= ENV_QUERY;
-            age_q <= '0;
-            env_carrier_q <= list_release_carrier;
-          end else if (list_release_gap_valid) begin
-            env_q <= ENV_GAP;
-            env_carrier_q <= list_release_carrier;
-          end
+      if (list_release_query_valid) begin
+        env_q <= ENV_QUERY;
+        age_q <= '0;
+        env_carrier_q <= list_release_carrier;
+      end else if (list_release_insert_list) begin
+        env_q <= ENV_IDLE;
+      end
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (reject_release_gap_valid && reject_release_gap_carrier == CARRIER_W'(c)) begin
+          reject_open_q[c] <= 1'b1;
+        end else if (release_reject_passed[c]) begin
+          reject_open_q[c] <= 1'b0;
         end
-        ENV_QUERY: begin
-          if (list_release_query_valid) begin
-            age_q <= '0;
-            env_carrier_q <= list_release_carrier;
-          end else if (list_release_gap_valid) begin
-            env_q <= ENV_GAP;
-          end else if (list_release_insert_list) begin
-            env_q <= ENV_IDLE;
-          end
-        end
-        ENV_GAP: begin
-          if (release_list_gap_done) env_q <= ENV_FOUND;
-        end
-        ENV_FOUND: begin
-          if (list_release_insert_reject) env_q <= ENV_IDLE;
-        end
-        default: env_q <= ENV_IDLE;
-      endcase
+      end
     end
   end
 
   always_comb begin
     if (rst_n && !flush) begin
-      assume (!(list_release_query_valid && list_release_gap_valid));
       if (list_release_query_valid) begin
-        assume (env_q inside {ENV_IDLE, ENV_QUERY});
         assume (list_release_query_count != '0);
         assume (list_release_query_count <= (ATTEMPT_W + 1)'(ATTEMPT_MAX));
-        assume (!is_before(list_release_query_deadline, now + CYCLE_W'(RELEASE_LEAD)));
+        assume (!is_before(list_release_query_deadline, now + CYCLE_W'(ADMIT_LEAD)));
         assume (list_release_query_deadline - now < RANGE);
       end
-      if (list_release_gap_valid) begin
-        assume (env_q == ENV_IDLE || (env_q == ENV_QUERY && !list_release_insert_list));
-        assume (!release_list_reject_waiting[list_release_carrier]);
-        assume (!release_list_reject_held[list_release_carrier]);
-        assume (list_release_gap_deadline - now < RANGE || now - list_release_gap_deadline < RANGE);
+      if (reject_release_gap_valid) begin
+        assume (!release_reject_gap_busy);
+        assume (!reject_open_q[reject_release_gap_carrier]);
+        assume (!is_before(reject_release_gap_base, now + CYCLE_W'(REJECT_LATENCY / 2)));
+        assume (reject_release_gap_base - now < RANGE);
       end
       if (env_q != ENV_IDLE && !list_release_query_valid) assume (list_release_carrier == env_carrier_q);
       if (list_release_insert_list) begin
         assume (!list_release_query_valid);
         assume (env_q == ENV_QUERY && age_q == 2'd3 && !release_list_overlap);
+        assume (!release_list_table_busy && !release_reject_gap_busy && !reject_release_gap_valid);
         assume (!release_list_busy[list_release_carrier]);
       end
-      if (list_release_insert_reject) assume (env_q == ENV_FOUND);
     end
   end
 
@@ -159,8 +143,9 @@ module tk_sched_release_props
     .list_release_query_deadline(list_release_query_deadline),
     .list_release_query_count(list_release_query_count),
     .list_release_insert_list(list_release_insert_list),
-    .list_release_insert_reject(list_release_insert_reject),
     .list_release_carrier(list_release_carrier),
+    .window_insert_reject(u_release.insert_reject),
+    .window_insert_carrier(u_release.gap_carrier_q),
     .sched_out_release_valid(sched_out_release_valid),
     .out_sched_release_ready(out_sched_release_ready),
     .sched_out_release_carrier(sched_out_release_carrier),

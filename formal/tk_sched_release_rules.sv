@@ -12,8 +12,9 @@ module tk_sched_release_rules
   input logic [CYCLE_W-1:0]                    list_release_query_deadline,
   input logic [ATTEMPT_W:0]                    list_release_query_count,
   input logic                                  list_release_insert_list,
-  input logic                                  list_release_insert_reject,
   input logic [CARRIER_W-1:0]                  list_release_carrier,
+  input logic                                  window_insert_reject,
+  input logic [CARRIER_W-1:0]                  window_insert_carrier,
   input logic                                  sched_out_release_valid,
   input logic                                  out_sched_release_ready,
   input logic [CARRIER_W-1:0]                  sched_out_release_carrier,
@@ -54,8 +55,9 @@ module tk_sched_release_rules
 
   assign fire = sched_out_release_valid && out_sched_release_ready;
   assign fire_slot = {sched_out_release_reject, sched_out_release_carrier};
-  assign insert = list_release_insert_list || list_release_insert_reject;
-  assign insert_slot = {list_release_insert_reject, list_release_carrier};
+  assign insert = list_release_insert_list || window_insert_reject;
+  assign insert_slot = window_insert_reject ? {1'b1, window_insert_carrier}
+                       : {1'b0, list_release_carrier};
 
   always_ff @(posedge clk) begin
     if (list_release_query_valid) begin
@@ -113,14 +115,14 @@ module tk_sched_release_rules
   end
 
   // Check that a window is inserted only where no command of an earlier one is left, never as
-  // a list and a rejection at once, and never over a window that has not ended
+  // a list and a rejection at once, and never over a window that is still held
   always_comb begin
     if (rst_n && !init && !flush) begin
       if (insert) begin
         assert (!window_open_q[insert_slot]);
         assert (!window_held[insert_slot] || window_end[insert_slot] == now);
       end
-      assert (!(list_release_insert_list && list_release_insert_reject));
+      assert (!(list_release_insert_list && window_insert_reject));
     end
   end
 
