@@ -149,13 +149,113 @@ Shared units
    * - ``tk_llrbuf``
      - LLR sink, lane saturation, windows, bank ownership, input errors, overruns, trigger, read port for ``tk_rrec``, list-done handling.
    * - ``tk_sched``
-     - Cycle counter, slot start and region latches, and the list-done merge (in ``tk_sched_base``, which the formal proof instantiates too), trigger checks, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, window table, release timing, list-done.
+     - Cycle counter, slot start and region latches, and the list-done merge (in ``tk_sched_base``, which the formal proof instantiates too), trigger checks and admission lead, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, rejection records, window table with its allocation port, release timing, list-done.
    * - ``tk_fset``
      - Code length and rate-matching mode, reliability walk, marks, cycle prediction, four-set cache with pinning, set loads into the cores.
    * - ``tk_rrec``
      - Rate recovery of one attempt at a time into a core's fill buffer.
    * - ``tk_out``
      - Result store, screening, duplicate suppression, record formatting, rejection entries, results stream, output events.
+
+Scheduler
+---------
+
+``tk_sched`` is a structural wrapper of seven parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Job
+   * - ``tk_sched_base``
+     - Cycle counter, slot start, region latches, list-done merge.
+   * - ``tk_sched_list``
+     - Trigger checks, list slots, admission lead, list sequence.
+   * - ``tk_sched_expand``
+     - Table walk, validity rules, prediction requests, attempt memory writes, unpinning.
+   * - ``tk_sched_plan``
+     - Planning and the stored resource times.
+   * - ``tk_sched_dispatch``
+     - Rate recovery, set loads and core starts of admitted attempts.
+   * - ``tk_sched_reject``
+     - Rejection records, notices to ``tk_out``, window requests in decision order.
+   * - ``tk_sched_release``
+     - Window table, its allocation port, release commands.
+
+Trigger check
+~~~~~~~~~~~~~
+
+A trigger arrives two cycles after its ``llr_tlast`` beat and passes six register stages, so it is checked exactly ``TRIGGER_CHECK`` cycles after the beat. The stages form ``D`` (in two 16-bit halves), ``D - ADMIT_LEAD``, the late flag and the earliest start of a rejection window, ``max(D, t + REJECT_LATENCY)`` with ``t`` the check cycle, one 32-bit sum or compare per stage. The last stage registers the ``EMPTY`` and ``TOO_MANY`` flags from ``regs_sched_attempt_count`` a cycle before the check, and in the check cycle the rules read these registers and the carrier's in-flight state of that cycle.
+
+``tk_regs`` keeps that attempt count for every carrier. A shadow count follows each applied candidate write, adding the enabled sizes of the new entry (when ``VALID``) and subtracting those of the old one, and the swap copies it with the table. Outside blind mode the count is 1 when candidate 0 is valid with an enabled size. The count read a cycle before the check is that of the table that the check and the walk see, because the swap is held from the region's first beat.
+
+A list that passes takes its carrier's list slot. A carrier has at most one, because a second trigger is rejected with ``IN_FLIGHT``, and the slots are served in check order through an age matrix.
+
+Admission lead
+~~~~~~~~~~~~~~
+
+Each slot keeps ``D - ADMIT_LEAD - 1`` and compares it with the counter in every cycle into a flag, which is high from cycle ``D - ADMIT_LEAD`` on. A list whose flag is high and that is not decided in that cycle is rejected with ``UNDECIDED``, whether it waits in its slot or is in the sequence. The sequence then stops the walk and the planner, drops the prediction requests not yet presented (one that is presented is held until taken), takes the answers still due and unpins every pinned entry before it starts the next list.
+
+A plan's outcome is decided in the cycle after the planner's done, which is the commit cycle of an admitted list. A commit or plan rejection in the lead cycle therefore comes from a done in the cycle before, which the flag lets through.
+
+List sequence
+~~~~~~~~~~~~~
+
+The walk makes one attempt in two cycles and passes each walked candidate in one. The idle cycle after an attempt spaces the prediction requests two cycles apart, which is the rate at which ``tk_fset`` answers a cache hit, so a list whose sets are cached never stalls. After the walk the sequence waits four cycles, long enough for the hit of an attempt made two steps before the end to be written, before it starts the planner. A list of ``n`` attempts, ``v`` of them valid, with ``W`` candidates walked therefore commits ``12 + W + 2n + 4v`` cycles after its check when it meets no other work:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Cycles
+   * - Check to the first walk step (slot, take, load)
+     - 3
+   * - First to last walk step
+     - ``2n + W - 1``
+   * - Last walk step to the planner start
+     - 5
+   * - Planner start to the commit cycle
+     - ``4v + 5``
+
+Allocation port
+~~~~~~~~~~~~~~~
+
+``tk_sched_reject`` splits each cycle's rejections by carrier. A carrier's list rejection goes before its trigger check's. The first opens a record when none waits and asks for a window, and any other counts into the waiting record. Window requests wait one per carrier and are taken oldest first, lower carrier first within a cycle, through an age matrix. Notices to ``tk_out`` leave one per cycle from the cycle after the decision: counts first (the carrier whose record's release command is next before the others), then new records in carrier order.
+
+The gap search in ``tk_sched_release`` is a pipeline of seven stages and takes one request at a time, so a window is inserted seven cycles after its request starts and the next request starts a cycle later. It takes every window time relative to the base and clips it to 12 bits, which holds, because the first free gap lies at most 8 x (240 + 4) cycles past the base. The candidates are the base and the end of every window after it. The stages mark the free candidates, order them, pick the earliest, add the base and compare the result with the table a cycle ahead of the insertion. An admission inserts its window in the planner's done cycle without the search, and only when no request waits, none is decided in that cycle and no window was inserted the cycle before. Otherwise the plan is run again from the new cycle.
+
+A rejection window leaves the table when its record's release command is taken. Every later window starts at least ``REJECT_LATENCY`` less the allocation wait after its decision, or ``ADMIT_LEAD`` after its commit, which is past the end of that record. The scheduler checker asserts that every window starts at least 16 cycles after its insertion.
+
+The bound ``P + wait + OUT_PREP <= REJECT_LATENCY <= ADMIT_LEAD <= span`` holds with these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Term
+     - Cycles
+   * - Request register after the decision
+     - 1
+   * - Wait for the windows of the three other carriers (``wait``)
+     - 3 x 8 = 24
+   * - Own allocation (``P``)
+     - 8
+   * - Command preparation after the insertion
+     - 3
+   * - ``OUT_PREP``
+     - 8
+   * - Sum, the latest a record enters the output queue after its decision
+     - 44
+   * - ``REJECT_LATENCY``
+     - 64
+   * - ``ADMIT_LEAD``
+     - 144
+   * - Shortest span from a commit to ``D``
+     - 144
+
+An admission uses no allocation slot, because it is made only when the port is idle, so a commit and four rejections decided in one cycle stay within the bound.
 
 Shared-unit signals
 -------------------
@@ -172,8 +272,10 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
      - Active settings of each carrier, regs to all.
    * - ``sched_regs_cand_carrier``, ``sched_regs_cand_index``, ``regs_sched_cand`` (``tk_cand_t``)
      - Active candidate read, combinational, regs to sched.
+   * - ``regs_sched_attempt_count[c][7:0]``
+     - Attempt count of carrier ``c``'s active table, registered, changed only by a swap.
    * - ``sched_regs_expanding[c]``
-     - Carrier ``c``'s trigger has arrived and the walk of its candidate table has not ended (predictions and planning that follow do not hold it), so its swap waits.
+     - Carrier ``c``'s trigger has arrived and the walk of its candidate table has not ended (predictions and planning that follow do not hold it), or the list has not been rejected, so its swap waits.
    * - ``sched_regs_slot_start``, ``sched_regs_slot_count``, ``sched_regs_slot_cycle``, ``sched_regs_slot_seen``
      - Slot start pulse, latched count and cycle, and whether a slot start was seen.
    * - ``regs_all_hold``
@@ -223,7 +325,7 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``sched_out_ctx_valid``, ``sched_out_ctx_carrier``, ``sched_out_ctx`` (``tk_list_ctx_t``)
      - List context of an admitted list.
    * - ``sched_out_reject_valid``, ``sched_out_reject_carrier``, ``sched_out_reject_reason``, ``sched_out_reject_timestamp``, ``sched_out_reject_list_log``
-     - A rejection. ``tk_out`` fills the carrier's rejection entry, or increments its count when one waits.
+     - A rejection, one per cycle from the cycle after its decision. ``tk_out`` fills the carrier's rejection entry, or increments its count when one waits.
    * - ``sched_out_release_valid``, ``out_sched_release_ready``, ``sched_out_release_carrier``, ``sched_out_release_attempt``, ``sched_out_release_fields`` (``tk_attempt_t``), ``sched_out_release_last``, ``sched_out_release_reject``, ``sched_out_release_cycle``
      - Release command with the attempt's static fields from the attempt memory and its release cycle ``T``. The scheduler issues it at ``T - OUT_PREP`` (8) when ``tk_out`` is ready, or as soon after as it is ready. ``tk_out`` presents the first beat at ``T`` when the stream is free, and otherwise as soon as it is.
    * - ``out_sched_list_done_valid``, ``out_sched_list_done_carrier``
@@ -231,4 +333,4 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``out_regs_record``, ``out_regs_detect``, ``out_regs_late``, ``out_regs_list_done``
      - Output events for counters and interrupts.
    * - ``sched_regs_reject[c]``, ``sched_regs_decode``
-     - Rejection and decode events.
+     - Rejection events, one with each rejection notice, and decode events.
