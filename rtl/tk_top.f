@@ -37,4 +37,5 @@ rtl/units/tk_sched_dispatch.sv
 rtl/units/tk_sched_reject.sv
 rtl/units/tk_sched_release.sv
 rtl/units/tk_sched.sv
+rtl/units/tk_subsys.sv
 rtl/units/tk_top.sv
