@@ -89,17 +89,6 @@ module tk_sched_dispatch
     logic [1:0] entry;
   } stage_t;
 
-  function automatic logic [ATTEMPT_W-1:0] first_index(input logic [ATTEMPT_MAX-1:0] map);
-    logic [ATTEMPT_W-1:0] index;
-    index = '0;
-    for (int a = ATTEMPT_MAX - 1; a >= 0; a--) begin
-      if (map[a]) begin
-        index = ATTEMPT_W'(a);
-      end
-    end
-    return index;
-  endfunction
-
   // Carrier contexts, written at admission
   carrier_ctx_t [CARRIERS-1:0] ctx_q;
 
@@ -130,8 +119,34 @@ module tk_sched_dispatch
 
   assign list_open = list_wr_q != list_rd_q;
   assign list_head = list_mem_q[list_rd_q[ListPtrW-1:0]];
-  assign fetch_index = first_index(list_head.valid_map);
   assign fetch_last = fetched_q + 1'b1 == list_head.count;
+
+  // Keep the head list's attempts left in a register of their own, so that finding the next one
+  // and clearing it reads no queue entry. The next list's map is taken as the head moves on.
+  logic [ATTEMPT_MAX-1:0] head_map_q;
+  logic [ATTEMPT_MAX-1:0] head_pick;
+  logic [ListPtrW:0] list_next;
+  logic head_next_new;
+  logic head_from_admit;
+
+  always_comb begin
+    logic below;
+    below = 1'b0;
+    for (int a = 0; a < ATTEMPT_MAX; a++) begin
+      head_pick[a] = head_map_q[a] && !below;
+      below = below || head_map_q[a];
+    end
+  end
+
+  always_comb begin
+    fetch_index = '0;
+    for (int a = 0; a < ATTEMPT_MAX; a++) begin
+      fetch_index = fetch_index | (head_pick[a] ? ATTEMPT_W'(a) : '0);
+    end
+  end
+  assign list_next = list_rd_q + 1'b1;
+  assign head_next_new = list_dispatch_admit && list_wr_q == list_next;
+  assign head_from_admit = list_dispatch_admit && !list_open;
 
   // Fetch into the staging queue
   stage_t stage_mem_q[StageDepth];
@@ -167,8 +182,20 @@ module tk_sched_dispatch
         count: list_dispatch_count
       };
     end
-    if (fetch_grant) begin
-      list_mem_q[list_rd_q[ListPtrW-1:0]].valid_map[fetch_index] <= 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_map_q <= '0;
+    end else if (flush) begin
+      head_map_q <= '0;
+    end else if (fetch_grant && fetch_last) begin
+      head_map_q <= head_next_new ? list_dispatch_valid_map
+                    : list_mem_q[list_next[ListPtrW-1:0]].valid_map;
+    end else if (fetch_grant) begin
+      head_map_q <= head_map_q & ~head_pick;
+    end else if (head_from_admit) begin
+      head_map_q <= list_dispatch_valid_map;
     end
   end
 
@@ -506,6 +533,7 @@ module tk_sched_dispatch
                            list_dispatch_ctx.rnti_enable, list_dispatch_ctx.timestamp,
                            list_dispatch_ctx.attempt_count, list_dispatch_ctx.window_count,
                            mem_dispatch_attempt.cand_index,
-                           mem_dispatch_attempt.size_index, mem_dispatch_attempt.invalid_reason};
+                           mem_dispatch_attempt.size_index, mem_dispatch_attempt.invalid_reason,
+                           list_head.valid_map};
 
 endmodule : tk_sched_dispatch

@@ -482,15 +482,33 @@ module tk_sched_expand
     end
   end
 
-  // Select its entry from the one-hot pick
+  // Select its entry from the one-hot pick, and register the unpin so that the set cache counts
+  // it from a flop
+  logic unpin_take;
+  logic [1:0] unpin_entry;
+
   always_comb begin
-    sched_fset_unpin_entry = '0;
+    unpin_entry = '0;
     for (int a = 0; a < ATTEMPT_MAX; a++) begin
-      sched_fset_unpin_entry = sched_fset_unpin_entry | ({2{unpin_pick[a]}} & entry_map_q[a]);
+      unpin_entry = unpin_entry | ({2{unpin_pick[a]}} & entry_map_q[a]);
     end
   end
 
-  assign sched_fset_unpin_valid = list_expand_unpin && pinned_map_q != '0;
+  assign unpin_take = list_expand_unpin && pinned_map_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_fset_unpin_valid <= 1'b0;
+      sched_fset_unpin_entry <= '0;
+    end else if (flush) begin
+      sched_fset_unpin_valid <= 1'b0;
+    end else begin
+      sched_fset_unpin_valid <= unpin_take;
+      if (unpin_take) begin
+        sched_fset_unpin_entry <= unpin_entry;
+      end
+    end
+  end
 
   // Note each written attempt a cycle later, off the path of the memory grant
   logic written_q;
@@ -557,7 +575,7 @@ module tk_sched_expand
         pinned_map_q[write_index_q] <= 1'b1;
         entry_map_q[write_index_q] <= pred_head.entry;
       end
-    end else if (sched_fset_unpin_valid) begin
+    end else if (unpin_take) begin
       pinned_map_q <= pinned_map_q & ~unpin_pick;
     end else if (list_expand_idle) begin
       pinned_map_q <= '0;

@@ -47,7 +47,7 @@ module tk_sched_release
   localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
   localparam int unsigned Cands = Slots + 1;
   localparam int unsigned RelW = 12;
-  localparam int unsigned GapStages = 7;
+  localparam int unsigned GapStages = 8;
   localparam logic [RelW-1:0] RelMax = '1;
   localparam logic [RelW:0] RecordRel = (RelW + 1)'(RECORD_BEATS);
 
@@ -133,14 +133,36 @@ module tk_sched_release
     end
   end
 
-  // Take the times relative to the base
+  // Take the times relative to the base in two 16-bit halves over two cycles, because the
+  // table stays still during the search, and clip them with the upper half
+  localparam int unsigned HalfW = CYCLE_W / 2;
+
+  logic [Slots-1:0] gap_held_q;
+  logic [Slots-1:0][HalfW:0] rel_start_low_q;
+  logic [Slots-1:0][HalfW:0] rel_end_low_q;
   logic [Slots-1:0][CYCLE_W-1:0] rel_start;
   logic [Slots-1:0][CYCLE_W-1:0] rel_end;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_held_q <= '0;
+      rel_start_low_q <= '0;
+      rel_end_low_q <= '0;
+    end else if (gap_valid_q[0]) begin
+      for (int i = 0; i < Slots; i++) begin
+        gap_held_q[i] <= held_q[i];
+        rel_start_low_q[i] <= {1'b0, start_q[i][HalfW-1:0]} - {1'b0, gap_base_q[HalfW-1:0]};
+        rel_end_low_q[i] <= {1'b0, end_q[i][HalfW-1:0]} - {1'b0, gap_base_q[HalfW-1:0]};
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      rel_start[i] = start_q[i] - gap_base_q;
-      rel_end[i] = end_q[i] - gap_base_q;
+      rel_start[i] = {start_q[i][CYCLE_W-1:HalfW] - gap_base_q[CYCLE_W-1:HalfW]
+                      - HalfW'(rel_start_low_q[i][HalfW]), rel_start_low_q[i][HalfW-1:0]};
+      rel_end[i] = {end_q[i][CYCLE_W-1:HalfW] - gap_base_q[CYCLE_W-1:HalfW]
+                    - HalfW'(rel_end_low_q[i][HalfW]), rel_end_low_q[i][HalfW-1:0]};
     end
   end
 
@@ -156,9 +178,9 @@ module tk_sched_release
         gap_carrier_q <= reject_release_gap_carrier;
         gap_base_q <= reject_release_gap_base;
       end
-      if (gap_valid_q[0]) begin
+      if (gap_valid_q[1]) begin
         for (int i = 0; i < Slots; i++) begin
-          gap_relevant_q[i] <= held_q[i] && !rel_end[i][CYCLE_W-1] && rel_end[i] != '0;
+          gap_relevant_q[i] <= gap_held_q[i] && !rel_end[i][CYCLE_W-1] && rel_end[i] != '0;
           if (rel_start[i][CYCLE_W-1]) begin
             gap_rel_start_q[i] <= '0;
           end else if (rel_start[i][CYCLE_W-2:RelW] != '0) begin
@@ -199,6 +221,12 @@ module tk_sched_release
     end
   end
 
+  // Add the base to the gap's offset, the upper half only as an increment, and form the end a
+  // cycle later
+  logic [HalfW:0] start_low;
+
+  assign start_low = {1'b0, gap_base_q[HalfW-1:0]} + (HalfW + 1)'(gap_offset_q);
+
   // Order the candidates, then pick the earliest free one
   logic [Cands-1:0] cand_pick;
   logic [RelW-1:0] cand_offset;
@@ -229,11 +257,11 @@ module tk_sched_release
       gap_start_q <= '0;
       gap_end_q <= '0;
     end else begin
-      if (gap_valid_q[1]) begin
+      if (gap_valid_q[2]) begin
         gap_free_q <= cand_free;
         gap_cand_q <= cand_value;
       end
-      if (gap_valid_q[2]) begin
+      if (gap_valid_q[3]) begin
         gap_free_keep_q <= gap_free_q;
         gap_cand_keep_q <= gap_cand_q;
         for (int a = 0; a < Cands; a++) begin
@@ -242,12 +270,15 @@ module tk_sched_release
           end
         end
       end
-      if (gap_valid_q[3]) begin
+      if (gap_valid_q[4]) begin
         gap_offset_q <= cand_offset;
       end
-      if (gap_valid_q[4]) begin
-        gap_start_q <= gap_base_q + CYCLE_W'(gap_offset_q);
-        gap_end_q <= gap_base_q + CYCLE_W'(gap_offset_q) + RecordCycles;
+      if (gap_valid_q[5]) begin
+        gap_start_q <= {gap_base_q[CYCLE_W-1:HalfW] + HalfW'(start_low[HalfW]),
+                        start_low[HalfW-1:0]};
+      end
+      if (gap_valid_q[6]) begin
+        gap_end_q <= gap_start_q + RecordCycles;
       end
     end
   end
