@@ -256,7 +256,7 @@ Allocation port
 
 ``tk_sched_reject`` splits each cycle's rejections by carrier. A carrier's list rejection goes before its trigger check's. The first opens a record when none waits and asks for a window, and any other counts into the waiting record. Window requests wait one per carrier and are taken oldest first, lower carrier first within a cycle, through an age matrix. Notices to ``tk_out`` leave one per cycle from the cycle after the decision: counts first (the carrier whose record's release command is next before the others), then new records in carrier order.
 
-The gap search in ``tk_sched_release`` is a pipeline of seven stages and takes one request at a time, so a window is inserted seven cycles after its request starts and the next request starts a cycle later. It takes every window time relative to the base and clips it to 12 bits, which holds, because the first free gap lies at most 8 x (240 + 4) cycles past the base. The candidates are the base and the end of every window after it. The stages mark the free candidates, order them, pick the earliest, add the base and compare the result with the table a cycle ahead of the insertion. An admission inserts its window in the planner's done cycle without the search, and only when no request waits, none is decided in that cycle and no window was inserted the cycle before. Otherwise the plan is run again from the new cycle.
+The gap search in ``tk_sched_release`` is a pipeline of eight stages and takes one request at a time, so a window is inserted eight cycles after its request starts and the next request starts a cycle later. It takes every window time relative to the base and clips it to 12 bits a cycle later, which holds, because the first free gap lies at most 8 x (240 + 4) cycles past the base. The candidates are the base and the end of every window after it. The stages mark the free candidates, order them, pick the earliest, add the base and compare the result with the table a cycle ahead of the insertion. An admission inserts its window in the planner's done cycle without the search, and only when no request waits, none is decided in that cycle and no window was inserted the cycle before. Otherwise the plan is run again from the new cycle.
 
 A rejection window leaves the table when its record's release command is taken. Every later window starts at least ``REJECT_LATENCY`` less the allocation wait after its decision, or ``ADMIT_LEAD`` after its commit, which is past the end of that record. The scheduler checker asserts that every window starts at least 16 cycles after its insertion.
 
@@ -271,15 +271,15 @@ The bound ``P + wait + OUT_PREP <= REJECT_LATENCY <= ADMIT_LEAD <= span`` holds 
    * - Request register after the decision
      - 1
    * - Wait for the windows of the three other carriers (``wait``)
-     - 3 x 8 = 24
+     - 3 x 9 = 27
    * - Own allocation (``P``)
-     - 8
+     - 9
    * - Command preparation after the insertion
      - 3
    * - ``OUT_PREP``
      - 8
    * - Sum, the latest a record enters the output queue after its decision
-     - 44
+     - 48
    * - ``REJECT_LATENCY``
      - 64
    * - ``ADMIT_LEAD``
