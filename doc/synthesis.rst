@@ -137,12 +137,12 @@ Results
      - 65
    * - ``tk_sched``
      - ``make synth SYNTH_TOP=tk_sched``
-     - 29,708
-     - 6,820
-     - 5,349
-     - 2.8
+     - 37,111
+     - 8,175
+     - 6,515
+     - 0.3
      - 0
-     - 3
+     - 23
    * - ``tk_fset``
      - ``make synth SYNTH_TOP=tk_fset``
      - 35,359
@@ -163,7 +163,7 @@ Results
 
 The scheduler meets the clock on its own (2.8 ps), and its list-queue path has more than 89 ps of slack there, so the same RTL loses about 150 ps on that path when it is synthesized inside the larger top. The four units without these paths, ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out``, meet the clock in both figures. None of their endpoints is among the 100 worst of ``tk_subsys``.
 
-The scheduler, the frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_sched``, ``tk_fset``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+The ``tk_sched`` row was measured again on the scheduler with the admission lead and the one-port window table. It meets the clock in both figures, by 0.3 ps in the timing report and by 23 ps in the layout estimate. Its worst paths run from the list sequence's state into the rejection notice (0.3 ps), from the gap offset into the gap start of the allocation port (14.3 ps) and from the dispatch head's attempt map into the attempt memory's address (15.5 ps). The rejection unit, the gap search and the registers of the trigger check added about 1,200 µm². The dispatch head's path, the unpin request and the gap search were shortened for the larger top, but ``tk_subsys`` has not been synthesized with them, so its row above does not show their effect. The frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_fset``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
 
 What has not been run
 ---------------------
