@@ -98,7 +98,6 @@ package tk_pkg;
   localparam int SET_LOAD_CYCLES = 64;
   localparam int SET_GEN_CYCLES = 256;
   localparam int RESULT_LATENCY = 16;
-  localparam int RELEASE_LEAD = 16;
   localparam int PLAN_CYCLES_PER_ATTEMPT = 4;
   localparam int OUT_PREP = 8;
   localparam int DISPATCH_LEAD = 4;
