@@ -42,7 +42,7 @@ The inputs are free except for these assumptions:
 Conservation in the scheduler
 -----------------------------
 
-``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in two tasks. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller does but without its latency, so that the bound covers more windows and commands. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``. The first three properties below are checked in the task ``list`` only, and the others in both tasks.
+``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in two tasks. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_reject`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller and the rejection unit do but without its latency, so that the bound covers more windows and commands. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``. The first three properties below are checked in the task ``list`` only, and the others in both tasks.
 
 .. list-table::
    :header-rows: 1
@@ -54,25 +54,25 @@ Conservation in the scheduler
      - Every list-done names a bank that a trigger moved to SEARCH and that has had no list-done since.
    * - List-done kept
      - A list-done request of a rejected or empty list never lands on a request of the same bank still waiting for the merge.
-   * - Trigger queue
-     - The trigger queue never holds more than 8 entries.
+   * - Admission lead
+     - Every admitted list's deadline is at least ``ADMIT_LEAD`` cycles after its insertion.
    * - Window insertion
-     - A window is inserted only into a slot with no release command left and whose window has ended, and never as a list and a rejection at once.
+     - A window is inserted only into a slot with no release command left and whose window is no longer held, and never as a list and a rejection at once.
    * - One command per attempt
      - The release commands of an admitted list of ``n`` attempts carry attempts 0 to ``n - 1`` in order, with ``last`` on attempt ``n - 1`` only. A rejection window gives one command, attempt 0 with ``last``. No command comes for a slot without a window.
    * - Release cycle
      - Command ``j`` of a list is released for cycle ``D + 5j``, no command is presented more than ``OUT_PREP`` cycles before its cycle, and commands leave in increasing cycle order.
    * - Windows disjoint
-     - No two windows held in the table overlap. A window is held until its end cycle passes.
+     - No two windows held in the table overlap. A list window is held until its end cycle passes, and a rejection window until its end or until its command is taken.
 
 The inputs are free except for these assumptions:
 
 * Deadline offsets are below 2^24 cycles, and the counter starts at 0 at reset.
 * A bank is triggered again only after its list-done.
-* The planner answers once per start, no sooner than its fastest plan (four cycles), and admits only a deadline at least ``RELEASE_LEAD`` cycles ahead.
+* The planner answers once per start unless the list is aborted, no sooner than its fastest plan (four cycles).
 * Dispatch reports list-done once for each admitted list with a valid attempt, in any cycle.
 * The output unit ends a list only after its last release command, and no earlier than the cycle before the list's window ends.
-* In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, and with a deadline at least ``RELEASE_LEAD`` cycles ahead. A rejection window is inserted only after its gap search, only for a carrier without a waiting rejection record, and only once the carrier's previous rejection window has ended.
+* In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, with a deadline at least ``ADMIT_LEAD`` cycles ahead, and neither while a gap search runs nor in the cycle after an insertion. A gap search starts only when none runs, for a carrier whose last rejection record has been taken, with a base at least ``REJECT_LATENCY / 2`` cycles ahead.
 
 Results
 -------
