@@ -61,7 +61,9 @@ module tk_sched_check
   input logic [CARRIERS-1:0][2:0]               reject_count_next,
   input logic [CARRIERS-1:0]                    list_slot_valid,
   input logic [CARRIER_W-1:0]                   check_carrier,
-  input logic                                   check_pass
+  input logic                                   check_pass,
+  input logic                                   plan_query,
+  input logic [ATTEMPT_W:0]                     plan_attempt_count
 );
 
   localparam int unsigned Slots = 2 * CARRIERS;
@@ -109,6 +111,12 @@ module tk_sched_check
   a_plan_now :
   assert property (@(posedge clk) disable iff (reset_active)
     sched_out_ctx_valid |-> plan_now == now + DispatchLead);
+
+  // The walk makes the attempts that the count at the check promised
+  a_plan_attempts :
+  assert property (@(posedge clk) disable iff (reset_active)
+    plan_query |-> plan_attempt_count != '0
+                   && plan_attempt_count <= (ATTEMPT_W + 1)'(ATTEMPT_MAX));
 
   // A list that passed its check is the only one of its carrier
   a_check_one_list :
@@ -422,5 +430,7 @@ bind tk_sched tk_sched_check u_sched_check (
   .reject_count_next           (u_reject.has_count),
   .list_slot_valid             (u_list.slot_valid_q),
   .check_carrier               (u_list.check.carrier),
-  .check_pass                  (u_list.check_pass)
+  .check_pass                  (u_list.check_pass),
+  .plan_query                  (list_release_query_valid),
+  .plan_attempt_count          (list_release_query_count)
 );
