@@ -138,12 +138,12 @@ Results
      - 65
    * - ``tk_sched``
      - ``make synth SYNTH_TOP=tk_sched``
-     - 29,708
-     - 6,820
-     - 5,349
-     - 2.8
+     - 37,111
+     - 8,175
+     - 6,515
+     - 0.3
      - 0
-     - 3
+     - 23
    * - ``tk_fset``
      - ``make synth SYNTH_TOP=tk_fset``
      - 35,669
@@ -166,39 +166,6 @@ Results
 
 The scheduler meets the clock on its own (2.8 ps), and its list-queue path has more than 89 ps of slack there, so the same RTL loses about 150 ps on that path when it is synthesized inside the larger top. The four units without these paths, ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out``, meet the clock in both figures. None of their endpoints is among the 100 worst of ``tk_subsys``.
 
-The rows of ``tk_sched``, ``tk_subsys`` and ``tk_top`` predate the last changes of the scheduler, the frozen-set generator and the core. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
-
-Frozen-set generator
-~~~~~~~~~~~~~~~~~~~~
-
-The ``tk_fset`` row was measured on the retimed frozen-set generator, whose ports keep every latency. Before the retiming, ``make synth SYNTH_TOP=tk_fset`` gave 64.1 ps of slack in the timing report and 1 ps in the layout estimate. The retiming made these changes:
-
-* The set cache registers each unpin request before it reaches the pin count, and its victim choice counts an unpin that is still pending, so the cache answers exactly as before. The pin count selects one of three precomputed values, and the index of the image word comes from registers.
-* The mark step reads the interleaver pattern of the next row into registers. Each row writes the open mark word and the word behind it, so the word enables no longer wait for the fill count. The marks start from a register.
-* The node pass decodes its map write strobes and the costs of stages 4 and 5 one stage early, and it clears its maps from a register of its own in the cycle after its start.
-* The walk computes the code size in its second setup step.
-
-The worst path of the timing report now runs from the code size into the puncturing bound (``u_walk.code_size_q`` to ``u_walk.prefreeze_q``). The layout estimate is limited by the mark-word enables (``u_walk.u_marks.word_q`` to ``u_walk.u_marks.marks``), because synthesis trades the remaining time for area.
-
-Inside ``tk_subsys``, ``make synth SYNTH_TOP=tk_subsys`` on the same RTL put no endpoint of the frozen-set generator among the 100 worst of its report. A run of the same target with the endpoint report widened to 5,000 paths gave 22.8 ps of slack for the worst endpoint of the frozen-set generator, the stage 4 and 5 cost sum of the node pass (``u_fset.u_walk.u_nodes.high_split_f`` to ``slice_cost_q``). In that run neither the mark step nor the pin count was among the 5,000 worst endpoints. That run gave −183.6 ps of WNS and 7 ps of estimated slack for ``tk_subsys``, on paths of the register file, the soft-bit buffer and the scheduler. ``tk_top`` was not synthesized again.
-
-Layout
-------
-
-Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores, and it has not been laid out as a whole. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
-
-Running the layout
-~~~~~~~~~~~~~~~~~~
-
-Run it from the repository root::
-
-  make pnr                                  # tk_core, then tk_subsys
-  make pnr PNR_BLOCK=tk_core                # one block
-  make pnr PNR_BLOCK=tk_subsys NUM_CORES=2  # on two threads
-
-Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
-
-=============================== ==============================================================
 File                            Contents
 =============================== ==============================================================
 ``pnr/<block>/config.mk``       Floorplan, corners, macros and hooks of the block
@@ -313,7 +280,42 @@ The core's run was not one call of ``make pnr``. It was started as ``make pnr PN
 The clock tree stage of the core took 43 minutes, most of them in the repair of hold on 16,784 endpoints at up to −364 ps. These are the paths from the inputs. Their minimum delay of 30 ps is taken from the ideal clock at the port, while the tree's latency at the registers is about 415 ps at WC, so each such path needs about 400 ps of delay buffers at WC. The same latency adds to the setup slack of every input path and takes from that of every output path. Port delays taken from a clock that follows the tree's latency would describe the neighbouring block better and save most of these buffers, and they have not been tried.
 
 The run times were measured on a shared machine whose load was about twice its core count, and the flow's steps got about half a core each. They are an upper bound for a machine of your own.
+=======
+The ``tk_sched`` row was measured again on the scheduler with the admission lead and the one-port window table. It meets the clock in both figures, by 0.3 ps in the timing report and by 23 ps in the layout estimate. Its worst paths run from the list sequence's state into the rejection notice (0.3 ps), from the gap offset into the gap start of the allocation port (14.3 ps) and from the dispatch head's attempt map into the attempt memory's address (15.5 ps). The rejection unit, the gap search and the registers of the trigger check added about 1,200 µm². The dispatch head's path, the unpin request and the gap search were shortened for the larger top, but ``tk_subsys`` has not been synthesized with them, so its row above does not show their effect.
 
+The rows of ``tk_sched``, ``tk_subsys`` and ``tk_top`` predate the last changes of the scheduler, the frozen-set generator and the core. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+
+Frozen-set generator
+~~~~~~~~~~~~~~~~~~~~
+
+The ``tk_fset`` row was measured on the retimed frozen-set generator, whose ports keep every latency. Before the retiming, ``make synth SYNTH_TOP=tk_fset`` gave 64.1 ps of slack in the timing report and 1 ps in the layout estimate. The retiming made these changes:
+
+* The set cache registers each unpin request before it reaches the pin count, and its victim choice counts an unpin that is still pending, so the cache answers exactly as before. The pin count selects one of three precomputed values, and the index of the image word comes from registers.
+* The mark step reads the interleaver pattern of the next row into registers. Each row writes the open mark word and the word behind it, so the word enables no longer wait for the fill count. The marks start from a register.
+* The node pass decodes its map write strobes and the costs of stages 4 and 5 one stage early, and it clears its maps from a register of its own in the cycle after its start.
+* The walk computes the code size in its second setup step.
+
+The worst path of the timing report now runs from the code size into the puncturing bound (``u_walk.code_size_q`` to ``u_walk.prefreeze_q``). The layout estimate is limited by the mark-word enables (``u_walk.u_marks.word_q`` to ``u_walk.u_marks.marks``), because synthesis trades the remaining time for area.
+
+Inside ``tk_subsys``, ``make synth SYNTH_TOP=tk_subsys`` on the same RTL put no endpoint of the frozen-set generator among the 100 worst of its report. A run of the same target with the endpoint report widened to 5,000 paths gave 22.8 ps of slack for the worst endpoint of the frozen-set generator, the stage 4 and 5 cost sum of the node pass (``u_fset.u_walk.u_nodes.high_split_f`` to ``slice_cost_q``). In that run neither the mark step nor the pin count was among the 5,000 worst endpoints. That run gave −183.6 ps of WNS and 7 ps of estimated slack for ``tk_subsys``, on paths of the register file, the soft-bit buffer and the scheduler. ``tk_top`` was not synthesized again.
+
+Layout
+------
+
+Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores, and it has not been laid out as a whole. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+Run it from the repository root::
+
+  make pnr                                  # tk_core, then tk_subsys
+  make pnr PNR_BLOCK=tk_core                # one block
+  make pnr PNR_BLOCK=tk_subsys NUM_CORES=2  # on two threads
+
+Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
+
+=============================== =======================================================
 What has not been run
 ---------------------
 

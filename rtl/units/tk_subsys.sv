@@ -77,6 +77,7 @@ module tk_subsys
   logic [CARRIER_W-1:0]               sched_regs_cand_carrier;
   logic [CAND_W-1:0]                  sched_regs_cand_index;
   tk_cand_t                           regs_sched_cand;
+  logic [CARRIERS-1:0][7:0]           regs_sched_attempt_count;
   logic [CARRIERS-1:0]                sched_regs_expanding;
   logic                               sched_regs_slot_start;
   logic [31:0]                        sched_regs_slot_count;
@@ -194,6 +195,7 @@ module tk_subsys
     .sched_regs_cand_carrier (sched_regs_cand_carrier),
     .sched_regs_cand_index   (sched_regs_cand_index),
     .regs_sched_cand         (regs_sched_cand),
+    .regs_sched_attempt_count(regs_sched_attempt_count),
     .sched_regs_expanding    (sched_regs_expanding),
     .sched_regs_slot_start   (sched_regs_slot_start),
     .sched_regs_slot_count   (sched_regs_slot_count),
@@ -308,6 +310,7 @@ module tk_subsys
     .sched_regs_cand_carrier           (sched_regs_cand_carrier),
     .sched_regs_cand_index             (sched_regs_cand_index),
     .regs_sched_cand                   (regs_sched_cand),
+    .regs_sched_attempt_count          (regs_sched_attempt_count),
     .sched_regs_expanding              (sched_regs_expanding),
     .sched_regs_slot_start             (sched_regs_slot_start),
     .sched_regs_slot_count             (sched_regs_slot_count),
