@@ -11,3 +11,6 @@ python3 dv/mutants/draw.py --seed 1 \
   --unit tk_regs=top:3 --unit tk_out=top:3
 python3 dv/mutants/draw.py --seed 2 \
   --unit tk_walk=core:1 --unit tk_sort=core:1 --unit tk_crc=core:2
+# The third draw replaces the two scheduler rows whose lines the admission
+# rework removed.
+python3 dv/mutants/draw.py --seed 3 --unit tk_sched=sched:2
