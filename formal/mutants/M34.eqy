@@ -1,0 +1,20 @@
+# The fault reaches only the column read addresses. The inverse-mark update, the same text in
+# both copies, is cut to an input of both because the front end takes minutes on it.
+[gold]
+read_slang --no-proc -D FORMAL --blackboxed-module tk_ram_1r1w rtl/pkg/tk_pkg.sv rtl/pkg/tk_tables_pkg.sv rtl/common/tk_ram_1r1w.sv rtl/core/tk_crc_set.sv --top tk_crc_set
+select -assert-count 1 p:* a:src=*/tk_crc_set.sv:213.* %i
+delete p:* a:src=*/tk_crc_set.sv:213.* %i
+expose -input w:inverse_q
+prep -top tk_crc_set
+
+[gate]
+read_slang --no-proc -D FORMAL --blackboxed-module tk_ram_1r1w rtl/pkg/tk_pkg.sv rtl/pkg/tk_tables_pkg.sv rtl/common/tk_ram_1r1w.sv build/formal/mutants/M34/tk_crc_set_mutant.sv --top tk_crc_set_mutant
+select -assert-count 1 p:* a:src=*/tk_crc_set_mutant.sv:213.* %i
+delete p:* a:src=*/tk_crc_set_mutant.sv:213.* %i
+expose -input w:inverse_q
+rename tk_crc_set_mutant tk_crc_set
+prep -top tk_crc_set
+
+[strategy sat]
+use sat
+depth 5
