@@ -14,6 +14,7 @@ rtl/check/tk_fset_check.sv
 rtl/check/tk_out_check.sv
 rtl/check/tk_regs_check.sv
 rtl/check/tk_sched_check.sv
+rtl/check/tk_sched_dispatch_check.sv
 rtl/check/tk_core_check.sv
 rtl/check/tk_llrpe_check.sv
 rtl/check/tk_psum_check.sv

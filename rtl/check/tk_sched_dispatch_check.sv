@@ -1,0 +1,266 @@
+// Scheduler attempt conservation checker
+
+module tk_sched_dispatch_check
+  import tk_pkg::*;
+(
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       flush,
+  input logic                       list_release_insert_list,
+  input logic [CARRIER_W-1:0]       list_release_carrier,
+  input logic [ATTEMPT_W:0]         expand_list_attempt_count,
+  input logic [ATTEMPT_MAX-1:0]     expand_list_valid_map,
+  input logic                       list_dispatch_admit,
+  input logic                       list_dispatch_bank,
+  input logic [ATTEMPT_MAX-1:0]     list_dispatch_core_map,
+  input logic                       rrec_fire,
+  input logic                       rrec_sched_done,
+  input logic [CARRIER_W-1:0]       rrec_carrier,
+  input logic [ATTEMPT_W-1:0]       rrec_attempt,
+  input logic [1:0]                 sched_core_start_valid,
+  input logic [1:0]                 core_sched_start_ready,
+  input tk_core_job_t [1:0]         sched_core_job,
+  input logic [1:0]                 core_sched_busy,
+  input logic                       dispatch_empty,
+  input logic                       dispatch_top_done_valid,
+  input logic [CARRIER_W-1:0]       dispatch_top_done_carrier,
+  input logic                       dispatch_top_done_bank,
+  input logic                       sched_out_release_valid,
+  input logic                       out_sched_release_ready,
+  input logic [CARRIER_W-1:0]       sched_out_release_carrier,
+  input logic [ATTEMPT_W-1:0]       sched_out_release_attempt,
+  input logic                       sched_out_release_reject,
+  input logic                       out_sched_list_done_valid,
+  input logic [CARRIER_W-1:0]       out_sched_list_done_carrier
+);
+
+  logic reset_active;
+
+  assign reset_active = !rst_n || flush;
+
+  // Attempt states of each carrier's admitted list
+  logic [CARRIERS-1:0] live_q;
+  logic [CARRIERS-1:0] any_valid_q;
+  logic [CARRIERS-1:0] done_q;
+  logic [CARRIERS-1:0] bank_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] member_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] valid_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] core_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] started_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] ended_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] read_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] released_q;
+
+  // Attempt in rate recovery and on each core
+  logic [CARRIER_W-1:0] read_carrier_q;
+  logic [ATTEMPT_W-1:0] read_attempt_q;
+  logic [1:0] busy_q;
+  logic [1:0][CARRIER_W-1:0] run_carrier_q;
+  logic [1:0][ATTEMPT_W-1:0] run_attempt_q;
+  logic [1:0] start_fire;
+  logic [1:0] end_now;
+  logic release_fire;
+  logic [ATTEMPT_MAX-1:0] admit_members;
+
+  for (genvar k = 0; k < 2; k++) begin : g_core
+    assign start_fire[k] = sched_core_start_valid[k] && core_sched_start_ready[k];
+    assign end_now[k] = busy_q[k] && !core_sched_busy[k];
+  end
+
+  assign release_fire = sched_out_release_valid && out_sched_release_ready
+                        && !sched_out_release_reject;
+
+  always_comb begin
+    for (int a = 0; a < ATTEMPT_MAX; a++) begin
+      admit_members[a] = (ATTEMPT_W + 1)'(a) < expand_list_attempt_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      run_carrier_q <= '0;
+      run_attempt_q <= '0;
+      read_carrier_q <= '0;
+      read_attempt_q <= '0;
+    end else begin
+      busy_q <= core_sched_busy;
+      for (int k = 0; k < 2; k++) begin
+        if (start_fire[k]) begin
+          run_carrier_q[k] <= sched_core_job[k].carrier;
+          run_attempt_q[k] <= sched_core_job[k].attempt;
+        end
+      end
+      if (rrec_fire) begin
+        read_carrier_q <= rrec_carrier;
+        read_attempt_q <= rrec_attempt;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      any_valid_q <= '0;
+      done_q <= '0;
+      bank_q <= '0;
+      member_q <= '0;
+      valid_q <= '0;
+      core_q <= '0;
+      started_q <= '0;
+      ended_q <= '0;
+      read_q <= '0;
+      released_q <= '0;
+    end else if (flush) begin
+      live_q <= '0;
+      member_q <= '0;
+      valid_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (start_fire[k]) started_q[sched_core_job[k].carrier][sched_core_job[k].attempt] <= 1'b1;
+        if (end_now[k]) ended_q[run_carrier_q[k]][run_attempt_q[k]] <= 1'b1;
+      end
+      if (rrec_sched_done) read_q[read_carrier_q][read_attempt_q] <= 1'b1;
+      if (release_fire) released_q[sched_out_release_carrier][sched_out_release_attempt] <= 1'b1;
+      if (dispatch_top_done_valid) done_q[dispatch_top_done_carrier] <= 1'b1;
+      if (out_sched_list_done_valid) begin
+        live_q[out_sched_list_done_carrier] <= 1'b0;
+        member_q[out_sched_list_done_carrier] <= '0;
+        valid_q[out_sched_list_done_carrier] <= '0;
+      end
+      if (list_release_insert_list) begin
+        live_q[list_release_carrier] <= 1'b1;
+        any_valid_q[list_release_carrier] <= list_dispatch_admit;
+        done_q[list_release_carrier] <= 1'b0;
+        bank_q[list_release_carrier] <= list_dispatch_bank;
+        member_q[list_release_carrier] <= admit_members;
+        valid_q[list_release_carrier] <= expand_list_valid_map;
+        core_q[list_release_carrier] <= list_dispatch_core_map;
+        started_q[list_release_carrier] <= '0;
+        ended_q[list_release_carrier] <= '0;
+        read_q[list_release_carrier] <= '0;
+        released_q[list_release_carrier] <= '0;
+      end
+    end
+  end
+
+  // Admitted valid attempts not started yet
+  logic pending;
+
+  always_comb begin
+    pending = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      pending = pending || (member_q[c] & valid_q[c] & ~started_q[c]) != '0;
+    end
+  end
+
+  // Each admitted valid attempt starts once, on its planned core, and never on a busy core
+  for (genvar k = 0; k < 2; k++) begin : g_start
+    a_start_once :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k]
+      |-> member_q[sched_core_job[k].carrier][sched_core_job[k].attempt]
+          && valid_q[sched_core_job[k].carrier][sched_core_job[k].attempt]
+          && !started_q[sched_core_job[k].carrier][sched_core_job[k].attempt]
+          && core_q[sched_core_job[k].carrier][sched_core_job[k].attempt] == 1'(k));
+
+    a_start_idle_core :
+    assert property (@(posedge clk) disable iff (reset_active)
+      sched_core_start_valid[k] |-> !core_sched_busy[k]);
+
+    a_end_once :
+    assert property (@(posedge clk) disable iff (reset_active)
+      end_now[k]
+      |-> started_q[run_carrier_q[k]][run_attempt_q[k]]
+          && !ended_q[run_carrier_q[k]][run_attempt_q[k]]);
+  end
+
+  a_dispatch_holds :
+  assert property (@(posedge clk) disable iff (reset_active)
+    pending |-> !dispatch_empty);
+
+  // Reads come before the start, and the list's done after its last read, which can end in the
+  // same cycle
+  logic [ATTEMPT_MAX-1:0] read_now;
+
+  always_comb begin
+    read_now = '0;
+    if (rrec_sched_done && read_carrier_q == dispatch_top_done_carrier) begin
+      read_now[read_attempt_q] = 1'b1;
+    end
+  end
+
+  a_read_once :
+  assert property (@(posedge clk) disable iff (reset_active)
+    rrec_sched_done
+    |-> member_q[read_carrier_q][read_attempt_q] && valid_q[read_carrier_q][read_attempt_q]
+        && !read_q[read_carrier_q][read_attempt_q]
+        && !started_q[read_carrier_q][read_attempt_q]);
+
+  a_done_after_reads :
+  assert property (@(posedge clk) disable iff (reset_active)
+    dispatch_top_done_valid
+    |-> live_q[dispatch_top_done_carrier] && any_valid_q[dispatch_top_done_carrier]
+        && !done_q[dispatch_top_done_carrier]
+        && bank_q[dispatch_top_done_carrier] == dispatch_top_done_bank
+        && (member_q[dispatch_top_done_carrier] & valid_q[dispatch_top_done_carrier]
+            & ~read_q[dispatch_top_done_carrier] & ~read_now) == '0);
+
+  // Release only admitted attempts, once each, and end a list with all of it done
+  a_release_once :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_fire
+    |-> live_q[sched_out_release_carrier]
+        && member_q[sched_out_release_carrier][sched_out_release_attempt]
+        && !released_q[sched_out_release_carrier][sched_out_release_attempt]);
+
+  a_list_end_complete :
+  assert property (@(posedge clk) disable iff (reset_active)
+    out_sched_list_done_valid
+    |-> live_q[out_sched_list_done_carrier]
+        && (member_q[out_sched_list_done_carrier] & ~released_q[out_sched_list_done_carrier])
+           == '0
+        && (member_q[out_sched_list_done_carrier] & valid_q[out_sched_list_done_carrier]
+            & ~ended_q[out_sched_list_done_carrier]) == '0
+        && (!any_valid_q[out_sched_list_done_carrier] || done_q[out_sched_list_done_carrier]));
+
+  a_admit_free :
+  assert property (@(posedge clk) disable iff (reset_active)
+    list_release_insert_list |-> !live_q[list_release_carrier]);
+
+endmodule : tk_sched_dispatch_check
+
+bind tk_sched tk_sched_dispatch_check u_sched_dispatch_check (
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .flush                      (flush),
+  .list_release_insert_list   (list_release_insert_list),
+  .list_release_carrier       (list_release_carrier),
+  .expand_list_attempt_count  (expand_list_attempt_count),
+  .expand_list_valid_map      (expand_list_valid_map),
+  .list_dispatch_admit        (list_dispatch_admit),
+  .list_dispatch_bank         (list_dispatch_bank),
+  .list_dispatch_core_map     (list_dispatch_core_map),
+  .rrec_fire                  (sched_rrec_valid && rrec_sched_ready),
+  .rrec_sched_done            (rrec_sched_done),
+  .rrec_carrier               (u_dispatch.rrec_entry.carrier),
+  .rrec_attempt               (u_dispatch.rrec_entry.attempt),
+  .sched_core_start_valid     (sched_core_start_valid),
+  .core_sched_start_ready     (core_sched_start_ready),
+  .sched_core_job             (sched_core_job),
+  .core_sched_busy            (core_sched_busy),
+  .dispatch_empty             (u_dispatch.list_wr_q == u_dispatch.list_rd_q
+                               && !u_dispatch.fetch_busy_q
+                               && u_dispatch.stage_wr_q == u_dispatch.stage_rd_q
+                               && u_dispatch.fill_valid_q == '0),
+  .dispatch_top_done_valid    (dispatch_top_done_valid),
+  .dispatch_top_done_carrier  (dispatch_top_done_carrier),
+  .dispatch_top_done_bank     (dispatch_top_done_bank),
+  .sched_out_release_valid    (sched_out_release_valid),
+  .out_sched_release_ready    (out_sched_release_ready),
+  .sched_out_release_carrier  (sched_out_release_carrier),
+  .sched_out_release_attempt  (sched_out_release_attempt),
+  .sched_out_release_reject   (sched_out_release_reject),
+  .out_sched_list_done_valid  (out_sched_list_done_valid),
+  .out_sched_list_done_carrier(out_sched_list_done_carrier)
+);
