@@ -1,73 +1,136 @@
 #!/usr/bin/env bash
 # Formal proof runner
 #
-#   tools/formal.sh OUT_DIR PROOF.sby...
+#   tools/formal.sh OUT_DIR PROOF...
 #
-# Runs every proof file at once with SymbiYosys (each runs its own tasks in
-# parallel), one log per file and one work folder per task in OUT_DIR. Prints
-# one PASS or FAIL line per task with its mode and depth, then
-# 'N passed, N failed'. A task that leaves no status, or ends FAIL, UNKNOWN,
-# ERROR or TIMEOUT, fails. Run from the repository root.
+# A PROOF is a SymbiYosys file (formal/*.sby, every task of it) or a planted-fault
+# proof (formal/mutants/<id>.sby or .eqy), which formal/mutants/apply.py prepares
+# first and which runs in OUT_DIR/mutants/<id>/work. Up to FORMAL_JOBS files run
+# at once in the order given, each under a limit of FORMAL_TIMEOUT seconds. Prints
+# one PASS or FAIL line per task as it ends, then 'N passed, N failed'. A task
+# that leaves no status, or ends FAIL, UNKNOWN, ERROR or TIMEOUT, fails, and so
+# does a proof that runs out of time. Run from the repository root.
 set -uo pipefail
 
 out=${1:?output folder}; shift
 SBY=${SBY:-sby}
+EQY=${EQY:-eqy}
 YOSYS=${YOSYS:-yosys}
 YOSYS_ABC=${YOSYS_ABC:-yosys-abc}
+PYTHON=${PYTHON:-python3}
+FORMAL_JOBS=${FORMAL_JOBS:-$(nproc)}
+FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-1800}
 if (($# == 0)); then
-  echo "FAIL formal: no proof in formal/"
+  echo "FAIL formal: no proof given"
   echo "0 passed, 1 failed"
   exit 1
 fi
-mkdir -p "$out"
+mkdir -p "$out/mutants"
 start=$(date +%s)
+results=$out/results.txt
+: > "$results"
 
-# Start every proof file
-pids=()
-for proof in "$@"; do
-  name=$(basename "$proof" .sby)
-  echo "RUN  formal $name"
-  "$SBY" -f --yosys "$YOSYS" --abc "$YOSYS_ABC" --prefix "$out/$name" "$proof" \
-    > "$out/$name.log" 2>&1 &
-  pids+=($!)
-done
-for pid in "${pids[@]}"; do wait "$pid"; done
-
-# Judge every task of every file
-passed=0 failed=0
-for proof in "$@"; do
-  name=$(basename "$proof" .sby)
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*#/d;/^[[:space:]]*$/d;p}' "$proof" \
+# Tasks of a SymbiYosys file, or '.' for a file without tasks
+tasks_of() {
+  local tasks
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*#/d;/^[[:space:]]*$/d;p}' "$1" \
           | awk '{print $1}')
-  [[ -z $tasks ]] && tasks=.
-  for task in $tasks; do
+  echo "${tasks:-.}"
+}
+
+# Mode and depth of one task, from its work folder
+kind_of() {
+  local config=$1/config.sby mode depth
+  [[ -f $config ]] || return 0
+  mode=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="mode"{print $2}' "$config")
+  depth=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="depth"{print $2}' "$config")
+  if [[ $mode == prove ]]; then
+    echo "prove, unbounded"
+  else
+    echo "$mode, depth ${depth:-20}"
+  fi
+}
+
+# Wall time of one task, from its summary in the log
+seconds_of() {
+  grep -h "\[$2\] summary: Elapsed clock time" "$1" | tail -n 1 | sed 's/.*(\([0-9]*\)).*/\1/'
+}
+
+# Prepare and run one planted-fault proof
+run_mutant() {
+  local proof=$1 name ext log work label kind rc begin
+  name=$(basename "${proof%.*}")
+  ext=${proof##*.}
+  log=$out/mutants/$name.log work=$out/mutants/$name/work label="mutant $name"
+  begin=$(date +%s)
+  rm -rf "$work"
+  if ! "$PYTHON" formal/mutants/apply.py "$proof" > "$log" 2>&1; then
+    echo "FAIL formal $label (fault not applied; see $log)" | tee -a "$results"
+    grep -h 'FAIL apply' "$log"
+    return
+  fi
+  if [[ $ext == eqy ]]; then
+    timeout "$FORMAL_TIMEOUT" "$EQY" -f -d "$work" "$proof" >> "$log" 2>&1
+  else
+    timeout "$FORMAL_TIMEOUT" "$SBY" -f --yosys "$YOSYS" --abc "$YOSYS_ABC" -d "$work" \
+      "$proof" >> "$log" 2>&1
+  fi
+  rc=$?
+  if ((rc == 124)); then
+    echo "FAIL formal $label (timed out after $FORMAL_TIMEOUT s; see $log)" | tee -a "$results"
+  elif ((rc == 0)) && grep -q 'DONE (PASS' "$log" \
+       && ! grep -q 'DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)' "$log"; then
+    kind=combinational
+    [[ $ext == sby ]] && kind=$(kind_of "$work")
+    echo "PASS formal $label ($kind, $(($(date +%s) - begin)) s)" \
+      | tee -a "$results"
+  else
+    echo "FAIL formal $label (rc $rc; see $log)" | tee -a "$results"
+    grep -h 'summary:\|DONE' "$log" | tail -n 5
+  fi
+}
+
+# Run one proof file of the small build and judge each of its tasks
+run_proof() {
+  local proof=$1 name log work label status kind rc task
+  name=$(basename "$proof" .sby)
+  log=$out/$name.log
+  timeout "$FORMAL_TIMEOUT" "$SBY" -f --yosys "$YOSYS" --abc "$YOSYS_ABC" --prefix "$out/$name" \
+    "$proof" > "$log" 2>&1
+  rc=$?
+  for task in $(tasks_of "$proof"); do
     if [[ $task == . ]]; then
       work=$out/$name label=$name
     else
       work=$out/${name}_$task label="$name $task"
     fi
-    kind=
-    if [[ -f $work/config.sby ]]; then
-      mode=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="mode"{print $2}' "$work/config.sby")
-      depth=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="depth"{print $2}' "$work/config.sby")
-      if [[ $mode == prove ]]; then
-        kind="prove, unbounded"
-      else
-        kind="$mode, depth ${depth:-20}"
-      fi
-    fi
+    kind=$(kind_of "$work")
     status=$(awk '{print $1}' "$work/status" 2>/dev/null)
-    if [[ $status == PASS ]]; then
-      echo "PASS formal $label ($kind)"
-      passed=$((passed + 1))
+    if ((rc == 124)); then
+      echo "FAIL formal $label (timed out after $FORMAL_TIMEOUT s; see $log)" | tee -a "$results"
+    elif [[ $status == PASS ]]; then
+      echo "PASS formal $label ($kind, $(seconds_of "$log" "$work") s)" | tee -a "$results"
     else
-      echo "FAIL formal $label (${status:-no status}${kind:+, $kind}; see $out/$name.log)"
-      grep -h "\[$work\] summary:" "$out/$name.log" | tail -n 5
-      failed=$((failed + 1))
+      echo "FAIL formal $label (${status:-no status}${kind:+, $kind}; see $log)" | tee -a "$results"
+      grep -h "\[$work\] summary:" "$log" | tail -n 5
     fi
   done
-done
+}
 
+# Start the files in the order given, at most FORMAL_JOBS at once
+for proof in "$@"; do
+  while (($(jobs -rp | wc -l) >= FORMAL_JOBS)); do wait -n; done
+  echo "RUN  formal $proof"
+  if [[ $proof == */mutants/* ]]; then
+    run_mutant "$proof" &
+  else
+    run_proof "$proof" &
+  fi
+done
+wait
+
+passed=$(grep -c '^PASS' "$results")
+failed=$(grep -c '^FAIL' "$results")
 echo "formal proofs took $(($(date +%s) - start)) s"
 echo "$passed passed, $failed failed"
-((failed == 0))
+((failed == 0 && passed > 0))

@@ -41,13 +41,18 @@ tools-check:
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Formal proofs: SymbiYosys on Yosys with its read_slang front end and the
-# ABC engines (pdr, bmc3) that formal/*.sby name.
+# ABC engines (pdr, bmc3) that formal/*.sby name, and eqy for the planted
+# faults in combinational logic. tools/formal.sh runs up to FORMAL_JOBS proof
+# files at once and fails one that runs longer than FORMAL_TIMEOUT seconds.
 SBY         ?= sby
+EQY         ?= eqy
 YOSYS       ?= yosys
 YOSYS_ABC   ?= yosys-abc
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 1800
 FORMAL      := bash tools/formal.sh
 
-export VERILATOR_COVERAGE SBY YOSYS YOSYS_ABC
+export VERILATOR_COVERAGE SBY EQY YOSYS YOSYS_ABC FORMAL_JOBS FORMAL_TIMEOUT
 
 # Fail unless the coverage or the formal tools are on PATH; print versions.
 .PHONY: coverage-tools-check formal-tools-check
@@ -58,7 +63,7 @@ coverage-tools-check:
 	@$(VERILATOR) --version
 
 formal-tools-check:
-	@for t in $(SBY) $(YOSYS) $(YOSYS_ABC); do \
+	@for t in $(SBY) $(EQY) $(YOSYS) $(YOSYS_ABC); do \
 	  command -v $$t >/dev/null || { echo "ERROR: $$t not found on PATH"; exit 1; }; \
 	done
 	@$(YOSYS) -q -p 'help read_slang' >/dev/null 2>&1 \
