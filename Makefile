@@ -53,31 +53,17 @@ mutants:
 coverage: coverage-tools-check
 	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_TESTS),--tests "$(COV_TESTS)")
 
-# Formal proofs of the small build, every file at once (work folders and
-# logs in build/formal/). Ends with a line 'N passed, N failed'.
+# Formal proofs of the small build and the equivalence proofs of the planted
+# faults that no test can catch, run together (work folders and logs in
+# build/formal/). Ends with a line 'N passed, N failed'.
 FORMAL_PROOFS := $(wildcard formal/*.sby)
-formal: formal-tools-check
-	@$(FORMAL) build/formal $(FORMAL_PROOFS)
-
-# Equivalence proofs of planted faults that no test can catch, outside CI
-EQY ?= eqy
 MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
-mutant-proofs:
-	@mkdir -p build/formal/mutants; rc=0; \
-	if [ -z "$(MUTANT_PROOFS)" ]; then echo "FAIL mutant-proofs: no proof in formal/mutants/"; exit 1; fi; \
-	for f in $(MUTANT_PROOFS); do \
-	  n=$$(basename $${f%.*}); log=build/formal/mutants/$$n.log; work=build/formal/mutants/$$n/work; \
-	  echo "RUN  mutant-proofs $$n"; \
-	  if [ $${f##*.} = sby ]; then run="$(SBY) -f -d $$work $$f"; else run="$(EQY) -f -d $$work $$f"; fi; \
-	  $(PYTHON) formal/mutants/apply.py $$f > $$log 2>&1 && $$run >> $$log 2>&1; st=$$?; \
-	  if [ $$st -eq 0 ] && grep -q 'DONE (PASS' $$log \
-	     && ! grep -q 'DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)' $$log; then \
-	    echo "PASS mutant-proofs $$n"; \
-	  else \
-	    echo "FAIL mutant-proofs $$n (see $$log)"; grep -h 'FAIL apply\|summary:\|DONE' $$log; rc=1; \
-	  fi; \
-	done; \
-	exit $$rc
+formal: formal-tools-check
+	@$(FORMAL) build/formal $(MUTANT_PROOFS) $(FORMAL_PROOFS)
+
+# The planted-fault proofs alone
+mutant-proofs: formal-tools-check
+	@$(FORMAL) build/formal $(MUTANT_PROOFS)
 
 tables:
 	$(PYTHON) rtl/pkg/gen_tables.py
