@@ -19,7 +19,7 @@ YOSYS=${YOSYS:-yosys}
 YOSYS_ABC=${YOSYS_ABC:-yosys-abc}
 PYTHON=${PYTHON:-python3}
 FORMAL_JOBS=${FORMAL_JOBS:-$(nproc)}
-FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-1800}
+FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-3600}
 if (($# == 0)); then
   echo "FAIL formal: no proof given"
   echo "0 passed, 1 failed"

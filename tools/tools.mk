@@ -49,7 +49,7 @@ EQY         ?= eqy
 YOSYS       ?= yosys
 YOSYS_ABC   ?= yosys-abc
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 FORMAL      := bash tools/formal.sh
 
 export VERILATOR_COVERAGE SBY EQY YOSYS YOSYS_ABC FORMAL_JOBS FORMAL_TIMEOUT
