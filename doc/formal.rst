@@ -10,7 +10,9 @@ Run them from the repository root::
 
   make formal
 
-The target starts every ``formal/*.sby`` file at once, writes one work folder per task and one log per file to ``build/formal/``, prints a pass or fail line per task with its mode and depth, and ends with a line ``N passed, N failed``. It fails when a proof fails, ends undecided (``UNKNOWN``), times out or cannot run, because an undecided proof is not a pass. A counterexample is written as a VCD trace into the task's ``engine_0`` folder, and the log names it. CI runs the target.
+The target runs every ``formal/*.sby`` file and every planted-fault proof of ``formal/mutants/`` (section "Equivalent planted faults"), up to ``FORMAL_JOBS`` files at once (the number of cores unless you set it). It writes one work folder per task and one log per file to ``build/formal/``, prints a pass or fail line per task with its mode, depth and run time as each ends, and ends with a line ``N passed, N failed``. It fails when a proof fails, ends undecided (``UNKNOWN``), runs longer than ``FORMAL_TIMEOUT`` seconds (3,600 unless you set it) or cannot run, because an undecided proof is not a pass. A counterexample is written as a VCD trace into the task's ``engine_0`` folder, and the log names it. CI runs the target.
+
+``make mutant-proofs`` runs the planted-fault proofs alone, and ``make formal FORMAL_PROOFS=formal/tk_ptr.sby MUTANT_PROOFS=`` runs a chosen file.
 
 Pointer invariant of the path memories
 --------------------------------------
@@ -42,7 +44,7 @@ The inputs are free except for these assumptions:
 Conservation in the scheduler
 -----------------------------
 
-``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in two tasks. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller does but without its latency, so that the bound covers more windows and commands. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``. The first three properties below are checked in the task ``list`` only, and the others in both tasks.
+``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in three tasks. The first two are described here and the task ``dispatch`` below. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller does but without its latency, so that the bound covers more windows and commands. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``. The first three properties below are checked in the task ``list`` only, and the others in ``list`` and ``release``.
 
 .. list-table::
    :header-rows: 1
@@ -74,10 +76,44 @@ The inputs are free except for these assumptions:
 * The output unit ends a list only after its last release command, and no earlier than the cycle before the list's window ends.
 * In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, and with a deadline at least ``RELEASE_LEAD`` cycles ahead. A rejection window is inserted only after its gap search, only for a carrier without a waiting rejection record, and only once the carrier's previous rejection window has ended.
 
+Attempts through dispatch
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The task ``dispatch`` of the same file takes the scheduler top ``tk_sched`` itself, so ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_dispatch``, ``tk_sched_release`` and the arbiter of the attempt memory are connected exactly as in the product. ``tk_sched_expand``, ``tk_sched_plan`` and the attempt memory are read as black boxes whose outputs are cut to free inputs. The checker ``formal/tk_sched_dispatch_props.sv`` is bound into ``tk_sched`` and follows one attempt of one carrier. The carrier and the attempt index are registers that keep an arbitrary power-up value, so a pass holds for every attempt. The release rules are assumed here and proved in the tasks ``list`` and ``release``, because the shared checker also carries the output unit's assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Started once
+     - An attempt is started only if it is a valid attempt of its carrier's admitted list, only on the core that the plan chose for it, and at most once per admission. No start is offered to a core that still runs an attempt.
+   * - Held until started
+     - While an admitted valid attempt has not started, dispatch holds it in its list queue, its fetch stage, its staging queue or a fill slot.
+   * - Ended once
+     - An attempt ends at most once, and only after its start.
+   * - Read before list-done
+     - The rate-recovery read of an attempt comes before its start and at most once. Dispatch sends one list-done per admitted list with a valid attempt, for that list's bank, no earlier than the cycle of the list's last read.
+   * - Released once
+     - A release command names a carrier with an admitted list and an attempt below that list's attempt count, at most once per admission. When the output unit ends the list, the command of every attempt of it has been given and dispatch has sent the list-done if the list had a valid attempt. A list is admitted only for a carrier whose previous list has ended.
+   * - List-done once
+     - As in the task ``list``, every list-done names a bank with an open trigger.
+
+The inputs are free except for these assumptions:
+
+* The design starts from reset, and flush stays free. Deadline offsets are below 2^24 cycles, and a bank is triggered again only after its list-done.
+* Expansion gives at most 48 attempts, a valid count equal to the number of set bits of its valid map and no valid attempt at or beyond the attempt count, in the cycle in which planning starts, and holds the counts and the map until the planner answers. When its walk and drain end and its pinned flag are free.
+* The planner answers once per start, no sooner than four cycles after it, and admits only a deadline at least ``RELEASE_LEAD`` cycles ahead. Its choice of core for each attempt and its reads of the attempt memory are free.
+* The data read from the attempt memory is free.
+* Rate recovery and the frozen-set loads each take one job at a time, are ready only when idle or in the cycle of their done, and report one done per job no sooner than two cycles after its handshake. In the product they take at least 13 and 64 cycles.
+* Each core runs its attempt for the predicted length and ends it in the cycle after. The core's start ready is free, so the turnaround in dispatch alone keeps starts apart.
+* The output unit ends a list only after its last release command and no earlier than the cycle before the list's window ends, and only once as many of the list's attempts have ended as it has valid attempts. The last condition stands in for the plan, which is free here. In the product the plan makes every attempt end before its record's release cycle.
+
 Results
 -------
 
-The results below were measured with ``make formal`` on the small build of the final RTL, with every proof file started at once on eight cores. The whole target took 634 s. A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them.
+A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. The first six tasks were run with ``make formal`` on the final RTL, with every proof file started at once on eight cores, and the whole target took 634 s. The task ``dispatch`` was added afterwards and run alone with the file's other tasks left out, on a shared machine under a load of about 28 on eight cores. Its 20 steps took 194 s in the solver after about 40 s of elaboration. The whole ``make formal`` with the task ``dispatch`` and the planted-fault proofs has not been timed yet.
 
 .. list-table::
    :header-rows: 1
@@ -111,13 +147,18 @@ The results below were measured with ``make formal`` on the small build of the f
      - abc bmc3
      - bounded, 16 cycles
      - passed
+   * - ``tk_sched_conserve`` ``dispatch``
+     - abc bmc3
+     - bounded, 20 cycles
+     - passed
 
 What is not proved
 ------------------
 
-* Dispatch is not in the scheduler proof. That every admitted attempt is dispatched exactly once is checked in simulation only, by ``a_start_admitted`` in ``tk_sched_check``.
-* The list-done of an admitted list with a valid attempt comes from dispatch, which is a free input here. The proof shows that it is never duplicated and never lost at the merge, but not that dispatch sends it.
-* Only the safety halves are proved. That every trigger ends and every admitted attempt is released in the end is not, because a bounded proof cannot state it.
+* The task ``dispatch`` is bounded at 20 cycles, which does not cover a whole list's life. The shortest list, one attempt admitted 10 cycles after its trigger, has its deadline at least ``RELEASE_LEAD`` (16) cycles after the admission and its window ends 5 cycles after that, so the output unit can end it no earlier than 31 cycles after the trigger. In 20 cycles the proof follows such a list from the trigger through admission, fetch, both loads, the start, the end and the list-done of dispatch, and reaches the first release command, but not the end of the list. Beyond 20 steps the solver needed several minutes per step, and ``abc pdr`` had not closed after 10 minutes. The rest of "Released once", and every longer counterexample, is checked in simulation only.
+* With the planner free, the proof does not show that an attempt starts by its planned start or that its result is written before its record is released. The output unit's assumption above stands in for that, and simulation checks it with ``a_start_in_time`` in ``tk_sched_check`` and ``a_list_end_complete`` in ``tk_sched_dispatch_check``.
+* The end of an attempt is the end of the core model. That each core runs exactly the predicted length is checked in simulation by ``a_core_busy`` and ``a_core_done`` in ``tk_sched_check``.
+* Only the safety halves are proved. That every trigger ends and every admitted attempt is started and released in the end is not, because a safety proof cannot state it. The property "Held until started" is the part of it that a safety proof can state.
 * The private views and the scheduler rules are bounded. In 16 cycles the task ``list`` reaches the first release commands of one list, and in 13 cycles the task ``release`` reaches a few windows. Longer counterexamples are not excluded.
 * The pointer proofs fix the code length at 32, so the F and G operations of several chunks in larger builds are covered only by simulation.
 
@@ -152,8 +193,18 @@ Each formal property has a concurrent assertion that simulation runs.
      - ``a_release_cycle`` in ``tk_sched_release_mirror_check``, ``a_release_not_early`` and ``a_release_order`` in ``tk_sched_check``
    * - Windows disjoint
      - ``a_window_disjoint`` in ``tk_sched_check``, on every window held in the table
+   * - Started once
+     - ``a_start_once`` and ``a_start_idle_core`` in ``tk_sched_dispatch_check``, for every attempt of every carrier
+   * - Held until started
+     - ``a_dispatch_holds`` in ``tk_sched_dispatch_check``
+   * - Ended once
+     - ``a_end_once`` in ``tk_sched_dispatch_check``, with the end taken where the core's busy flag falls
+   * - Read before list-done
+     - ``a_read_once`` and ``a_done_after_reads`` in ``tk_sched_dispatch_check``
+   * - Released once
+     - ``a_release_once``, ``a_list_end_complete`` and ``a_admit_free`` in ``tk_sched_dispatch_check``. In simulation ``a_list_end_complete`` also checks that every valid attempt has ended, which the proof assumes.
 
-The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and are bound like the other checkers. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
+The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 
 Equivalent planted faults
 -------------------------
@@ -168,11 +219,11 @@ Run the proofs from the repository root::
 
   make mutant-proofs
 
-The target prints ``PASS mutant-proofs <id>`` or ``FAIL mutant-proofs <id>`` for each file and writes one log per proof and the work folders to ``build/formal/mutants/``. It fails on the same outcomes as ``make formal``, and also when a fault cannot be applied. It is not part of CI.
+The target runs the files of ``formal/mutants/`` through the same runner as ``make formal``, which runs them too, so CI runs them. It prints ``PASS formal mutant <id>`` or ``FAIL formal mutant <id>`` for each file and writes one log per proof and the work folders to ``build/formal/mutants/``. It fails on the same outcomes as ``make formal``, and also when a fault cannot be applied.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 38 14 12 28
+   :widths: 8 34 14 14 30
 
    * - Fault
      - Change
@@ -193,24 +244,31 @@ The target prints ``PASS mutant-proofs <id>`` or ``FAIL mutant-proofs <id>`` for
      - ``tk_fset_marks``, ``done_q`` cleared by ``flush && stop || start`` instead of ``flush || stop || start``
      - full
      - smtbmc bitwuzla
-     - equivalent at the ports of ``tk_fset_walk``, by 2-induction
+     - equivalent at the ports of ``tk_fset_walk``, by 2-induction, on the earlier RTL
    * - M16
      - ``tk_fset_walk``, ``rate_puncture_q`` reset to 1 instead of 0
      - full
      - smtbmc bitwuzla
-     - equivalent, by 2-induction
+     - equivalent, by 2-induction, on the earlier RTL
    * - M22
      - ``tk_llrbuf``, lane saturation at ``<= LaneMin`` instead of ``< LaneMin``
      - full
      - eqy, sat
      - equivalent, combinational
+   * - M34
+     - ``tk_crc_set``, last-row clamp at ``>= ROWS - 1`` instead of ``> ROWS - 1``
+     - full
+     - eqy, sat
+     - equivalent, combinational, with the inverse-mark update cut in both copies
 
-Row M02 left the table with its line when the walker was rebuilt for fast nodes. On the final RTL, ``make mutant-proofs`` proved M07 in 65 s and M14 in 1,399 s, because the frozen-set generator now holds the node classifier too. The proofs of M15, M16 and M22 had not finished again on the final RTL when this page was written, and their rows rest on the proofs of the earlier RTL. Their reasons below do not depend on the classifier, which starts only after the reliability walk.
+Row M02 left the table with its line when the walker was rebuilt for fast nodes. The run times on the current RTL, each proof run alone with ``make mutant-proofs MUTANT_PROOFS=<file>`` on a shared machine under a load of about 28 on eight cores, were 156 s for M07, 164 s for M22 and 1,468 s for M34. M14 took 1,399 s on the final RTL, because the frozen-set generator now holds the node classifier too. On the current RTL the base cases of M15 and M16 passed after about 12 and 5 minutes, but their induction steps were still running after 42 and 24 minutes, when they were stopped. Their rows rest on the proofs of the earlier RTL, and their reasons below do not depend on the classifier, which starts only after the reliability walk.
 
-Two rows drawn for the rebuilt core survive their test and are waived in ``dv/mutants/waivers.txt``, each with its reason: M33 changes the winner only when two or more paths pass every CRC check, which the CRC-bit rule makes unreachable in the tests, and M34 computes the same value as the original line for every input.
+One row drawn for the rebuilt core survives its test and is waived in ``dv/mutants/waivers.txt`` with its reason: M33 changes the winner only when two or more paths pass every CRC check, which the CRC-bit rule makes unreachable in the tests.
 
-The reasons are short. ``right_q`` in M07 is read only together with the write target, which is reset to none, and it is loaded again at the first edge after reset. The marks-done flag of M14 and M15 is read only while the engine runs, and every run starts the marks in its first setup step, which clears the flag in both copies. A flush or a stop between that step and the run returns the engine to idle. ``rate_puncture_q`` in M16 is written in the first setup step and read in the third. In M22 an input of exactly -31 gives -31 in both branches.
+The reasons are short. ``right_q`` in M07 is read only together with the write target, which is reset to none, and it is loaded again at the first edge after reset. The marks-done flag of M14 and M15 is read only while the engine runs, and every run starts the marks in its first setup step, which clears the flag in both copies. A flush or a stop between that step and the run returns the engine to idle. ``rate_puncture_q`` in M16 is written in the first setup step and read in the third. In M22 an input of exactly -31 gives -31 in both branches. In M34 a bank row of exactly ``ROWS - 1`` reads row ``ROWS - 1`` in both branches, so the read addresses never differ.
+
+The fault in M14 and M15 lies in ``tk_fset_marks``, but the proof compares the ports of ``tk_fset_walk``, its only parent, because the flag is visible at the ports of the marks unit itself. The wrapper ``formal/mutants/tk_fset_walk_miter.sv`` strengthens the induction with the equality of every other register of the two copies, and allows the two changed registers to differ only while the engine is idle or in its first setup step. ``tk_fset_walk`` is proved on the full build, because its image holds frozen-map words only with ``CODE_MAX`` of 64 or more. A build with ``CODE_MAX`` = 64 was tried for M16. Its class words past the second are read out of range and return undefined values, so the wrapper must then limit the word index to the words that exist. With that limit the base case passed in about 4 minutes, but the induction step had not closed when it was stopped after 6 minutes with bitwuzla and 2 minutes with yices, and ``abc pdr`` does not accept the undefined values. M07 is proved on the small build, like the other proofs of the core.
+
+M34 reads ``tk_crc_set`` with its column memories as black boxes, so their addresses and write data are compared as outputs. The update of ``inverse_q`` (the message-to-information index map) is removed from both copies and ``inverse_q`` is made an input of both, because the front end spends minutes on its 1,312-way update. The fault does not reach that update, and its text is the same in both copies. The proof file checks that exactly one process starts on the update's line, so it fails if the line moves.
 
 No proof takes an assumption beyond reset in the first cycle.
-
-The fault in M14 and M15 lies in ``tk_fset_marks``, but the proof compares the ports of ``tk_fset_walk``, its only parent, because the flag is visible at the ports of the marks unit itself. The wrapper ``formal/mutants/tk_fset_walk_miter.sv`` strengthens the induction with the equality of every other register of the two copies, and allows the two changed registers to differ only while the engine is idle or in its first setup step. ``tk_fset_walk`` is proved on the full build, because its image holds frozen-map words only with ``CODE_MAX`` of 64 or more. M07 is proved on the small build, like the other proofs of the core.
