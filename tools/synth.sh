@@ -2,13 +2,16 @@
 # Synthesis of one top at the slow corner
 #
 #   tools/synth.sh TOP [FILELIST]        (FILELIST defaults to rtl/tk_top.f)
+#
+# SYNTH_STAGES=1 also writes the inner stages to build/synth/TOP/stages for
+# the equivalence check. SYNTH_OUT overrides the output folder.
 set -uo pipefail
 
 top=${1:?top module}
 flist=${2:-rtl/tk_top.f}
 SYNTH_CMD=${SYNTH_CMD:-gatesyn}
 sdc=syn/tk_top.sdc
-outdir=build/synth/$top
+outdir=${SYNTH_OUT:-build/synth/$top}
 threads=${SYNTH_THREADS:-$(nproc)}
 
 fail() { echo "FAIL synth $top: $*" >&2; exit 1; }
@@ -61,8 +64,10 @@ grep -qE "^[[:space:]]*module[[:space:]]+$top\b" "${files[@]}" \
 rm -rf "$outdir"; mkdir -p "$outdir"
 log=$outdir/synth.log
 echo "synth $top: ${#files[@]} sources from $flist, log in $log"
+stage_args=()
+[[ ${SYNTH_STAGES:-0} == 1 ]] && stage_args=(-stages "$outdir/stages")
 $SYNTH_CMD --run-record "$outdir/run.json" tools/synth.tcl \
-  "$top" "$outdir" "$sdc" "$threads" -libs "${libs[@]}" -files "${files[@]}" >"$log" 2>&1
+  "$top" "$outdir" "$sdc" "$threads" "${stage_args[@]}" -libs "${libs[@]}" -files "${files[@]}" >"$log" 2>&1
 rc=$?
 if ((rc != 0)); then
   grep -E 'ERROR|Error' "$log" | head -20

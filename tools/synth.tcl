@@ -1,16 +1,18 @@
 # Slow-corner synthesis script
 #
-#   gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS -libs LIB... -files FILE...
+#   gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS [-stages DIR] -libs LIB... -files FILE...
 
 # Split the arguments
 lassign $argv top outdir sdc threads
 set libs {}
 set files {}
+set stages {}
 set list ""
 foreach word [lrange $argv 4 end] {
   switch -- $word {
     -libs   { set list libs }
     -files  { set list files }
+    -stages { set list stages }
     default { lappend $list $word }
   }
 }
@@ -38,7 +40,13 @@ set_design_rules -same_polarity
 # Constrain and build
 read_sdc $sdc
 puts "synth: building $top"
-synthesize
+if {[llength $stages]} {
+  # The stages guide the equivalence checker and leave the netlist unchanged
+  file mkdir [lindex $stages 0]
+  synthesize -stages [lindex $stages 0]
+} else {
+  synthesize
+}
 
 # Write the reports and the netlist
 report_results > $outdir/results.rpt

@@ -24,7 +24,17 @@ SYNTH_CMD   ?= gatesyn
 PNR_CMD     ?= laypnr
 EQCHECK_CMD ?= eqcheck
 
-export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD EQCHECK_CMD
+# Equivalence of one netlist with its RTL: gatesyn writes the reference,
+# eqcheck proves the netlist against it with synthesis' stages as hints.
+# Run by tools/eqcheck.sh per netlist.
+EQCHECK     := bash tools/eqcheck.sh
+EQCHECK_BUDGET_S ?= 3600
+
+# Gate-level simulation: Poppy with the ASAP7 cell models, the macro models
+# and -nospecify, run by tools/gls.sh through tools/sim_cocotb.sh.
+GLS         := bash tools/gls.sh
+
+export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD EQCHECK_CMD EQCHECK_BUDGET_S
 
 # Fails unless every tool above is on PATH; prints their versions.
 .PHONY: tools-check

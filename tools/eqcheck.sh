@@ -1,0 +1,143 @@
+#!/usr/bin/env bash
+# Equivalence check of one netlist against the RTL
+#
+#   tools/eqcheck.sh NAME TOP NETLIST [HINTS_DIR] [FILELIST]
+#
+# Proves NETLIST (synthesized or routed) equal to module TOP of FILELIST
+# (default rtl/tk_top.f) with eqcheck. HINTS_DIR is the folder that
+# synthesis wrote with SYNTH_STAGES=1. Work folder: build/eqcheck/NAME.
+# Only eqcheck's exit 0 is a pass; no answer (2) and every other exit fail.
+#
+# Environment: EQCHECK_CMD (eqcheck), EQCHECK_BUDGET_S (3600),
+# EQCHECK_THREADS (3), EQCHECK_IGNORED (cell name patterns to drop, such as
+# the routed netlist's tap and fill cells).
+set -uo pipefail
+
+name=${1:?job name}
+top=${2:?top module}
+netlist=${3:?netlist}
+hints=${4:-}
+flist=${5:-rtl/tk_top.f}
+EQCHECK_CMD=${EQCHECK_CMD:-eqcheck}
+REF_CMD=${REF_CMD:-gatesyn ref}
+budget=${EQCHECK_BUDGET_S:-3600}
+threads=${EQCHECK_THREADS:-3}
+ignored=${EQCHECK_IGNORED:-}
+
+fail() { echo "FAIL eqcheck $name: $*"; exit 1; }
+
+# Check the inputs
+[[ -f $flist ]] || fail "no file list $flist"
+[[ -s $netlist ]] || fail "no netlist $netlist"
+[[ -z $hints || -d $hints ]] || fail "no hints folder $hints"
+[[ -n ${FLOW_HOME:-} && -d $FLOW_HOME/platforms/asap7/lib/NLDM ]] \
+  || fail "no ASAP7 platform under FLOW_HOME"
+libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
+cells=(
+  "$libdir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$libdir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$libdir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$libdir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
+macros=(
+  "$libdir/fakeram_256x128.lib"
+  "$libdir/fakeram7_256x256.lib"
+  "$libdir/fakeram_256x64.lib"
+)
+for lib in "${cells[@]}" "${macros[@]}"; do [[ -f $lib ]] || fail "missing library $lib"; done
+
+# Expand the file list, nested lists included
+files=()
+expand() {
+  local line words
+  [[ -f $1 ]] || fail "no file list $1"
+  while read -r line; do
+    line=${line%%//*}
+    line=${line%%#*}
+    read -ra words <<<"$line"
+    ((${#words[@]})) || continue
+    if [[ ${words[0]} == -f || ${words[0]} == -F ]]; then
+      expand "${words[1]}"
+    else
+      [[ -f ${words[0]} ]] || fail "file list names missing ${words[0]}"
+      files+=("${words[0]}")
+    fi
+  done <"$1"
+}
+expand "$flist"
+((${#files[@]})) || fail "file list $flist names no source"
+
+# Make the work folder
+# The checker refuses paths through symbolic links and inputs in its own
+# folder, so it runs in the resolved folder with every input copied below it.
+root=$(pwd -P)
+work=$root/build/eqcheck/$name
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$netlist" "$work/in/net.v" || fail "cannot copy $netlist"
+if [[ -n $hints ]]; then
+  cp -r "$hints" "$work/in/hints" || fail "cannot copy $hints"
+fi
+
+# Write the reference
+echo "eqcheck $name: reference of $top from $flist"
+lib_args=()
+for lib in "${macros[@]}"; do lib_args+=(--lib "$lib"); done
+$REF_CMD --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
+  "${files[@]}" >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; fail "no reference (see $work/ref.log)"; }
+[[ -s $work/in/ref.v ]] || fail "empty reference"
+grep -q '^stop' "$work/in/ref.findings" && fail "reference stopped: $(grep '^stop' "$work/in/ref.findings")"
+
+# Choose how an x of the reference is judged
+# Reads past the end of an array give x in the RTL and any value in the
+# netlist, so such findings need golden_x: dont_care, and the pass says so.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; then
+  golden_x=dont_care
+  echo "eqcheck $name: the reference holds x, judged as don't care:"
+  grep -E '^(warning|x|undriven|full_case|parallel_case) ' "$work/in/ref.findings" | sed 's/^/  /'
+fi
+
+# Write the job
+libs_yaml=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [${libs_yaml%, }]"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  [[ -n $hints ]] && echo "hints: ['in/hints']"
+  [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
+  echo "budget_wall_s: $budget"
+  echo "threads: $threads"
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+} >"$work/job.yaml"
+
+# Run the proof
+echo "eqcheck $name: $top against $netlist, budget $budget s, log in $work/eqcheck.log"
+start=$(date +%s)
+(cd "$work" && $EQCHECK_CMD --config job.yaml) >"$work/run.log" 2>&1
+rc=$?
+seconds=$(($(date +%s) - start))
+case $rc in
+  0) verdict="equivalent" ;;
+  1) verdict="not equivalent" ;;
+  2) verdict="no answer within the budget" ;;
+  3) verdict="netlist refused" ;;
+  4) verdict="job, library or reference refused" ;;
+  *) verdict="checker could not run (exit $rc)" ;;
+esac
+tail -n 15 "$work/run.log"
+if ((rc == 0)); then
+  echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
+else
+  echo "FAIL eqcheck $name: $verdict, $seconds s (see $work/run.log)"
+  exit 1
+fi
