@@ -19,6 +19,7 @@ FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
 .PHONY: all lint elab test tables header-test accuracy timing-study mutants formal mutant-proofs coverage clean
+.PHONY: eqcheck eqcheck-routed gls gls-reset
 .DEFAULT_GOAL := all
 all: lint elab test
 
@@ -98,6 +99,47 @@ SYNTH_FLIST ?= rtl/tk_top.f
 .PHONY: synth
 synth:
 	@bash tools/synth.sh $(SYNTH_TOP) $(SYNTH_FLIST)
+
+# Equivalence of each synthesized netlist with its RTL, outside CI. A top is
+# synthesized again with its stages when build/synth/TOP/stages is missing.
+EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
+             tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
+eqcheck:
+	@passed=0; failed=0; \
+	for t in $(EQ_TOPS); do \
+	  if [ ! -s build/synth/$$t/$$t.v ] || [ ! -f build/synth/$$t/stages/ladder.txt ]; then \
+	    SYNTH_STAGES=1 bash tools/synth.sh $$t $(SYNTH_FLIST) || { failed=$$((failed + 1)); continue; }; \
+	  fi; \
+	  if $(EQCHECK) $$t $$t build/synth/$$t/$$t.v build/synth/$$t/stages $(SYNTH_FLIST); \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Equivalence of the routed netlists of make pnr, outside CI. Name each one,
+# e.g. ROUTED_CORE=.../6_final.v; a missing netlist fails.
+ROUTED_CORE   ?=
+ROUTED_SUBSYS ?=
+eqcheck-routed:
+	@passed=0; failed=0; \
+	for job in tk_core:$(or $(ROUTED_CORE),none) tk_subsys:$(or $(ROUTED_SUBSYS),none); do \
+	  t=$${job%%:*}; net=$${job#*:}; \
+	  if [ "$$net" = none ]; then echo "FAIL eqcheck $$t routed: no netlist named"; failed=$$((failed + 1)); continue; fi; \
+	  hints=; [ -d build/synth/$$t/stages ] && hints=build/synth/$$t/stages; \
+	  if $(EQCHECK) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Gate-level simulation of the synthesized tk_top, outside CI: a short search
+# against the model, and the outputs from an unknown state through reset.
+GLS_NETLIST ?= build/synth/tk_top/tk_top.v
+gls:
+	@[ -s $(GLS_NETLIST) ] || bash tools/synth.sh tk_top
+	@$(GLS) search tk_top $(GLS_NETLIST) gls_top
+
+gls-reset:
+	@[ -s $(GLS_NETLIST) ] || bash tools/synth.sh tk_top
+	@$(GLS) reset tk_top $(GLS_NETLIST) gls_reset
 
 clean:
 	@# keeps the Python venv of .ci/run
