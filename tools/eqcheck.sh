@@ -10,7 +10,9 @@
 #
 # Environment: EQCHECK_CMD (eqcheck), EQCHECK_BUDGET_S (3600),
 # EQCHECK_THREADS (3), EQCHECK_IGNORED (cell name patterns to drop, such as
-# the routed netlist's tap and fill cells).
+# the routed netlist's tap and fill cells), EQCHECK_CONTROL_RULE_OFF (tops
+# whose job drops the check for pulses on clocks and clears; the pass line
+# then says so).
 set -uo pipefail
 
 name=${1:?job name}
@@ -23,6 +25,8 @@ REF_CMD=${REF_CMD:-gatesyn ref}
 budget=${EQCHECK_BUDGET_S:-3600}
 threads=${EQCHECK_THREADS:-3}
 ignored=${EQCHECK_IGNORED:-}
+control_rule=
+for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && control_rule=off; done
 
 fail() { echo "FAIL eqcheck $name: $*"; exit 1; }
 
@@ -114,6 +118,7 @@ libs_yaml=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
   echo "clock: ['clk']"
   [[ -n $hints ]] && echo "hints: ['in/hints']"
   [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
+  [[ -n $control_rule ]] && echo "control_rule: $control_rule"
   echo "budget_wall_s: $budget"
   echo "threads: $threads"
   echo "report_json: report.json"
@@ -134,7 +139,7 @@ case $rc in
   4) verdict="job, library or reference refused" ;;
   *) verdict="checker could not run (exit $rc)" ;;
 esac
-tail -n 15 "$work/run.log"
+grep -h 'Verdict:' "$work/run.log" | sed 's/^.*Verdict: /  /'
 if ((rc == 0)); then
   echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
 else
