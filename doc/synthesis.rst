@@ -165,7 +165,119 @@ The scheduler meets the clock on its own (2.8 ps), and its list-queue path has m
 
 The scheduler, the frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_sched``, ``tk_fset``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
 
+Equivalence and gate-level simulation
+-------------------------------------
+
+Two checks compare the netlists of synthesis with the RTL. An equivalence proof shows that a netlist computes what its RTL computes on every cycle, and gate-level simulation runs the synthesized ``tk_top`` through a short test against the reference model. Both run outside CI. The tools are listed in the Tools page.
+
+Equivalence check
+~~~~~~~~~~~~~~~~~
+
+You run the proofs from the repository root::
+
+  make eqcheck                                  # tk_core and tk_subsys
+  make eqcheck EQ_TOPS="tk_regs tk_out"         # chosen tops
+  make eqcheck-routed ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
+
+``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL. A netlist that is not named fails. The work folder of each proof is ``build/eqcheck/<name>/``, and each target ends with a line ``N passed, N failed``.
+
+A proof passes only when the checker finds the two designs equal. A difference, no answer within the budget (``EQCHECK_BUDGET_S``, 3,600 s by default), or a refused input fails it. What a pass states:
+
+* Every power-up state of the netlist behaves, at every output and on every cycle, like some power-up state of the RTL. Registers are matched freely, so moved or merged registers are allowed.
+* The memory macros are black boxes in both designs and are compared at their pins.
+* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted. The RTL of ``tk_core``, ``tk_subsys``, ``tk_fset``, ``tk_sched`` and ``tk_out`` holds such x, and the target prints each finding with the result.
+* Glitches and clock crossings are not judged. The block has one clock.
+* For ``tk_subsys`` the proof also leaves out its check for pulses on clocks and clears. The subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
+
+The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof. The shared units were also proved one by one, before ``tk_subsys`` existed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 38 20 22
+
+   * - Netlist
+     - Measured by
+     - Result
+     - Run time
+   * - ``tk_core``, synthesized
+     - ``make eqcheck``
+     - equal, x as don't care
+     - 2,569 s
+   * - ``tk_subsys``, synthesized
+     - ``make eqcheck``
+     - not proved, no answer
+     - stopped after 1,192 s and 784 s
+   * - ``tk_regs``, synthesized
+     - ``make eqcheck EQ_TOPS=tk_regs``
+     - equal
+     - 72 s
+   * - ``tk_llrbuf``, synthesized
+     - ``make eqcheck EQ_TOPS=tk_llrbuf``
+     - equal
+     - 9 s
+   * - ``tk_rrec``, synthesized
+     - ``make eqcheck EQ_TOPS=tk_rrec``
+     - equal
+     - 46 s
+   * - ``tk_fset``, synthesized
+     - ``make eqcheck EQ_TOPS=tk_fset``
+     - equal, x as don't care
+     - 461 s
+   * - ``tk_sched``, synthesized
+     - ``make eqcheck EQ_TOPS=tk_sched``
+     - equal, x as don't care
+     - 38 s
+   * - ``tk_out``, synthesized
+     - ``make eqcheck EQ_TOPS=tk_out``
+     - equal, x as don't care
+     - 34 s
+   * - ``tk_core`` and ``tk_subsys``, routed
+     - ``make eqcheck-routed``
+     - not run
+     - 
+
+The run times were measured with three checker threads on a shared machine. The first proof of ``tk_subsys`` stopped on that check after 1,192 s. The second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation, so ``tk_subsys`` rests on the proofs of its units. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port). It is part of ``tk_subsys``.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+You run the two simulations one at a time::
+
+  make gls
+  make gls-reset
+
+Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist) and synthesize ``tk_top`` first when it is missing. The simulator runs the standard cells from the kit's behavioural models with their timing left out, so every cell switches at once, and every value has four states. The memory macros run from the project's models in ``rtl/macros``. No checker module is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
+
+``make gls`` runs one short blind search and compares every record with the reference model, as the RTL tests do:
+
+1. Carrier 1 is programmed and committed before the first slot start, and one CCE is written with ``llr_tlast``. The list is rejected with ``NO_SLOT``, and its record must leave 16 to 24 cycles after the trigger.
+2. In the first slot a region of two CCEs starts a list of two attempts at AL 1 (``N`` = 128, ``L`` = 2, payloads of 36 and 20 bits), each on a noiseless DCI block. Both records must equal the model's (``DETECTED``, payload, RNTI index, metric and decode cycles) and leave on ``D`` and ``D + 5``. ``DEADLINE`` is the model's plan plus 20 cycles.
+3. ``RECORD_COUNT``, ``DETECT_COUNT``, ``DECODE_COUNT`` and ``REJECT_COUNT`` are read, and ``irq`` is raised and cleared through ``IRQ_ENABLE`` and ``IRQ_STATUS``.
+
+``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Target
+     - Cycles
+     - Result
+     - Run time
+   * - ``make gls-reset``
+     - 306 edges
+     - pass, no output x on any edge
+     - 310 s, of which 233 s simulating
+   * - ``make gls``
+     - SEARCH_CYCLES
+     - SEARCH_RESULT
+     - SEARCH_TIME
+
+``make gls-reset`` ran on the ``tk_top`` netlist synthesized before the shared units were moved into ``tk_subsys``, which has the same cell count, area and slacks as the present one. ``make gls`` ran on the present netlist.
+
+The simulator needs about 9.5 GB for the ``tk_top`` netlist, so run one simulation at a time and leave that much memory free. It runs the netlist at one to two cycles per second, against about 200 for the RTL.
+
 What has not been run
 ---------------------
 
-Only setup at the slow corner has been timed, on the netlist of synthesis. ``tk_core`` was not synthesized again on this RTL. Placement and routing, hold analysis, the fast corner and the equivalence check of the netlist against the RTL have not been run, and no figure on this page comes from them.
+Only setup at the slow corner has been timed, on the netlist of synthesis. ``tk_core`` was not synthesized again on this RTL. Placement and routing, hold analysis and the fast corner have not been run, and no figure on this page comes from them. The routed netlists have not been proved equal to the RTL. Place and route of ``tk_core`` has not yet given a routed netlist, and the routed ``tk_subsys`` was not checked for lack of time and memory. ``tk_top`` and ``tk_subsys`` have no equivalence proof as one netlist, and no netlist has been simulated with delays.
