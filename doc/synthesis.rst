@@ -269,9 +269,9 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
      - pass, no output x on any edge
      - 310 s, of which 233 s simulating
    * - ``make gls``
-     - SEARCH_CYCLES
-     - SEARCH_RESULT
-     - SEARCH_TIME
+     - about 1,120
+     - not finished
+     - more than 40 minutes
 
 ``make gls-reset`` ran on the ``tk_top`` netlist synthesized before the shared units were moved into ``tk_subsys``, which has the same cell count, area and slacks as the present one. ``make gls`` ran on the present netlist.
 
