@@ -269,13 +269,13 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
      - pass, no output x on any edge
      - 310 s, of which 233 s simulating
    * - ``make gls``
-     - about 1,120
-     - not finished
-     - more than 40 minutes
+     - 1,118
+     - pass, the rejection and both records equal to the model
+     - 2,982 s, of which 2,255 s after the reset
 
 ``make gls-reset`` ran on the ``tk_top`` netlist synthesized before the shared units were moved into ``tk_subsys``, which has the same cell count, area and slacks as the present one. ``make gls`` ran on the present netlist.
 
-The simulator needs about 9.5 GB for the ``tk_top`` netlist, so run one simulation at a time and leave that much memory free. It runs the netlist at one to two cycles per second, against about 200 for the RTL.
+The simulator needs about 10 GB for the ``tk_top`` netlist, so run one simulation at a time and leave that much memory free. It ran the netlist at 0.5 to 1.3 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
