@@ -267,15 +267,15 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
    * - ``make gls-reset``
      - 306 edges
      - pass, no output x on any edge
-     - 310 s, of which 233 s simulating
+     - 214 s, of which 188 s simulating
    * - ``make gls``
      - 1,118
      - pass, the rejection and both records equal to the model
      - 2,982 s, of which 2,255 s after the reset
 
-``make gls-reset`` ran on the ``tk_top`` netlist synthesized before the shared units were moved into ``tk_subsys``, which has the same cell count, area and slacks as the present one. ``make gls`` ran on the present netlist.
+Both ran on the ``tk_top`` netlist of the RTL with ``tk_subsys``.
 
-The simulator needs about 10 GB for the ``tk_top`` netlist, so run one simulation at a time and leave that much memory free. It ran the netlist at 0.5 to 1.3 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
+The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.3 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
