@@ -275,7 +275,7 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
 
 Both ran on the ``tk_top`` netlist of the RTL with ``tk_subsys``.
 
-The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.3 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
+The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.6 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
