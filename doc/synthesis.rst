@@ -176,147 +176,4 @@ File                            Contents
 
 The run of a block leaves these files in ``build/pnr/<block>/``:
 
-=================================================== ==============================================
-File                                                Contents
-=================================================== ==============================================
-``flow.log``                                        Output of the flow
-``results/asap7/<block>/base/6_final.gds``          Layout, macros left empty
-``results/asap7/<block>/base/6_final.v``            Routed netlist
-``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, failing paths, unrouted nets
-``reports/asap7/<block>/base/6_finish.rpt``         Final timing report of the flow
-``reports/asap7/<block>/base/5_route_drc.rpt``      Violations left by the router
-``logs/asap7/<block>/base/``                        Log and metrics of every stage
-=================================================== ==============================================
-
-Blocks
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 56 30
-
-   * - Block
-     - Contents
-     - Floorplan
-   * - ``tk_core``
-     - One decoder core at ``LIST_MAX`` 8 and ``CODE_MAX`` 512 (``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort``, ``tk_crc``). Its memories are flip-flops, and it has no macro.
-     - Square, 55 % of the core area in cells, target density of placement 0.05 above the lowest that the placer allows
-   * - ``tk_subsys``
-     - The reset synchronizer, ``tk_regs``, ``tk_llrbuf``, ``tk_sched``, ``tk_fset``, ``tk_rrec`` and ``tk_out``, with the ports of both cores, and eleven macros: eight ``fakeram_256x128`` (the soft-bit banks of ``tk_llrbuf``, 128 by 224 bits each), one ``fakeram7_256x256`` (the result store of ``tk_out``, 256 by 192), and two ``fakeram_256x64`` (the attempt memory of ``tk_sched``, 64 by 192, and the set cache of ``tk_fset``, 64 by 256)
-     - Square, 50 % of the core area in cells and macros, macros placed by the flow with a 2 µm halo
-
-The macros have one Liberty view, which is used at both corners, and no GDS, so they are empty boxes in the final GDS.
-
-Constraints and resets
-~~~~~~~~~~~~~~~~~~~~~~
-
-The layout reads ``syn/tk_top.sdc``, as synthesis does, and keeps the setup uncertainty of 50 ps after the clock tree is built. Every input and output has its own maximum and minimum delay (500 and 30 ps), taken from the ideal clock at the port, so a port path gains the clock tree's latency at a register that captures it and loses it at a register that launches it.
-
-Until the clock tree stage, every path into an asynchronous set or reset pin is cut, and so are the paths from ``rst_n``. At the start of the clock tree stage, ``pnr/reset_timing.tcl`` takes back the cut on the asynchronous pins, and the one on ``rst_n`` where the block holds no reset synchronizer (``tk_core``). By then the design repair of placement has buffered the reset net, and the clock tree is built in the same stage, so recovery and removal are timed and repaired from then on and count in every figure below. In ``tk_subsys`` the paths from ``rst_n`` stay cut, because only the synchronizer takes it, and the synchronized reset is timed from the synchronizer's output.
-
-Pass criteria
-~~~~~~~~~~~~~
-
-A block passes when, at the clock of 1,667 ps:
-
-* every net is routed,
-* the router leaves no DRC violation,
-* the worst setup slack at WC is zero or more, and
-* the worst hold slack at BC is zero or more.
-
-Setup at BC and hold at WC are printed but not judged.
-
-Layout results
-~~~~~~~~~~~~~~
-
-``tk_subsys`` was laid out on the RTL of the merged subsystem, whose core is the same as the one below. ``tk_core`` was laid out on the final RTL of the fast-node core. Both were synthesized by ``make synth`` first. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack beside it gives the margin.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - Figure
-     - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
-     - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
-   * - Die area
-     - 121,696 µm²
-     - 91,831 µm²
-   * - Cell area, macros included
-     - 73,828 µm²
-     - 47,522 µm²
-   * - Utilization of the core area
-     - 62.2 %
-     - 53.2 %
-   * - Standard cells (taps included, fillers not)
-     - 571,524, no macro
-     - 220,034 and 11 macros
-   * - Setup at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 66.3 ps)
-     - 0 / 0 ps (worst slack 177.4 ps)
-   * - Hold at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 23.9 ps)
-     - 0 / 0 ps (worst slack 9.4 ps)
-   * - Setup at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 620.8 ps)
-     - 0 / 0 ps (worst slack 678.8 ps)
-   * - Hold at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 64.0 ps)
-     - 0 / 0 ps (worst slack 59.9 ps)
-   * - Unrouted nets
-     - 0
-     - 0
-   * - Router DRC violations
-     - 0
-     - 0
-   * - Run time of the flow
-     - about 122 min without the GDS (placement 31 min on 4 threads, clock tree 43 min, global routing 23 min and detailed routing about 21 min on 2 threads, final report 1 min on 4)
-     - 62 min on 2 threads (clock tree 15 min, global route 7 min, detailed route 7 min, GDS 7 min)
-   * - Result
-     - Pass, GDS not written
-     - Pass
-
-The core's run was not one call of ``make pnr``. It was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. During detailed routing its work folder was deleted by a dry run of the target (``make -n pnr``, which now runs nothing). The router ran on to the end and wrote its database, and the fill and final report stages were then run on it alone, without the GDS merge. The stage logs up to global routing were lost with the folder, so ``pnr/figures.py`` cannot judge this run, and the figures above were read from the router's metrics, the final report's metrics and ``6_figures.rpt``, with the stage times read from the logs before they were lost. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``. A clean run of ``make pnr PNR_BLOCK=tk_core`` has not been made.
-
-The clock tree stage of the core took 43 minutes, most of them in the repair of hold on 16,784 endpoints at up to −364 ps. These are the paths from the inputs. Their minimum delay of 30 ps is taken from the ideal clock at the port, while the tree's latency at the registers is about 415 ps at WC, so each such path needs about 400 ps of delay buffers at WC. The same latency adds to the setup slack of every input path and takes from that of every output path. Port delays taken from a clock that follows the tree's latency would describe the neighbouring block better and save most of these buffers, and they have not been tried.
-
-The run times were measured on a shared machine whose load was about twice its core count, and the flow's steps got about half a core each. They are an upper bound for a machine of your own.
-=======
-The ``tk_sched`` row was measured again on the scheduler with the admission lead and the one-port window table. It meets the clock in both figures, by 0.3 ps in the timing report and by 23 ps in the layout estimate. Its worst paths run from the list sequence's state into the rejection notice (0.3 ps), from the gap offset into the gap start of the allocation port (14.3 ps) and from the dispatch head's attempt map into the attempt memory's address (15.5 ps). The rejection unit, the gap search and the registers of the trigger check added about 1,200 µm². The dispatch head's path, the unpin request and the gap search were shortened for the larger top, but ``tk_subsys`` has not been synthesized with them, so its row above does not show their effect.
-
-The rows of ``tk_sched``, ``tk_subsys`` and ``tk_top`` predate the last changes of the scheduler, the frozen-set generator and the core. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
-
-Frozen-set generator
-~~~~~~~~~~~~~~~~~~~~
-
-The ``tk_fset`` row was measured on the retimed frozen-set generator, whose ports keep every latency. Before the retiming, ``make synth SYNTH_TOP=tk_fset`` gave 64.1 ps of slack in the timing report and 1 ps in the layout estimate. The retiming made these changes:
-
-* The set cache registers each unpin request before it reaches the pin count, and its victim choice counts an unpin that is still pending, so the cache answers exactly as before. The pin count selects one of three precomputed values, and the index of the image word comes from registers.
-* The mark step reads the interleaver pattern of the next row into registers. Each row writes the open mark word and the word behind it, so the word enables no longer wait for the fill count. The marks start from a register.
-* The node pass decodes its map write strobes and the costs of stages 4 and 5 one stage early, and it clears its maps from a register of its own in the cycle after its start.
-* The walk computes the code size in its second setup step.
-
-The worst path of the timing report now runs from the code size into the puncturing bound (``u_walk.code_size_q`` to ``u_walk.prefreeze_q``). The layout estimate is limited by the mark-word enables (``u_walk.u_marks.word_q`` to ``u_walk.u_marks.marks``), because synthesis trades the remaining time for area.
-
-Inside ``tk_subsys``, ``make synth SYNTH_TOP=tk_subsys`` on the same RTL put no endpoint of the frozen-set generator among the 100 worst of its report. A run of the same target with the endpoint report widened to 5,000 paths gave 22.8 ps of slack for the worst endpoint of the frozen-set generator, the stage 4 and 5 cost sum of the node pass (``u_fset.u_walk.u_nodes.high_split_f`` to ``slice_cost_q``). In that run neither the mark step nor the pin count was among the 5,000 worst endpoints. That run gave −183.6 ps of WNS and 7 ps of estimated slack for ``tk_subsys``, on paths of the register file, the soft-bit buffer and the scheduler. ``tk_top`` was not synthesized again.
-
-Layout
-------
-
-Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores, and it has not been laid out as a whole. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
-
-Running the layout
-~~~~~~~~~~~~~~~~~~
-
-Run it from the repository root::
-
-  make pnr                                  # tk_core, then tk_subsys
-  make pnr PNR_BLOCK=tk_core                # one block
-  make pnr PNR_BLOCK=tk_subsys NUM_CORES=2  # on two threads
-
-Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
-
-=============================== =======================================================
-What has not been run
----------------------
-
-``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and neither gate-level simulation nor a DRC or LVS run beyond the router's own check has been made on them.
+=================================================== =======================================
