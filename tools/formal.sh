@@ -70,7 +70,7 @@ run_mutant() {
     return
   fi
   if [[ $ext == eqy ]]; then
-    timeout "$FORMAL_TIMEOUT" "$EQY" -f -d "$work" "$proof" >> "$log" 2>&1
+    timeout "$FORMAL_TIMEOUT" "$EQY" -f -j "${EQY_JOBS:-4}" -d "$work" "$proof" >> "$log" 2>&1
   else
     timeout "$FORMAL_TIMEOUT" "$SBY" -f --yosys "$YOSYS" --abc "$YOSYS_ABC" -d "$work" \
       "$proof" >> "$log" 2>&1
