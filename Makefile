@@ -54,13 +54,16 @@ coverage: coverage-tools-check
 
 # Formal proofs of the small build and the equivalence proofs of the planted
 # faults that no test can catch, run together (work folders and logs in
-# build/formal/). Ends with a line 'N passed, N failed'.
+# build/formal/). Ends with a line 'N passed, N failed'. The three proofs of
+# the full frozen-set walk take 20 minutes or more each, so they run only in
+# make mutant-proofs.
 FORMAL_PROOFS := $(wildcard formal/*.sby)
 MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
+MUTANT_PROOFS_SLOW := $(addprefix formal/mutants/,M14.sby M15.sby M16.sby)
 formal: formal-tools-check
-	@$(FORMAL) build/formal $(MUTANT_PROOFS) $(FORMAL_PROOFS)
+	@$(FORMAL) build/formal $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
 
-# The planted-fault proofs alone
+# Every planted-fault proof alone
 mutant-proofs: formal-tools-check
 	@$(FORMAL) build/formal $(MUTANT_PROOFS)
 
