@@ -6,8 +6,9 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from tkmodel.construction import construct  # noqa: E402
-from tkmodel.timing import (SET_GEN, SET_LOAD, Plan, op_cycles, release_cycles,  # noqa: E402
-                            rrec_cycles)
+from tkmodel.timing import (ADMIT_LEAD, DISPATCH_LEAD, REJECT_LATENCY, RESULT_LATENCY,  # noqa: E402
+                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, attempt_count, lead_cycle,
+                            op_cycles, release_cycles, rrec_cycles, settle, trigger_check)
 
 
 def test_costs():
@@ -99,9 +100,83 @@ def test_busy_flags_and_wrap():
 def test_reject_window_gap():
     plan = Plan()
     plan.windows = [(100, 110), (112, 130)]
-    assert plan.reject_window(90, 95) == (130, 135)
+    assert plan.reject_window(40, 95) == (130, 135)
     assert plan.reject_window(0, 200) == (200, 205)
-    assert plan.reject_window(300) == (316, 321)
+    assert plan.reject_window(300) == (364, 369)
+
+
+def test_reject_window_from_the_decision():
+    # D until the decision is REJECT_LATENCY before it, then the decision plus the latency
+    deadline = 5000
+    for decided, start in ((deadline - 145, deadline), (deadline - 64, deadline),
+                           (deadline - 63, deadline + 1), (deadline - 1, deadline + 63),
+                           (deadline, deadline + 64), (deadline + 1, deadline + 65)):
+        assert Plan().reject_window(decided, deadline) == (start, start + 5), decided
+    assert Plan().reject_window((1 << 32) - 10, 3) == (54, 59)
+
+
+def test_attempt_count():
+    assert attempt_count(0, [(1, 0b1111)] * 12) == 48
+    assert attempt_count(0, [(1, 0b1111)] * 13) == 52
+    assert attempt_count(0, [(1, 0b0000), (0, 0b1111), (1, 0b0101)]) == 2
+    assert attempt_count(3, [(1, 0b0011)]) == 2
+    assert attempt_count(0, []) == 0
+    for mode in (1, 2):
+        assert attempt_count(mode, [(1, 0b1100), (1, 0b1111)]) == 1
+        assert attempt_count(mode, [(1, 0b0000), (1, 0b1111)]) == 0
+        assert attempt_count(mode, [(0, 0b0001), (1, 0b1111)]) == 0
+
+
+def test_trigger_check_order():
+    deadline = 10000
+    lead = deadline - ADMIT_LEAD
+    assert lead_cycle(deadline) == lead and lead_cycle(100) == (100 - 144) & 0xFFFFFFFF
+    assert trigger_check(lead - 1, deadline, True, False, 5) is None
+    assert trigger_check(lead - 1, deadline, True, False, 0) == "EMPTY"
+    assert trigger_check(lead - 1, deadline, True, False, 49) == "TOO_MANY"
+    assert trigger_check(lead - 1, deadline, True, False, 48) is None
+    for check in (lead, deadline - 1, deadline, deadline + 1, deadline + 100000):
+        assert trigger_check(check, deadline, True, False, 49) == "LATE_TRIGGER"
+        assert trigger_check(check, deadline, True, False, 0) == "LATE_TRIGGER"
+    assert trigger_check(deadline + 1, deadline, True, True, 5) == "IN_FLIGHT"
+    assert trigger_check(deadline + 1, deadline, False, True, 5) == "NO_SLOT"
+
+
+def test_lead_settles_undecided_lists():
+    deadline = 10000
+    lead = deadline - ADMIT_LEAD
+    assert settle(deadline, lead - 1, "DEADLINE") == ("DEADLINE", lead - 1)
+    assert settle(deadline, lead, "admitted") == ("admitted", lead)
+    assert settle(deadline, lead, "WINDOW") == ("WINDOW", lead)
+    assert settle(deadline, lead + 1, "admitted") == ("UNDECIDED", lead)
+    assert settle(deadline, None, "admitted") == ("UNDECIDED", lead)
+    assert TRIGGER_CHECK == 8 and REJECT_LATENCY <= ADMIT_LEAD
+
+
+def test_shortest_list_at_the_lead():
+    # Broadcast, A = 84, AL 1, L = 1: the shortest decode, cached set, idle cores
+    code = construct(84 + 24, 108, bcast=True)
+    cycles = code.cycles(0)
+    assert code.N == 128 and cycles == 60
+    deadline = 20000
+    commit = deadline - ADMIT_LEAD
+    result = Plan().admit(commit + DISPATCH_LEAD, deadline, [(cycles, 1, 128, True)], 1)
+    assert result.admitted and result.last_end == deadline - RESULT_LATENCY
+    late = Plan().admit(commit + 1 + DISPATCH_LEAD, deadline, [(cycles, 1, 128, True)], 1)
+    assert not late.admitted and late.reason == "DEADLINE"
+
+
+def test_allocation_order():
+    # Commit first, then rejections by carrier, each seeing the windows before it
+    plan = Plan()
+    deadline = 1000
+    decided = deadline - ADMIT_LEAD
+    assert plan.admit(decided + DISPATCH_LEAD, deadline, [], 2).admitted
+    windows = plan.allocate([(3, decided, deadline), (0, decided, deadline + 3),
+                             (2, decided, deadline), (1, decided, deadline + 30)])
+    assert windows == {0: (1010, 1015), 1: (1030, 1035), 2: (1015, 1020), 3: (1020, 1025)}
+    assert plan.windows == [(1000, 1010), (1010, 1015), (1030, 1035), (1015, 1020),
+                            (1020, 1025)]
 
 
 def test_release_cycles():

@@ -7,8 +7,11 @@ OVERHEAD = 4
 SET_LOAD = 64
 SET_GEN = 256
 RESULT_LATENCY = 16
-RELEASE_LEAD = 16
 DISPATCH_LEAD = 4
+TRIGGER_CHECK = 8
+ADMIT_LEAD = 144
+REJECT_LATENCY = 64
+ATTEMPT_MAX = 48
 PLAN_CYCLES_PER_ATTEMPT = 4
 RECORD_BEATS = 5
 FAST_STAGE_MAX = 5
@@ -169,9 +172,12 @@ class Plan:
                 return True
         return False
 
-    def reject_window(self, now, deadline=None):
-        """One-record window of a rejected list at the first free gap."""
-        earliest = (now + RELEASE_LEAD) & MASK32
+    def reject_window(self, decided, deadline=None):
+        """One-record window of a list rejected on cycle decided, at the first free gap.
+
+        deadline is None when the list's region has no slot start.
+        """
+        earliest = (decided + REJECT_LATENCY) & MASK32
         if deadline is not None:
             earliest = later(deadline, earliest)
         start = earliest
@@ -186,9 +192,63 @@ class Plan:
         self.windows.append(window)
         return window
 
+    def allocate(self, rejections):
+        """Windows of the rejections decided in one cycle, after that cycle's commit.
+
+        rejections holds (carrier, decision cycle, deadline or None); the port takes them
+        in ascending carrier order. Returns {carrier: window}.
+        """
+        windows = {}
+        for carrier, decided, deadline in sorted(rejections, key=lambda r: r[0]):
+            windows[carrier] = self.reject_window(decided, deadline)
+        return windows
+
     def retire(self, now):
         # Drop windows that have ended
         self.windows = [w for w in self.windows if before(now, w[1])]
+
+
+def attempt_count(mode, candidates):
+    """Attempts that a table expands into, from (valid, size mask) of each candidate."""
+    candidates = list(candidates)
+    if mode in (1, 2):
+        if not candidates:
+            return 0
+        valid, size_mask = candidates[0]
+        return int(bool(valid) and bool(size_mask & 0xF))
+    return sum(bin(size_mask & 0xF).count("1") for valid, size_mask in candidates if valid)
+
+
+def lead_cycle(deadline):
+    return (deadline - ADMIT_LEAD) & MASK32
+
+
+def trigger_check(check, deadline, slot_seen, in_flight, count):
+    """Rejection reason of a trigger checked on cycle check, or None when it passes."""
+    if not slot_seen:
+        return "NO_SLOT"
+    if in_flight:
+        return "IN_FLIGHT"
+    if not before(check, lead_cycle(deadline)):
+        return "LATE_TRIGGER"
+    if count == 0:
+        return "EMPTY"
+    if count > ATTEMPT_MAX:
+        return "TOO_MANY"
+    return None
+
+
+def settle(deadline, decided, outcome):
+    """Outcome and decision cycle of a list that passed its checks.
+
+    decided is the cycle in which its plan would commit or reject it (None when it never
+    would), and outcome "admitted", "DEADLINE" or "WINDOW". A list still undecided at the
+    lead is rejected UNDECIDED on the lead cycle, and a decision on that cycle stands.
+    """
+    lead = lead_cycle(deadline)
+    if decided is None or before(lead, decided):
+        return "UNDECIDED", lead
+    return outcome, decided
 
 
 def release_cycles(deadline, count):
