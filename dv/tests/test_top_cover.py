@@ -9,16 +9,15 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from tk_env import (CCE_BEATS, CCE_LLRS, IRQ_INPUT_ERROR, IRQ_REJECT, IRQ_STATUS, PLAN_LEAD,
                     RECORD_BEATS, STATUS_REG, Candidate, Expected, Planner, Probe, Settings,
-                    TopEnv, blocks_region, cce_beats, check_sent, decode_length, expand,
-                    expect_list, input_error_count, list_work, message_length, overrun_count,
-                    reject_count, rejection, saturate, small_slot)
+                    TopEnv, before_lead, blocks_region, cce_beats, check_sent, decode_length,
+                    expand, expect_list, input_error_count, list_work, message_length,
+                    overrun_count, reject_count, reject_release, rejection, saturate, small_slot)
 from test_top_latency import CoreWatch
 from tkmodel import timing
 from tkmodel.construction import construct
 from tkmodel.records import REASON, STATUS_NAME
 
 MAX_ATTEMPTS = 48
-LEAD = 16
 
 
 async def expect_counters(env, carrier, wants):
@@ -62,7 +61,7 @@ def crowded_table(rntis, deadline):
 
 
 async def reject_crowded(env, probe, carrier, crowded):
-    """Trigger a crowded list, check its TOO_MANY record at D and return the bank it freed."""
+    """Trigger a crowded list, check its TOO_MANY record and return the bank it freed."""
     dut = env.dut
     slot = await env.commit(carrier, crowded)
     deadline = slot.cycle + crowded.deadline
@@ -71,13 +70,13 @@ async def reject_crowded(env, probe, carrier, crowded):
     dut._log.info("trigger of %d attempts on cycle %d, D = %d", len(expand(crowded)), trigger,
                   deadline)
 
-    # Expansion takes one attempt per cycle, so the 49th attempt comes long before D - 16.
-    # The 200 cycles leave room for the trigger and expansion pipeline.
-    assert trigger + 8 + MAX_ATTEMPTS + 1 + LEAD + 200 <= deadline, "trigger too late for the test"
+    # The attempt count rejects the list at its check, so its record leaves on D
+    assert before_lead(trigger, deadline), "trigger too late for the test"
+    release = reject_release(trigger, deadline)
     want = rejection(carrier, "TOO_MANY", slot.count, crowded.list_log)
-    await env.wait_records(start + 1, deadline - env.cycle + 1500, "TOO_MANY rejection")
+    await env.wait_records(start + 1, release - env.cycle + 200, "TOO_MANY rejection")
     await ClockCycles(dut.clk, 50)
-    env.compare(env.records[start:], [Expected(want, deadline, "TOO_MANY rejection")])
+    env.compare(env.records[start:], [Expected(want, release, "TOO_MANY rejection")])
 
     # The rejected list's bank must be freed before its record leaves
     fired = [t for t in probe.triggers if t[0] >= trigger - 2 and t[1] == carrier]
@@ -203,7 +202,7 @@ async def cut_cce_outside_window(dut):
     await ClockCycles(dut.clk, 4)
     trigger = env.llr_lasts[-1][0]
     deadline = slot.cycle + settings.deadline
-    assert env.timebase.latched_at(trigger) is slot and trigger + LEAD <= deadline
+    assert env.timebase.latched_at(trigger) is slot and before_lead(trigger, deadline)
     dut._log.info("trigger on cycle %d, D = %d", trigger, deadline)
     expected = [Expected(r, deadline + RECORD_BEATS * j, f"record {j}")
                 for j, r in enumerate(records)]

@@ -9,9 +9,8 @@ from cocotb.triggers import ClockCycles
 
 from tk_env import (IRQ_INPUT_ERROR, IRQ_LATE, IRQ_REJECT, IRQ_STATUS, LATE_COUNT, STATUS_REG,
                     Candidate, Expected, Settings, TopEnv, expect_list, input_error_count,
-                    overrun_count, rejection, reject_count, small_slot)
-
-LEAD = 16
+                    overrun_count, reject_release, rejection, reject_count, small_slot)
+from tkmodel.timing import ADMIT_LEAD, REJECT_LATENCY, TRIGGER_CHECK
 
 
 async def normal_slot(env, carrier, rng, noise, label, keep=None):
@@ -82,7 +81,7 @@ async def empty_and_invalid(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def late_trigger(dut):
-    """A region ending after D - 16 is rejected LATE_TRIGGER; the next slot decodes."""
+    """A region checked after D - ADMIT_LEAD is rejected LATE_TRIGGER; the next slot decodes."""
     env = TopEnv(dut, symbol_cycles=250, seed=22)
     rng = random.Random(22)
     noise = np.random.default_rng(22)
@@ -97,16 +96,17 @@ async def late_trigger(dut):
     deadline = slot.cycle + settings.deadline
     beats = 7 * len(region)
     assert settings.deadline < 14 * env.timebase.symbol_cycles - 200, "slot too short"
-    await ClockCycles(dut.clk, deadline - LEAD - beats + 20 - env.cycle)
+    await ClockCycles(dut.clk, deadline - 20 - beats - env.cycle)
     start = len(env.records)
     trigger = await env.write_region(carrier, region)
     dut._log.info("trigger on cycle %d, D = %d", trigger, deadline)
-    assert trigger > deadline - LEAD and env.timebase.latched_at(trigger) is slot
+    assert trigger + TRIGGER_CHECK >= deadline - ADMIT_LEAD
+    assert env.timebase.latched_at(trigger) is slot
     want = rejection(carrier, "LATE_TRIGGER", slot.count, settings.list_log)
+    release = reject_release(trigger, deadline)
+    dut._log.info("model: check on cycle %d, record on %d", trigger + TRIGGER_CHECK, release)
     await env.wait_records(start + 1, 400, "LATE_TRIGGER rejection")
-    # A trigger is checked up to eight cycles after its last beat
-    env.compare(env.records[start:], [Expected(want, trigger + LEAD, "LATE_TRIGGER rejection",
-                                               release_max=trigger + LEAD + 8)])
+    env.compare(env.records[start:], [Expected(want, release, "LATE_TRIGGER rejection")])
     env.assert_clean()
 
     await normal_slot(env, carrier, rng, noise, "slot after the late trigger", keep=settings)
@@ -125,7 +125,7 @@ async def trigger_before_slot(dut):
     carrier = 0
 
     # Before the first slot start a commit takes effect at once, so the region
-    # triggers a list that is rejected NO_SLOT with a record at now + 16 or later.
+    # triggers a list that is rejected NO_SLOT with a record REJECT_LATENCY after its check.
     settings, region, sent = small_slot(rng, noise)
     settings.deadline = env.deadline_for(settings)
     await env.program(carrier, settings)
@@ -135,8 +135,8 @@ async def trigger_before_slot(dut):
     trigger = await env.write_region(carrier, {0: region[0]})
     want = rejection(carrier, "NO_SLOT", 0, settings.list_log)
     await env.wait_records(start + 1, 400, "NO_SLOT rejection")
-    env.compare(env.records[start:], [Expected(want, trigger + LEAD, "NO_SLOT rejection",
-                                               release_max=trigger + LEAD + 8)])
+    env.compare(env.records[start:], [Expected(want, reject_release(trigger),
+                                               "NO_SLOT rejection")])
     await counters_clean(env, carrier)
     value = await env.read_ok(reject_count(carrier))
     env.check(value == 1, f"REJECT_COUNT[{carrier}] {value}, want 1")
@@ -161,11 +161,8 @@ async def trigger_before_slot(dut):
                   strobe)
     assert first < strobe < trigger, "the region does not span the first slot start"
     await env.wait_records(start + 1, 400, "NO_SLOT rejection across the slot start")
-    env.compare(env.records[start:], [Expected(want, None, "rejection across the slot start")])
-    presented = env.records[start].presented
-    env.check(presented >= trigger + LEAD,
-              f"rejection across the slot start presented on cycle {presented}, "
-              f"trigger on {trigger}")
+    env.compare(env.records[start:], [Expected(want, reject_release(trigger),
+                                               "rejection across the slot start")])
     value = await env.read_ok(reject_count(carrier))
     env.check(value == 2, f"REJECT_COUNT[{carrier}] {value}, want 2")
     env.assert_clean()
@@ -200,7 +197,8 @@ async def trigger_in_flight(dut):
     await ClockCycles(dut.clk, deadline - 100 - env.cycle)
     second = await env.write_region(carrier, {5: region[5]})
     dut._log.info("second trigger on cycle %d", second)
-    assert second + LEAD < deadline and env.timebase.latched_at(second) is slot
+    assert second + TRIGGER_CHECK + REJECT_LATENCY <= deadline
+    assert env.timebase.latched_at(second) is slot
 
     # The rejection takes the first gap after the list's window
     gap = deadline + 5 * len(records)

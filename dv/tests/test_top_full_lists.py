@@ -74,12 +74,13 @@ async def four_full_lists(dut):
     lists[2][1].deadline = triggers[2] + 2000
     assert best_end(triggers[2], lists[2][1], copy_plan(planner.plan)) \
         + timing.RESULT_LATENCY > lists[2][1].deadline + 8
-    reject2 = planner.plan.reject_window(triggers[2], lists[2][1].deadline)
+    # Its rejection is decided by the plan, well ahead of D - REJECT_LATENCY
+    reject2 = planner.plan.reject_window(triggers[2] + timing.TRIGGER_CHECK, lists[2][1].deadline)
 
     # Carrier 3 has no valid attempt and asks for a window inside carrier 0's
     lists[3][1].deadline = lists[0][1].deadline + 50
     assert planner.plan.overlaps((lists[3][1].deadline, lists[3][1].deadline + 48 * RECORD_BEATS))
-    reject3 = planner.plan.reject_window(triggers[3], lists[3][1].deadline)
+    reject3 = planner.plan.reject_window(triggers[3] + timing.TRIGGER_CHECK, lists[3][1].deadline)
     for carrier, settings, _, _ in lists:
         dut._log.info("carrier %d: %d attempts, %d decoded, DEADLINE %d", carrier,
                       len(expand(settings)), len(list_work(settings)), settings.deadline)

@@ -9,11 +9,10 @@ from cocotb.triggers import ClockCycles
 
 from tk_env import (ACTIVE, CCE_BEATS, CTRL, IRQ_REJECT, IRQ_STATUS, LATE_COUNT, MODE_OFF,
                     PLAN_LEAD, STATUS_REG, Candidate, Expected, Planner, Settings, TopEnv,
-                    blocks_region, carrier_base, check_sent, describe, expand, expect_list,
-                    input_error_count, list_work, rejection, reject_count, saturate, small_slot)
+                    before_lead, blocks_region, carrier_base, check_sent, describe, expand,
+                    expect_list, input_error_count, list_work, reject_release, rejection,
+                    reject_count, saturate, small_slot)
 from tkmodel.records import Record
-
-RELEASE_LEAD = 16
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -59,7 +58,7 @@ async def rejection_gaps(dut):
     starts[2] = triggers[2] - CCE_BEATS * cces[2]
     (decode, _, _), = list_work(too_long)
     assert triggers[2] + decode + 16 > too_long.deadline, "carrier 2's list could meet its deadline"
-    assert triggers[2] + 20 + RELEASE_LEAD <= too_long.deadline, "carrier 2 triggers too late"
+    assert before_lead(triggers[2] + 20, too_long.deadline), "carrier 2 triggers too late"
     planner.block(reject1)
     planner.block(reject2)
     behind.deadline = planner.admit(triggers[3] + PLAN_LEAD, behind, slack=50, earliest=reject2 + 5)
@@ -200,8 +199,8 @@ async def commit_before_slot(dut):
     await env.wait_records(start + 1, 300, "NO_SLOT rejection")
     await ClockCycles(dut.clk, 100)
     want = rejection(carrier, "NO_SLOT", 0, settings.list_log)
-    env.compare(env.records[start:], [Expected(want, trigger + RELEASE_LEAD, "NO_SLOT rejection",
-                                               release_max=trigger + RELEASE_LEAD + 8)])
+    env.compare(env.records[start:], [Expected(want, reject_release(trigger),
+                                               "NO_SLOT rejection")])
     value = await env.read_ok(reject_count(carrier))
     env.check(value == 1, f"REJECT_COUNT[{carrier}] {value}, want 1")
     value = await env.read_ok(input_error_count(carrier))

@@ -363,6 +363,17 @@ def plan_deadlines(lists, first=100, gap=10, slack=100):
     return runs
 
 
+def before_lead(trigger, deadline):
+    """True when a trigger on this cycle is checked before the admission lead of D."""
+    return trigger + timing.TRIGGER_CHECK < deadline - timing.ADMIT_LEAD
+
+
+def reject_release(trigger, deadline=None, windows=()):
+    """Release cycle of a list rejected at its check, windows being those taken before."""
+    plan = timing.Plan(windows=list(windows))
+    return plan.reject_window(trigger + timing.TRIGGER_CHECK, deadline)[0]
+
+
 def rejection(carrier, reason, timestamp, list_log, count=0):
     return Record(status=STATUS["REJECTED"], reason=REASON[reason], carrier=carrier, last=1,
                   timestamp=timestamp, list_log=list_log, reject_count=count, payload=[0] * 140)
@@ -804,7 +815,7 @@ class TopEnv:
         latched = self.timebase.latched_at(trigger)
         assert latched is slot, f"{label}: trigger on cycle {trigger} fell in another slot"
         deadline = slot.cycle + settings.deadline
-        assert trigger + timing.RELEASE_LEAD <= deadline, f"{label}: trigger too late for the test"
+        assert before_lead(trigger, deadline), f"{label}: trigger too late for the test"
         self.log.info("%s: trigger on cycle %d, D = %d", label, trigger, deadline)
         expected = [Expected(r, deadline + RECORD_BEATS * j, f"{label} record {j}")
                     for j, r in enumerate(records)]
