@@ -11,13 +11,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from tkmodel.construction import RM_CODES, construct
-from tkmodel.timing import (MASK32, RECORD_BEATS, RELEASE_LEAD, SET_GEN, SET_LOAD, TURNAROUND,
-                            Plan, before, rrec_cycles)
+from tkmodel.timing import (ADMIT_LEAD, MASK32, RECORD_BEATS, SET_GEN, SET_LOAD,
+                            TRIGGER_CHECK, TURNAROUND, Plan, attempt_count, before, lead_cycle,
+                            rrec_cycles, trigger_check)
 
 CLOCK_NS = 10
 CARRIERS = 4
 CANDIDATES = 48
-ATTEMPT_MAX = 48
 OUT_PREP = 8
 DISPATCH_LEAD = 4
 ENTRIES = 4
@@ -33,13 +33,22 @@ DONE_PROMPT = 4
 # Cycles for the in-flight flag to follow a rejection or the output unit's list-done
 FLAG_LAG = 2
 
+# A trigger reaches the scheduler two cycles after its llr_tlast beat
+CHECK_DELAY = TRIGGER_CHECK - 2
+
+# Rejections decided in one cycle reach the output unit one per cycle, in carrier order
+REJECT_LAG = CARRIERS - 1
+
+# Cycles between a plan's decision and its rejection event
+PLAN_REJECT_LAG = 3
+
 # Only for diagnosis: lets later checks run past a start that is late by a few cycles
 START_SLACK = int(os.environ.get("TK_START_SLACK", 0))
 
 MODE_BLIND, MODE_KNOWN, MODE_BCAST = 0, 1, 2
 REASONS = {"NO_SLOT": 1, "LATE_TRIGGER": 2, "DEADLINE": 3, "IN_FLIGHT": 4, "WINDOW": 5,
            "EMPTY": 6, "TOO_MANY": 7, "K_OVER_E": 8, "CCE_RANGE": 9, "AL": 10, "SIZE": 11,
-           "INCOMPLETE": 12}
+           "INCOMPLETE": 12, "UNDECIDED": 13}
 REASON_NAMES = {v: k for k, v in REASONS.items()}
 
 # Packed layouts, most significant field first
@@ -179,9 +188,13 @@ def expand(cfg, table, window=None, complete=ALL_COMPLETE, lengths=model_lengths
             attempt.update(key=key_word(bcast, k, e), cycles=cycles, code_log=code.n,
                            rm=RM_CODES[code.rm], n_code=code.N)
         attempts.append(attempt)
-    if len(attempts) > ATTEMPT_MAX:
-        return "TOO_MANY", attempts
     return None, attempts
+
+
+def table_count(cfg, table):
+    """Attempt count of the trigger check, from the table and size masks alone."""
+    entries = [cand_fields(word) for word in table]
+    return attempt_count(cfg["mode"], [(e["valid"], e["size_mask"]) for e in entries])
 
 
 class List:
@@ -208,6 +221,10 @@ class List:
         self.walk_last = None        # candidate index of the last attempt the table walk takes
         self.cand_read = -1          # highest candidate index read for this list
         self.walked_at = None        # cycle of the walk's read of that last candidate
+        self.check = None            # cycle of the trigger check
+        self.checked = False
+        self.lead = None             # D - ADMIT_LEAD
+        self.lead_missed = False
 
     def name(self):
         return f"list {self.ident} (carrier {self.carrier}, trigger at {self.cycle})"
@@ -509,10 +526,12 @@ class Bench:
             return True
         return any(self.open_list(c) is not None for c in range(CARRIERS))
 
-    def open_list(self, carrier):
+    def open_list(self, carrier, before_list=None):
         # An admitted list is in flight until its last record has left, a rejected one
         # only until its rejection
         for lst in self.lists:
+            if lst is before_list:
+                return None
             if lst.carrier != carrier or lst.flushed or lst.left is not None:
                 continue
             if lst.resolved in (None, "admitted"):
@@ -650,6 +669,8 @@ class Bench:
             self.region_slot[self.region_now] = (self.slot_seen, self.slot_cycle, self.slot_count)
         if self.trigger_now is not None:
             self.on_trigger(now, *self.trigger_now)
+        self.run_checks(now)
+        self.watch_lead(now)
         self.watch_expanding(now)
         self.watch_cores(now)
         self.watch_fset(now)
@@ -704,43 +725,55 @@ class Bench:
 
     def on_trigger(self, now, carrier, bank, window):
         lst = List(len(self.lists), carrier, bank, now)
-        running = self.open_list(carrier)
-        closed = self.closed_at[carrier]
-        if running is None and closed is not None and (now - closed) & MASK32 <= FLAG_LAG:
-            self.error(f"trigger of carrier {carrier} at {now}: test too close to the end of "
-                       f"the carrier's previous list at {closed}")
         self.lists.append(lst)
         lst.cfg = copy.deepcopy(self.cfg[carrier])
         lst.table = list(self.table[carrier])
         lst.window = window
         seen, slot_cycle, slot_count = self.region_slot[carrier]
+        lst.slot_seen = seen
         lst.slot_count = slot_count if seen else 0
         lst.deadline = (slot_cycle + lst.cfg["deadline_offset"]) & MASK32
-        reason, attempts = expand(lst.cfg, lst.table, window, self.complete[bank], self.lengths)
-        if not seen:
-            lst.outcome = "NO_SLOT"
-        elif running is not None:
-            lst.outcome = "IN_FLIGHT"
-        elif before(lst.deadline, (now + RELEASE_LEAD) & MASK32):
-            lst.outcome = "LATE_TRIGGER"
-        elif reason is not None:
-            lst.outcome = reason
-            lst.attempts = attempts if reason == "TOO_MANY" else []
-        else:
-            lst.attempts = attempts
-        if lst.outcome in (None, "TOO_MANY"):
-            lst.valid = [a for a in lst.attempts[:ATTEMPT_MAX] if a.get("key") is not None]
-            if lst.attempts:
-                lst.walk_last = lst.attempts[min(len(lst.attempts), ATTEMPT_MAX + 1) - 1]["cand_index"]
-        self.log(f"trigger carrier {carrier} bank {bank}: D={lst.deadline}, "
-                 f"{len(lst.attempts)} attempts, {len(lst.valid)} valid, "
-                 f"expect {lst.outcome or 'plan'}")
+        lst.lead = lead_cycle(lst.deadline)
+        lst.check = (now + CHECK_DELAY) & MASK32
+
+    def run_checks(self, now):
+        for lst in self.lists:
+            if lst.checked or lst.flushed or lst.check != now:
+                continue
+            lst.checked = True
+            carrier = lst.carrier
+            running = self.open_list(carrier, before_list=lst)
+            closed = self.closed_at[carrier]
+            if running is None and closed is not None and (now - closed) & MASK32 <= FLAG_LAG:
+                self.error(f"check of carrier {carrier} at {now}: test too close to the end of "
+                           f"the carrier's previous list at {closed}")
+            count = table_count(lst.cfg, lst.table)
+            lst.outcome = trigger_check(now, lst.deadline, lst.slot_seen, running is not None,
+                                        count)
+            if lst.outcome is None:
+                _, lst.attempts = expand(lst.cfg, lst.table, lst.window,
+                                         self.complete[lst.bank], self.lengths)
+                lst.valid = [a for a in lst.attempts if a.get("key") is not None]
+                lst.walk_last = lst.attempts[-1]["cand_index"]
+            self.log(f"check carrier {carrier} bank {lst.bank}: D={lst.deadline}, "
+                     f"{count} attempts, {len(lst.valid)} valid, expect {lst.outcome or 'plan'}")
+
+    def watch_lead(self, now):
+        # A list that passed its check and is undecided after the lead was missed
+        for lst in self.lists:
+            if lst.flushed or not lst.checked or lst.outcome is not None \
+                    or lst.resolved is not None or lst.lead_missed:
+                continue
+            if before((lst.lead + REJECT_LAG) & MASK32, now):
+                lst.lead_missed = True
+                self.error(f"{lst.name()} still undecided at {now}, past D - ADMIT_LEAD "
+                           f"= {lst.lead}")
 
     def watch_expanding(self, now):
         expanding = self.get("sched_regs_expanding")
         if expanding:
             for lst in self.lists:
-                if lst.resolved is None and lst.outcome in (None, "EMPTY", "TOO_MANY") \
+                if lst.resolved is None and lst.outcome is None \
                         and expanding >> lst.carrier & 1:
                     lst.expanding += 1
                     break
@@ -865,7 +898,7 @@ class Bench:
         for lst in self.lists:
             if lst.flushed or lst.resolved is not None:
                 continue
-            if lst.outcome not in (None, "TOO_MANY"):
+            if lst.outcome is not None:
                 continue
             if len(lst.predictions) >= len(lst.valid):
                 continue
@@ -1044,10 +1077,12 @@ class Bench:
             self.error(f"list context of carrier {carrier} with no list waiting")
             return
         lst.event = now
-        if lst.outcome is not None:
-            self.error(f"{lst.name()} admitted, expected rejection {lst.outcome}")
+        if lst.outcome is not None or not lst.checked:
+            self.error(f"{lst.name()} admitted, expected {lst.outcome or 'its check'}")
             lst.resolved = "admitted"
             return
+        if before(lst.lead, now):
+            self.error(f"{lst.name()} committed at {now}, after D - ADMIT_LEAD = {lst.lead}")
         verdict = self.model_admission(lst, now)
         lst.resolved = "admitted"
         if verdict is None:
@@ -1100,10 +1135,26 @@ class Bench:
         lst.event = now
         lst.resolved = name
         expected = lst.outcome
-        if expected is None:
+        lead_window = not before(now, lst.lead) and not before((lst.lead + REJECT_LAG) & MASK32, now)
+        if not lst.checked:
+            self.error(f"{lst.name()} rejected at {now}, before its check at {lst.check}")
+            decided = [now]
+        elif expected is not None:
+            # Rejected at the check
+            decided = [lst.check]
+            if (now - lst.check) & MASK32 > REJECT_LAG:
+                self.error(f"{lst.name()} rejected at {now}, checked at {lst.check}")
+        elif name == "UNDECIDED" and lead_window:
+            expected = name
+            decided = [lst.lead]
+        else:
+            decided = [(now - lag) & MASK32 for lag in range(PLAN_REJECT_LAG + 1)]
             verdict = self.model_admission(lst, now)
             if verdict is not None:
                 expected = verdict[1].reason or "admitted"
+            if before(lst.lead, decided[-1]):
+                self.error(f"{lst.name()} rejected at {now} by its plan, after D - ADMIT_LEAD "
+                           f"= {lst.lead}")
         if name != expected:
             self.error(f"{lst.name()} rejected with {name}, expected {expected}")
         if timestamp != lst.slot_count:
@@ -1128,8 +1179,7 @@ class Bench:
         choices = set()
         first = lst.cycle
         deadline = None if lst.outcome == "NO_SLOT" else lst.deadline
-        for offset in range(((now - first) & MASK32) + DISPATCH_LEAD + 1):
-            when = (first + offset) & MASK32
+        for when in decided:
             plan = Plan(windows=[w for w in self.plan.windows if before(when, w[1])])
             choices.add(plan.reject_window(when, deadline)[0])
         # Keep the latest choice in the model until the command shows the real one
@@ -1474,7 +1524,7 @@ async def test_known_and_broadcast(dut):
 
 @cocotb.test()
 async def test_rejections(dut):
-    """EMPTY, TOO_MANY, LATE_TRIGGER, DEADLINE and WINDOW, with their order and windows"""
+    """EMPTY, TOO_MANY, LATE_TRIGGER, UNDECIDED, DEADLINE and WINDOW, with their windows"""
     bench = await start(dut, "reject", 104, 200000)
     small = [cand(first_cce=0, al_code=2, size_mask=0b0001)]
     invalid48 = [cand(first_cce=i % 32, al_code=5, size_mask=0b1111) for i in range(12)]
@@ -1494,21 +1544,25 @@ async def test_rejections(dut):
     await bench.trigger(2)
     await bench.drain(40000)
 
-    bench.log("late trigger one cycle past the lead, and after the deadline")
+    bench.log("check exactly at the lead, and after the deadline")
     await slot(bench, 0x301)
     deadline = (bench.slot_cycle + 9000) & MASK32
-    await bench.trigger(3, at=(deadline - RELEASE_LEAD + 1) & MASK32)
+    at_lead = await bench.trigger(3, at=(deadline - ADMIT_LEAD - CHECK_DELAY) & MASK32)
     bench.load_table(0, [])
     await bench.settle_tables()
     bench.set_cfg(0, deadline_offset=9000)
-    await bench.trigger(0, at=(deadline + 50) & MASK32)
+    after = await bench.trigger(0, at=(deadline + 50) & MASK32)
     await bench.drain(40000)
 
-    bench.log("trigger exactly at the lead misses the plan")
+    bench.log("check one cycle before the lead leaves the list undecided at the lead")
     await slot(bench, 0x302)
     deadline = (bench.slot_cycle + 9000) & MASK32
-    await bench.trigger(3, at=(deadline - RELEASE_LEAD) & MASK32)
+    undecided = await bench.trigger(3, at=(deadline - ADMIT_LEAD - CHECK_DELAY - 1) & MASK32)
     await bench.drain(40000)
+    for lst, want in ((at_lead, "LATE_TRIGGER"), (after, "LATE_TRIGGER"),
+                      (undecided, "UNDECIDED")):
+        if lst.resolved != want:
+            bench.error(f"{lst.name()} resolved {lst.resolved}, expected {want}")
 
     bench.log("deadline and window")
     bench.set_cfg(3, deadline_offset=1500)
@@ -1881,7 +1935,7 @@ async def test_region_slot(dut):
 
     bench.log("trigger late for its region's slot, in time for the current one")
     await bench.region(2)
-    await bench.run(300 - RELEASE_LEAD)
+    await bench.run(300 - ADMIT_LEAD)
     await slot(bench, 0xB02)
     late = await bench.trigger(2)
     await bench.drain(40000)
@@ -2048,4 +2102,36 @@ async def test_done_merge(dut):
               f"list-done")
     if bench.merge_meets == 0:
         bench.error("no list-done request of a rejected list met a dispatch list-done")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_lead_allocation(dut):
+    """Four lists undecided at one lead cycle get windows in carrier order from D"""
+    bench = await start(dut, "lead", 117, 80000)
+    long_table = [cand(first_cce=(4 * i) % 32, al_code=2 + i % 2, size_mask=0b0111)
+                  for i in range(10)]
+    bench.load_table(0, long_table)
+    for c in range(1, CARRIERS):
+        bench.load_table(c, [cand(first_cce=0, al_code=c, size_mask=0b0001)])
+    for c in range(CARRIERS):
+        bench.set_cfg(c, deadline_offset=600)
+    await bench.settle_tables()
+
+    # Slow predictions hold carrier 0's expansion, and the others wait behind it
+    bench.pred_latency = lambda hit: 60
+    await slot(bench, 0x1000)
+    deadline = (bench.slot_cycle + 600) & MASK32
+    lists = [await bench.trigger(c) for c in range(CARRIERS)]
+    await bench.drain(20000)
+    for lst in lists:
+        if lst.resolved != "UNDECIDED" or lst.event is None \
+                or (lst.event - lst.lead) & MASK32 > REJECT_LAG:
+            bench.error(f"{lst.name()} resolved {lst.resolved} at {lst.event}, expected "
+                        f"UNDECIDED from {lst.lead}")
+    cycles = [r["cycle"] for r in bench.release_log if r["reject"]]
+    want = [(deadline + RECORD_BEATS * c) & MASK32 for c in range(CARRIERS)]
+    bench.log(f"rejection records for cycles {cycles}")
+    if cycles != want:
+        bench.error(f"rejection records for cycles {cycles}, expected {want}")
     bench.finish()
