@@ -7,8 +7,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from tkmodel.construction import construct  # noqa: E402
 from tkmodel.timing import (ADMIT_LEAD, DISPATCH_LEAD, REJECT_LATENCY, RESULT_LATENCY,  # noqa: E402
-                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, attempt_count, lead_cycle,
-                            op_cycles, release_cycles, rrec_cycles, settle, trigger_check)
+                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, attempt_count,
+                            earliest_decision, lead_cycle, op_cycles, release_cycles,
+                            rrec_cycles, settle, trigger_check)
 
 
 def test_costs():
@@ -151,6 +152,16 @@ def test_lead_settles_undecided_lists():
     assert settle(deadline, lead + 1, "admitted") == ("UNDECIDED", lead)
     assert settle(deadline, None, "admitted") == ("UNDECIDED", lead)
     assert TRIGGER_CHECK == 8 and REJECT_LATENCY <= ADMIT_LEAD
+
+    # A one-attempt list checked one cycle before the lead cannot be decided by it
+    assert settle(deadline, earliest_decision(lead - 1, 1), "DEADLINE")[0] == "UNDECIDED"
+
+    # Behind three lists of 48 steps, a list checked 57 cycles after the first waits past
+    # a lead 143 cycles after that check
+    start = 1000
+    assert earliest_decision(start, 3 * 48 + 1) == start + 146
+    held = start + 143 + ADMIT_LEAD
+    assert settle(held, earliest_decision(start, 3 * 48 + 1), "admitted")[0] == "UNDECIDED"
 
 
 def test_shortest_list_at_the_lead():

@@ -238,6 +238,17 @@ def trigger_check(check, deadline, slot_seen, in_flight, count):
     return None
 
 
+def earliest_decision(start, steps):
+    """Earliest cycle in which a list that passed its check can be decided.
+
+    Lists are expanded one at a time at one step per cycle, at least one step per attempt,
+    the first in the cycle after a check, and a plan answers after the last step. start is
+    the check cycle of the first list expanded ahead of this one (its own check when none
+    is), and steps counts the attempts of those lists and of this one.
+    """
+    return (start + steps + 1) & MASK32
+
+
 def settle(deadline, decided, outcome):
     """Outcome and decision cycle of a list that passed its checks.
 
