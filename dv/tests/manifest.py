@@ -103,4 +103,7 @@ COCOTB_TESTS = [
     # TOO_MANY rejection, two input errors in one cycle, and both cores starting and ending together.
     dict(name="top_cover", toplevel="tk_top", filelist=SIM, module="test_top_cover", seed=121,
          timeout=900),
+    # Rejections at the trigger check and at the admission lead, and the window table's order.
+    dict(name="top_admission", toplevel="tk_top", filelist=SIM, module="test_top_admission",
+         seed=131, timeout=900),
 ]
