@@ -60,7 +60,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - R2-3
      - A list triggered after its deadline gets a rejection window at or after ``D``, which has passed, so the record waits for the counter to wrap and the carrier is blocked for 7.16 s. A trigger before any slot start has no ``D``.
      - High
-     - The gap search starts at the later of ``D`` and the current cycle plus ``RELEASE_LEAD``, or at the current cycle plus ``RELEASE_LEAD`` without a slot start. A trigger after ``D - RELEASE_LEAD`` is rejected with reason ``LATE_TRIGGER``.
+     - The gap search starts at the later of ``D`` and the decision cycle plus ``REJECT_LATENCY``, or at the decision cycle plus ``REJECT_LATENCY`` without a slot start. A trigger checked at or after ``D - ADMIT_LEAD`` is rejected with reason ``LATE_TRIGGER``.
      - ``top_errors`` (``late_trigger``, ``trigger_before_slot``), ``top_review_reject`` (``commit_before_slot``) and ``sched`` (``test_rejections``).
 
 Findings after the design work
@@ -146,6 +146,33 @@ Three weaknesses found in the design after that (T-2 to T-4) have fixes and test
      - Medium
      - The merge keeps one pending request per bank. The output unit's checker asserts that every release read finds its entry written since the list was admitted, and a test admits a list at the smallest planning margin.
      - ``sched`` (``test_done_merge``) and ``top_margin`` (``smallest_margin``).
+
+A review of the change that decides admission at the trigger check or by a fixed lead added three rows (AD rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AD-1
+     - The lead was only given an upper bound, so a short lead was allowed. A list still undecided at ``D - ADMIT_LEAD`` is rejected in that cycle, and its gap search starts at ``D``. When the record then needs more cycles to reach the output queue than the lead leaves, it misses its own window at ``D`` and leaves late.
+     - High
+     - ``REJECT_LATENCY`` (64) is a constant that bounds the time from any rejection decision to its record in the output queue, and ``ADMIT_LEAD`` is at least ``REJECT_LATENCY``. A rejection's gap search starts at the later of ``D`` and its decision cycle plus ``REJECT_LATENCY``.
+     - ``top_admission`` (``boundaries``, ``undecided_held``) and ``sched`` (``test_rejections``, ``test_lead_allocation``).
+   * - AD-2
+     - A commit and the lead rejections of other carriers fall in one cycle. Each searched the window table as it stood at the start of the cycle and wrote its window, so two of them could take overlapping windows and two records were due on one cycle.
+     - High
+     - The window table has one allocation port. Allocations follow the decision cycles, and within a cycle the commit goes first and the rejections follow in ascending carrier order, each seeing every window allocated before it.
+     - ``top_admission`` (``four_at_the_lead``, ``window_taken``, ``commit_at_lead``) and ``sched`` (``test_lead_allocation``).
+   * - AD-3
+     - A list commits in the very cycle in which the counter reaches its ``D - ADMIT_LEAD``. The commit and the lead rejection then both act on the same list, which could be admitted and rejected at once.
+     - Medium
+     - The commit wins. The lead check sees only lists that are still undecided in that cycle, and it acts in the first cycle at or past ``D - ADMIT_LEAD``.
+     - ``top_admission`` (``commit_at_lead``).
 
 Readings not taken
 ------------------

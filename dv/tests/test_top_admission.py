@@ -3,11 +3,14 @@
 import dataclasses
 import random
 
+import numpy as np
+
 import cocotb
 
-from tk_env import (CCE_BEATS, RECORD_BEATS, Candidate, Expected, Settings, TopEnv, expect_list,
-                    rejection, saturate)
+from tk_env import (CCE_BEATS, MODE_BCAST, RECORD_BEATS, Candidate, Expected, Settings, TopEnv,
+                    blocks_region, expect_list, list_work, rejection, saturate)
 from tkmodel import timing
+from tkmodel.records import STATUS
 
 LEAD = timing.ADMIT_LEAD
 SHORT_SYMBOL = 20
@@ -305,3 +308,67 @@ async def window_taken(dut):
     _, outcome = await run_round(env, [owner, many, empty, late], "windows taken")
     starts = {c: outcome[c][2] - owner.settings.deadline for c in (1, 2, 3)}
     assert starts == {1: 40, 2: 45, 3: 50}, f"model windows {starts}"
+
+
+def shortest_list(env, rng, noise, rntis, base):
+    """Broadcast, A = 84, AL 1, L = 1, the shortest decode, with a block on CCE 0."""
+    settings = Settings(deadline=0, sizes=[84, 0, 0, 0], rntis=rntis, base=base, list_log=0,
+                        mode=MODE_BCAST, rnti_enable=0,
+                        candidates=[Candidate(0, 0, 0b0001, 0x00)])
+    region, sent = blocks_region(rng, noise, settings, [(0, (0, 0, 0, 0))], range(1), bcast=True)
+    (cycles, al, n), = list_work(settings)
+    assert (cycles, al, n) == (60, 1, 128), f"shortest decode is {cycles} cycles at N = {n}"
+    records = expect_list(settings, {c: saturate(v) for c, v in region.items()}, base, 0,
+                          "shortest list")
+    assert [r.status for r in records] == [STATUS["DETECTED"]], "the model misses the block"
+    return settings, region, sent
+
+
+def list_work_cached(settings):
+    return [(c, al, n, True) for c, al, n in list_work(settings)]
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def commit_at_lead(dut):
+    """The shortest list commits exactly at D - ADMIT_LEAD and leaves on D, while a list held
+    behind it is rejected UNDECIDED in the same cycle; one cycle less leaves it undecided."""
+    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=135)
+    rng = random.Random(135)
+    noise = np.random.default_rng(135)
+    await env.reset()
+    env.timebase.start()
+    env.start_watchdog(40000, "commit at the lead")
+    rntis = rng.sample(range(1, 1 << 16), 8)
+
+    # Warm the set cache with the same list and a deadline far out
+    settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
+    warm = Region(0, settings, region, 200, "warm-up list", admitted=True)
+    warm.settings.deadline = 1000
+    warm.earliest = warm.check
+    await run_round(env, [warm], "cache warm-up")
+
+    # Commit exactly at the lead, and a one-attempt list held behind it reaches the same lead
+    settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
+    exact = Region(0, settings, region, 200, "shortest list", admitted=True)
+    exact.earliest = timing.cached_commit(exact.check, 1)
+    exact.settings.deadline = exact.earliest + LEAD
+    plan = timing.Plan().admit(exact.earliest + timing.DISPATCH_LEAD, exact.settings.deadline,
+                               list_work_cached(settings), 1)
+    assert plan.admitted and plan.last_end == exact.settings.deadline - timing.RESULT_LATENCY
+    held = Region(1, small_table(rntis, 1), env.noise_region(range(1)),
+                  exact.check + CCE_BEATS, "list held behind it", "held")
+    held.settings.deadline = exact.settings.deadline
+    assert timing.before(held.check, exact.earliest), "the held list is checked after the commit"
+    held.earliest = timing.earliest_decision(exact.earliest, 1)
+    _, outcome = await run_round(env, [exact, held], "commit at the lead")
+    assert outcome[1] == ("UNDECIDED", exact.earliest, exact.settings.deadline + RECORD_BEATS)
+
+    # A deadline one cycle earlier puts the commit one cycle past the lead
+    settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
+    short = Region(0, settings, region, 200, "shortest list one cycle short", "deadline")
+    commit = timing.cached_commit(short.check, 1)
+    short.settings.deadline = commit + LEAD - 1
+    short.earliest = commit
+    _, outcome = await run_round(env, [short], "commit one cycle past the lead")
+    assert outcome[0] == ("UNDECIDED", commit - 1, short.settings.deadline)
+
