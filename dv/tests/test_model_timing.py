@@ -7,9 +7,9 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from tkmodel.construction import construct  # noqa: E402
 from tkmodel.timing import (ADMIT_LEAD, DISPATCH_LEAD, REJECT_LATENCY, RESULT_LATENCY,  # noqa: E402
-                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, attempt_count,
-                            earliest_decision, lead_cycle, op_cycles, release_cycles,
-                            rrec_cycles, settle, trigger_check)
+                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, attempt_count, cached_commit,
+                            earliest_decision, expansion_cycles, lead_cycle, op_cycles,
+                            release_cycles, rrec_cycles, settle, trigger_check)
 
 
 def test_costs():
@@ -154,14 +154,23 @@ def test_lead_settles_undecided_lists():
     assert TRIGGER_CHECK == 8 and REJECT_LATENCY <= ADMIT_LEAD
 
     # A one-attempt list checked one cycle before the lead cannot be decided by it
-    assert settle(deadline, earliest_decision(lead - 1, 1), "DEADLINE")[0] == "UNDECIDED"
+    assert settle(deadline, earliest_decision(lead - 1, [(2, 1)]), "DEADLINE")[0] == "UNDECIDED"
 
-    # Behind three lists of 48 steps, a list checked 57 cycles after the first waits past
-    # a lead 143 cycles after that check
+    # Behind a blind list of 48 attempts, a blind list of one attempt is decided no earlier
+    # than 196 cycles after the first check
     start = 1000
-    assert earliest_decision(start, 3 * 48 + 1) == start + 146
-    held = start + 143 + ADMIT_LEAD
-    assert settle(held, earliest_decision(start, 3 * 48 + 1), "admitted")[0] == "UNDECIDED"
+    assert earliest_decision(start, [(0, 48), (0, 1)]) == start + 145 + 51
+    held = start + 19 + 175 + ADMIT_LEAD
+    assert settle(held, earliest_decision(start, [(0, 48), (0, 1)]), "admitted")[0] == "UNDECIDED"
+
+
+def test_cached_commit():
+    # Twelve cycles, the walk, two cycles per attempt and the plan's four per valid attempt
+    assert expansion_cycles(0, 4) == 56 and expansion_cycles(2, 1) == 3
+    assert cached_commit(100, 0, 4, 4) == 100 + 12 + 48 + 8 + 16
+    assert cached_commit(100, 1, 1, 0) == 100 + 12 + 1 + 2
+    assert cached_commit(100, 2, 1, 1) == 119
+    assert cached_commit((1 << 32) - 5, 2, 1, 1) == 14
 
 
 def test_shortest_list_at_the_lead():
@@ -171,6 +180,7 @@ def test_shortest_list_at_the_lead():
     assert code.N == 128 and cycles == 60
     deadline = 20000
     commit = deadline - ADMIT_LEAD
+    assert cached_commit(commit - 19, 2, 1, 1) == commit
     result = Plan().admit(commit + DISPATCH_LEAD, deadline, [(cycles, 1, 128, True)], 1)
     assert result.admitted and result.last_end == deadline - RESULT_LATENCY
     late = Plan().admit(commit + 1 + DISPATCH_LEAD, deadline, [(cycles, 1, 128, True)], 1)

@@ -12,6 +12,9 @@ TRIGGER_CHECK = 8
 ADMIT_LEAD = 144
 REJECT_LATENCY = 64
 ATTEMPT_MAX = 48
+CANDIDATES = 48
+EXPAND_ATTEMPT = 2
+COMMIT_BASE = 12
 PLAN_CYCLES_PER_ATTEMPT = 4
 RECORD_BEATS = 5
 FAST_STAGE_MAX = 5
@@ -238,15 +241,32 @@ def trigger_check(check, deadline, slot_seen, in_flight, count):
     return None
 
 
-def earliest_decision(start, steps):
+def walked_candidates(mode):
+    """Candidates that the expansion walks: the whole table in blind mode, else candidate 0."""
+    return 1 if mode in (1, 2) else CANDIDATES
+
+
+def expansion_cycles(mode, attempts):
+    """Shortest expansion: two cycles per attempt and one per candidate walked."""
+    return EXPAND_ATTEMPT * attempts + walked_candidates(mode)
+
+
+def cached_commit(check, mode, attempts, valid):
+    """Commit cycle of a list whose sets are all cached and that meets nothing else."""
+    return (check + COMMIT_BASE + expansion_cycles(mode, attempts)
+            + PLAN_CYCLES_PER_ATTEMPT * valid) & MASK32
+
+
+def earliest_decision(start, lists):
     """Earliest cycle in which a list that passed its check can be decided.
 
-    Lists are expanded one at a time at one step per cycle, at least one step per attempt,
-    the first in the cycle after a check, and a plan answers after the last step. start is
-    the check cycle of the first list expanded ahead of this one (its own check when none
-    is), and steps counts the attempts of those lists and of this one.
+    Lists are expanded one at a time, none faster than expansion_cycles, and a list is
+    decided at least a cycle after its expansion ends. start is the check cycle of the
+    first list expanded ahead of this one (its own check when none is), and lists holds
+    (mode, attempt count) of those lists and then of this one.
     """
-    return (start + steps + 1) & MASK32
+    cycles = sum(expansion_cycles(mode, attempts) + 1 for mode, attempts in lists)
+    return (start + cycles) & MASK32
 
 
 def settle(deadline, decided, outcome):
