@@ -18,7 +18,7 @@ SEND_GAP = 12
 BLOCKER_STEPS = 48
 
 # Far ahead of D for each kind of list, so that its own rule decides it
-FAR = {"too_many": 600, "deadline": 1000, "held": LEAD + 80}
+FAR = {"too_many": 600, "deadline": 1000, "held": LEAD + 400}
 
 
 @dataclasses.dataclass
@@ -89,7 +89,7 @@ def predict(regions):
             continue
         earliest = item.earliest
         if earliest is None:
-            earliest = timing.earliest_decision(item.check, count)
+            earliest = timing.earliest_decision(item.check, [(item.settings.mode, count)])
         outcome, decided = timing.settle(deadline, earliest, "DEADLINE")
         assert outcome == "UNDECIDED" or item.kind == "deadline", (
             f"{item.label}: could be decided before its lead")
@@ -213,7 +213,7 @@ async def boundaries(dut):
 
 
 async def held_round(env, rntis, blockers, ahead, label):
-    """Blockers of 48 invalid attempts each, then a list checked ahead cycles before its lead."""
+    """Blind lists of 48 invalid attempts, then a list checked ahead cycles before its lead."""
     one = env.noise_region(range(1))
     regions = []
     for index in range(blockers):
@@ -224,8 +224,8 @@ async def held_round(env, rntis, blockers, ahead, label):
     held = Region(3, small_table(rntis, 3), one, 200 + (CCE_BEATS + SEND_GAP) * blockers,
                   label, "held")
     held.settings.deadline = held.check + ahead + LEAD
-    held.earliest = timing.earliest_decision(regions[0].check,
-                                             BLOCKER_STEPS * blockers + attempts_of(held.settings))
+    held.earliest = timing.earliest_decision(
+        regions[0].check, [(0, BLOCKER_STEPS)] * blockers + [(0, attempts_of(held.settings))])
     for item in regions:
         item.earliest = held.earliest - 1
     await run_round(env, regions + [held], label)
@@ -274,8 +274,7 @@ async def four_at_the_lead(dut):
     deadline = lead + LEAD
     for item in regions:
         item.settings.deadline = deadline
-        item.earliest = timing.earliest_decision(regions[0].check, BLOCKER_STEPS + 1)
-    assert timing.before(lead, regions[0].check + BLOCKER_STEPS + 1)
+        item.earliest = timing.earliest_decision(regions[0].check, [(0, BLOCKER_STEPS)])
     _, outcome = await run_round(env, regions, "four lists at one lead")
     starts = [outcome[c][2] - deadline for c in range(4)]
     assert starts == [0, 5, 10, 15], f"model windows {starts}"
@@ -350,7 +349,7 @@ async def commit_at_lead(dut):
     # Commit exactly at the lead, and a one-attempt list held behind it reaches the same lead
     settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
     exact = Region(0, settings, region, 200, "shortest list", admitted=True)
-    exact.earliest = timing.cached_commit(exact.check, 1)
+    exact.earliest = timing.cached_commit(exact.check, MODE_BCAST, 1, 1)
     exact.settings.deadline = exact.earliest + LEAD
     plan = timing.Plan().admit(exact.earliest + timing.DISPATCH_LEAD, exact.settings.deadline,
                                list_work_cached(settings), 1)
@@ -359,14 +358,14 @@ async def commit_at_lead(dut):
                   exact.check + CCE_BEATS, "list held behind it", "held")
     held.settings.deadline = exact.settings.deadline
     assert timing.before(held.check, exact.earliest), "the held list is checked after the commit"
-    held.earliest = timing.earliest_decision(exact.earliest, 1)
+    held.earliest = timing.earliest_decision(exact.earliest, [(0, 1)])
     _, outcome = await run_round(env, [exact, held], "commit at the lead")
     assert outcome[1] == ("UNDECIDED", exact.earliest, exact.settings.deadline + RECORD_BEATS)
 
     # A deadline one cycle earlier puts the commit one cycle past the lead
     settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
     short = Region(0, settings, region, 200, "shortest list one cycle short", "deadline")
-    commit = timing.cached_commit(short.check, 1)
+    commit = timing.cached_commit(short.check, MODE_BCAST, 1, 1)
     short.settings.deadline = commit + LEAD - 1
     short.earliest = commit
     _, outcome = await run_round(env, [short], "commit one cycle past the lead")

@@ -7,14 +7,15 @@ import numpy as np
 
 import cocotb
 
-from tk_env import (DISPATCH_LEAD, RECORD_BEATS, SLOT_START, Candidate, Expected, Probe,
-                    Settings, TopEnv, blocks_region, check_sent, expect_list, list_work,
-                    rejection, saturate)
+from tk_env import (CCE_BEATS, DISPATCH_LEAD, MODE_BLIND, RECORD_BEATS, SLOT_START, Candidate,
+                    Expected, Probe, Settings, TopEnv, blocks_region, check_sent, expect_list,
+                    list_work, rejection, saturate)
 from tkmodel import timing
 from tkmodel.records import STATUS_NAME
 
 CARRIER = 3
 REGION_AT = 200
+REGION_CCES = 10
 
 # Four attempts on two sets, so both stay in the frozen-set cache between lists
 CANDIDATES = [Candidate(0, 0, 0b0001), Candidate(2, 1, 0b0001), Candidate(6, 0, 0b0001),
@@ -51,7 +52,7 @@ async def smallest_margin(dut):
         """Send a fresh region at REGION_AT; return the model records and the commit."""
         region, sent = blocks_region(rng, noise, settings,
                                      [(0, (0, 0, 0, 1)), (1, (2, 1, 0, 4)), (3, (8, 1, 0, 6))],
-                                     range(10))
+                                     range(REGION_CCES))
         records = expect_list(settings, {c: saturate(v) for c, v in region.items()}, CARRIER,
                               slot.count, label)
         check_sent(settings, records, sent, label)
@@ -69,7 +70,10 @@ async def smallest_margin(dut):
                     for j, r in enumerate(records)]
         await env.check_stream(start, expected, expected[-1].release - env.cycle + 400, label)
 
-    # Warm the set cache, then measure when a warm list's plan is committed
+    # Warm the set cache, then check the commit cycle of a warm list against the model
+    check = REGION_AT + CCE_BEATS * REGION_CCES - 1 + timing.TRIGGER_CHECK
+    attempts = len(CANDIDATES)
+    offset = timing.cached_commit(check, MODE_BLIND, attempts, len(list_work(settings)))
     slot = await env.commit(CARRIER, settings)
     records, start, _ = await run_list(slot, "cold list")
     await check_list(records, start, slot.cycle + settings.deadline, "cold list")
@@ -77,9 +81,11 @@ async def smallest_margin(dut):
     records, start, commit = await run_list(slot, "warm list")
     assert commit is not None, "no list context was handed to the output unit"
     slot_start = await env.read_ok(SLOT_START)
-    offset = (commit[2] - slot_start) & timing.MASK32
-    dut._log.info("warm list committed on cycle %d, %d cycles after the slot start", commit[0],
-                  offset)
+    seen = (commit[2] - slot_start) & timing.MASK32
+    dut._log.info("warm list committed on cycle %d, %d cycles after the slot start, model %d",
+                  commit[0], seen, offset)
+    env.check(seen == offset, f"warm list committed {seen} cycles after the slot start, "
+                              f"model {offset}")
     await check_list(records, start, slot.cycle + settings.deadline, "warm list")
 
     # Deadline exactly at the last planned end plus RESULT_LATENCY
