@@ -53,8 +53,9 @@ async def rejection_gaps(dut):
     reject1, reject2 = deadline0 + 5 * count0, deadline0 + 5 * count0 + 5
     invalid.deadline, too_long.deadline = deadline0 + 5, deadline0 + 10
 
-    # Carrier 2 triggers so late that its one decode alone ends past its deadline
-    triggers[2] = deadline0 - 200
+    # Carrier 2 triggers so late that its one decode alone ends past its deadline, but early
+    # enough that its plan rejects it before the admission lead
+    triggers[2] = deadline0 - 300
     starts[2] = triggers[2] - CCE_BEATS * cces[2]
     (decode, _, _), = list_work(too_long)
     assert triggers[2] + decode + 16 > too_long.deadline, "carrier 2's list could meet its deadline"
