@@ -96,8 +96,8 @@ def predict(regions):
         decisions.append((decided, 1, item.carrier, outcome, deadline, count))
 
     # One allocation port: by decision cycle, a commit first, then by carrier. A plan
-    # rejection is allocated at some cycle up to D - REJECT_LATENCY, so its gap search
-    # starts at D whatever that cycle.
+    # rejection of an uncached list is decided at some cycle up to D - REJECT_LATENCY, so
+    # its gap search starts at D whatever that cycle.
     plan = timing.Plan()
     outcome = {}
     for decided, kind, carrier, reason, deadline, count in sorted(decisions,
@@ -110,7 +110,6 @@ def predict(regions):
             continue
         if reason == "DEADLINE":
             assert timing.before(decided, deadline - timing.REJECT_LATENCY + 1)
-            decided = deadline - timing.REJECT_LATENCY
         outcome[carrier] = (reason, decided, plan.reject_window(decided, deadline)[0])
     return outcome
 
@@ -181,13 +180,29 @@ def place(regions, base=300, spacing=300):
 
 
 def boundary_regions(kind, make, rntis, region, offsets):
+    """Regions checked at offsets from D: a number, "far", or "plan" followed by the cycles
+    from the lead to the decision of a list whose set is cached."""
     regions = []
     for carrier, offset in enumerate(offsets):
-        check = -FAR[kind] if offset == "far" else offset
-        name = f"D - {FAR[kind]}" if offset == "far" else f"D{offset:+d}"
-        regions.append(Region(carrier, make(rntis, carrier), region, check,
-                              f"{kind} list checked at {name}", kind))
-    return place(regions)
+        settings = make(rntis, carrier)
+        decided = None
+        if offset == "far":
+            check = -FAR[kind]
+        elif isinstance(offset, str):
+            after = int(offset.split()[1])
+            plan = timing.cached_commit(0, settings.mode, attempts_of(settings),
+                                        len(list_work(settings)))
+            check = -LEAD + after - plan
+            decided = plan + check
+        else:
+            check = offset
+        regions.append(Region(carrier, settings, region, check,
+                              f"{kind} list checked at D{check:+d}", kind, decided))
+    regions = place(regions)
+    for item in regions:
+        if item.earliest is not None:
+            item.earliest += item.settings.deadline
+    return regions
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -202,11 +217,14 @@ async def boundaries(dut):
     one = env.noise_region(range(1))
     four = env.noise_region(range(4))
 
-    # The far DEADLINE list runs first and leaves its set in the cache
+    # The far DEADLINE list runs first and leaves its set in the cache. With the set cached,
+    # a plan that rejects its list in the lead cycle keeps its reason, and one a cycle later
+    # is too late.
     rounds = [("too_many", too_many_table, one, [-LEAD - 1, -LEAD, -1, 0]),
               ("too_many", too_many_table, one, [1, "far"]),
               ("deadline", long_decode_table, four, ["far", 1]),
-              ("deadline", long_decode_table, four, [-LEAD - 1, -LEAD, -1, 0])]
+              ("deadline", long_decode_table, four, [-LEAD - 1, -LEAD, -1, 0]),
+              ("deadline", long_decode_table, four, ["plan 0", "plan 1"])]
     for kind, make, region, offsets in rounds:
         regions = boundary_regions(kind, make, rntis, region, offsets)
         await run_round(env, regions, f"{kind} lists at {offsets}")
