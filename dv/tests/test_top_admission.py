@@ -7,8 +7,8 @@ import numpy as np
 
 import cocotb
 
-from tk_env import (CCE_BEATS, MODE_BCAST, RECORD_BEATS, Candidate, Expected, Settings, TopEnv,
-                    blocks_region, expect_list, list_work, rejection, saturate)
+from tk_env import (CCE_BEATS, MODE_BCAST, RECORD_BEATS, Candidate, Expected, Probe, Settings,
+                    TopEnv, blocks_region, expect_list, list_work, rejection, saturate)
 from tkmodel import timing
 from tkmodel.records import STATUS
 
@@ -355,6 +355,7 @@ async def commit_at_lead(dut):
     await env.reset()
     env.timebase.start()
     env.start_watchdog(40000, "commit at the lead")
+    probe = Probe(env)
     rntis = rng.sample(range(1, 1 << 16), 8)
 
     # Warm the set cache with the same list and a deadline far out
@@ -377,8 +378,13 @@ async def commit_at_lead(dut):
     held.settings.deadline = exact.settings.deadline
     assert timing.before(held.check, exact.earliest), "the held list is checked after the commit"
     held.earliest = timing.earliest_decision(exact.earliest, [(0, 1)])
-    _, outcome = await run_round(env, [exact, held], "commit at the lead")
+    commits = len(probe.commits)
+    slot, outcome = await run_round(env, [exact, held], "commit at the lead")
     assert outcome[1] == ("UNDECIDED", exact.earliest, exact.settings.deadline + RECORD_BEATS)
+    seen = [cycle - slot.cycle for cycle, carrier, _ in probe.commits[commits:] if carrier == 0]
+    env.check(seen == [exact.earliest], f"shortest list committed at {seen} from the slot start, "
+                                        f"model {exact.earliest}")
+    env.assert_clean()
 
     # A deadline one cycle earlier puts the commit one cycle past the lead
     settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
