@@ -381,7 +381,8 @@ async def commit_at_lead(dut):
     commits = len(probe.commits)
     slot, outcome = await run_round(env, [exact, held], "commit at the lead")
     assert outcome[1] == ("UNDECIDED", exact.earliest, exact.settings.deadline + RECORD_BEATS)
-    seen = [cycle - slot.cycle for cycle, carrier, _ in probe.commits[commits:] if carrier == 0]
+    seen = [(now - slot.dut_cycle) & timing.MASK32 for _, carrier, now in probe.commits[commits:]
+            if carrier == 0]
     env.check(seen == [exact.earliest], f"shortest list committed at {seen} from the slot start, "
                                         f"model {exact.earliest}")
     env.assert_clean()
