@@ -8,7 +8,7 @@ module tk_llrpe
   input  logic                                   flush,
   input  logic                                   core_llrpe_start,
   input  tk_op_t                                 walk_llrpe_op_s0,
-  input  tk_op_t                                 walk_llrpe_step_s0,
+  input  logic [CODE_LOG_MAX:0]                  walk_llrpe_step_hot_s0,
   input  logic [3:0]                             walk_llrpe_code_log,
   input  logic                                   crc_llrpe_halt,
   input  logic                                   rrec_core_wr_valid,
@@ -157,17 +157,17 @@ module tk_llrpe
   assign select_d = walk_llrpe_op_s0.valid && (walk_llrpe_op_s0.phase == PH_SEL);
   assign unused_inputs = ^{walk_llrpe_op_s0.right, walk_llrpe_op_s0.leaf,
                            walk_llrpe_op_s0.info, walk_llrpe_op_s0.crc, walk_llrpe_op_s0.step,
-                           walk_llrpe_step_s0.valid, walk_llrpe_step_s0.op,
-                           walk_llrpe_step_s0.chunk, walk_llrpe_step_s0.phase,
-                           walk_llrpe_step_s0.step, walk_llrpe_step_s0.first,
-                           walk_llrpe_step_s0.last, walk_llrpe_step_s0.right,
-                           walk_llrpe_step_s0.crc, walk_llrpe_step_s0.leaf,
-                           walk_llrpe_step_s0.info, sort_core_select.valid,
+                           walk_llrpe_step_hot_s0[0], sort_core_select.valid,
                            sort_core_select.live, sort_core_select.parent,
                            sort_core_select.bit_value, sort_core_select.erase};
 
   // Read the channel in the first operation and at the code length that the walk loads with it
-  assign step_chan = (walk_llrpe_step_s0.stage == walk_llrpe_code_log);
+  always_comb begin
+    step_chan = 1'b0;
+    for (int s = CODE_LOG_MIN; s <= STAGES; s++) begin
+      step_chan |= walk_llrpe_step_hot_s0[s] && (walk_llrpe_code_log == 4'(s));
+    end
+  end
   assign from_chan_d = core_llrpe_start || step_chan;
   assign buf_next = core_llrpe_start ? buf_fill_q : buf_run_q;
 
@@ -343,7 +343,7 @@ module tk_llrpe
 
   // Decode the next stage of a running walk
   always_comb begin
-    for (int s = 1; s < STAGES; s++) step_hot[s-1] = (walk_llrpe_step_s0.stage == 4'(s));
+    for (int s = 1; s < STAGES; s++) step_hot[s-1] = walk_llrpe_step_hot_s0[s];
   end
 
   // Compute every path
@@ -409,16 +409,20 @@ module tk_llrpe
     // Read the node from the own copy's last F or G outputs
     assign node_alpha[l] = node_shadow_q[l];
 
-    // Form g as b plus a, or b plus the inverse of a and one when the partial sum is 1
+    // Form g as both b plus a and b plus the inverse of a and one, and let the partial sum pick
+    // one after saturation. The partial sum comes late through the pointer reads of tk_psum, so
+    // it must not wait for the adder.
     for (genvar j = 0; j < PE; j++) begin : g_pe
       llr_t f_out;
-      logic [LLR_W:0] g_term;
-      logic [LLR_W:0] g_sum;
+      logic [LLR_W:0] g_plus;
+      logic [LLR_W:0] g_minus;
+      llr_t g_out;
 
       assign f_out = pe_f(a[j], b[j]);
-      assign g_term = {a[j][LLR_W-1], a[j]} ^ {(LLR_W + 1){psum_llrpe_beta[l][j]}};
-      assign g_sum = prefix_add({b[j][LLR_W-1], b[j]}, g_term, psum_llrpe_beta[l][j]);
-      assign pe_out[l][j] = !g_q ? f_out : saturate($signed(g_sum));
+      assign g_plus = prefix_add({b[j][LLR_W-1], b[j]}, {a[j][LLR_W-1], a[j]}, 1'b0);
+      assign g_minus = prefix_add({b[j][LLR_W-1], b[j]}, ~{a[j][LLR_W-1], a[j]}, 1'b1);
+      assign g_out = psum_llrpe_beta[l][j] ? saturate($signed(g_minus)) : saturate($signed(g_plus));
+      assign pe_out[l][j] = !g_q ? f_out : g_out;
     end
 
     // Update pointers. A selection copies every pointer of the parent.
