@@ -9,9 +9,10 @@ from cocotb.triggers import ClockCycles
 
 from tk_env import (ACTIVE, CCE_BEATS, CTRL, IRQ_REJECT, IRQ_STATUS, LATE_COUNT, MODE_OFF,
                     PLAN_LEAD, STATUS_REG, Candidate, Expected, Planner, Settings, TopEnv,
-                    before_lead, blocks_region, carrier_base, check_sent, describe, expand,
+                    blocks_region, carrier_base, check_sent, describe, expand,
                     expect_list, input_error_count, list_work, reject_release, rejection,
                     reject_count, saturate, small_slot)
+from tkmodel import timing
 from tkmodel.records import Record
 
 
@@ -53,13 +54,18 @@ async def rejection_gaps(dut):
     reject1, reject2 = deadline0 + 5 * count0, deadline0 + 5 * count0 + 5
     invalid.deadline, too_long.deadline = deadline0 + 5, deadline0 + 10
 
-    # Carrier 2 triggers so late that its one decode alone ends past its deadline, but early
-    # enough that its plan rejects it before the admission lead
-    triggers[2] = deadline0 - 300
+    # Carrier 2 triggers so late that even its fastest plan misses its deadline, but early
+    # enough that a prediction walk of up to SET_GEN cycles still lets the plan reject it
+    # before the admission lead
+    triggers[2] = deadline0 - 510
     starts[2] = triggers[2] - CCE_BEATS * cces[2]
-    (decode, _, _), = list_work(too_long)
-    assert triggers[2] + decode + 16 > too_long.deadline, "carrier 2's list could meet its deadline"
-    assert before_lead(triggers[2] + 20, too_long.deadline), "carrier 2 triggers too late"
+    (decode, al, n), = list_work(too_long)
+    fastest = timing.cached_commit(triggers[2] + timing.TRIGGER_CHECK, too_long.mode, 1, 1)
+    best = timing.Plan().admit(fastest + timing.DISPATCH_LEAD, too_long.deadline,
+                               [(decode, al, n, True)], 1)
+    assert not best.admitted, "carrier 2's list could meet its deadline"
+    assert timing.before(fastest + timing.SET_GEN, too_long.deadline - timing.ADMIT_LEAD), (
+        "carrier 2 triggers too late")
     planner.block(reject1)
     planner.block(reject2)
     behind.deadline = planner.admit(triggers[3] + PLAN_LEAD, behind, slack=50, earliest=reject2 + 5)
