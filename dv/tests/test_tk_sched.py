@@ -36,11 +36,10 @@ FLAG_LAG = 2
 # A trigger reaches the scheduler two cycles after its llr_tlast beat
 CHECK_DELAY = TRIGGER_CHECK - 2
 
-# Rejections decided in one cycle reach the output unit one per cycle, in carrier order
-REJECT_LAG = CARRIERS - 1
-
-# Cycles between a plan's decision and its rejection event
-PLAN_REJECT_LAG = 3
+# Rejection notices leave one per cycle from the cycle after the decision, so with every
+# carrier rejected in one cycle the last leaves four cycles after it
+REJECT_LAG = CARRIERS
+PLAN_REJECT_LAG = CARRIERS
 
 # Only for diagnosis: lets later checks run past a start that is late by a few cycles
 START_SLACK = int(os.environ.get("TK_START_SLACK", 0))
@@ -225,6 +224,7 @@ class List:
         self.checked = False
         self.lead = None             # D - ADMIT_LEAD
         self.lead_missed = False
+        self.held_request = False
 
     def name(self):
         return f"list {self.ident} (carrier {self.carrier}, trigger at {self.cycle})"
@@ -253,6 +253,7 @@ class Bench:
         self.written = {}
         self.cfg = [default_cfg(c) for c in range(CARRIERS)]
         self.table = [[None] * CANDIDATES for _ in range(CARRIERS)]
+        self.written_table = [[0] * CANDIDATES for _ in range(CARRIERS)]
         self.cfg_dirty = True
         self.table_writes = []
         self.live = False
@@ -438,7 +439,13 @@ class Bench:
             self.put(name, 0)
         self.put("llrbuf_sched_complete", self.complete_word())
         self.put("cfg_flat", sum(cfg_word(self.cfg[c]) << (CFG_W * c) for c in range(CARRIERS)))
+        self.put_counts()
         self.cfg_dirty = False
+
+    def put_counts(self):
+        # Attempt counts of the tables and modes as driven, as the register block gives them
+        counts = [table_count(self.cfg[c], self.written_table[c]) for c in range(CARRIERS)]
+        self.put("attempt_count_flat", sum(n << (8 * c) for c, n in enumerate(counts)))
 
     def complete_word(self):
         return sum(flags << (WINDOW_CCES * bank) for bank, flags in enumerate(self.complete))
@@ -561,6 +568,7 @@ class Bench:
             self.strobe_now = None
 
         # settings and table
+        counts_due = self.cfg_dirty
         if self.cfg_dirty:
             self.put("cfg_flat", sum(cfg_word(self.cfg[c]) << (CFG_W * c)
                                      for c in range(CARRIERS)))
@@ -571,8 +579,12 @@ class Bench:
             self.put("table_carrier", carrier)
             self.put("table_index", index)
             self.put("table_data", word)
+            self.written_table[carrier][index] = word
+            counts_due = True
         else:
             self.put("table_we", 0)
+        if counts_due:
+            self.put_counts()
 
         # region, complete flags and trigger
         if self.pending_region is not None:
@@ -801,7 +813,7 @@ class Bench:
         for c in range(CARRIERS):
             lists = [lst for lst in self.lists if lst.carrier == c and not lst.flushed]
             expanding_list = next((lst for lst in lists if lst.resolved is None
-                                   and lst.walk_last is not None
+                                   and lst.walk_last is not None and before(now, lst.lead)
                                    and lst.cand_read < lst.walk_last), None)
             if expanding_list is not None and not expanding >> c & 1:
                 self.error(f"sched_regs_expanding[{c}] low while {expanding_list.name()} waits "
@@ -907,6 +919,16 @@ class Bench:
                 self.error(f"prediction key {key:#x} for {lst.name()} attempt {want['number']}, "
                            f"expected {want['key']:#x}")
             return lst, want
+
+        # A request presented before its list's lead rejection is held until taken
+        for lst in self.lists:
+            if lst.flushed or lst.resolved != "UNDECIDED" or lst.held_request:
+                continue
+            if len(lst.predictions) < len(lst.valid) \
+                    and lst.valid[len(lst.predictions)]["key"] == key:
+                lst.held_request = True
+                self.log(f"prediction request {key:#x} of {lst.name()} taken after its lead")
+                return lst, lst.valid[len(lst.predictions)]
         self.error(f"prediction request {key:#x} with no list waiting for one")
         return None, None
 
@@ -1127,8 +1149,14 @@ class Bench:
 
     def on_reject(self, now, carrier, reason, timestamp, list_log):
         self.reject_events[carrier] += 1
-        lst = self.oldest(carrier, planned_only=False)
         name = REASON_NAMES.get(reason, str(reason))
+
+        # A check rejection can come while an earlier list of the carrier is still open
+        lst = next((other for other in self.lists
+                    if other.carrier == carrier and not other.flushed and other.checked
+                    and other.resolved is None and other.outcome == name), None)
+        if lst is None:
+            lst = self.oldest(carrier, planned_only=False)
         if lst is None:
             self.error(f"rejection {name} of carrier {carrier} with no list waiting")
             return
@@ -1331,7 +1359,11 @@ class Bench:
             flag = flags >> c & 1
             closed = self.closed_at[c]
             settled = closed is None or (now - closed) & MASK32 > FLAG_LAG
-            if lst is not None and (now - lst.cycle) & MASK32 > FLAG_LAG and not flag:
+            # The flag drops at a rejection, whose notice may follow a few cycles later
+            deciding = lst is not None and lst.checked \
+                and (lst.outcome is not None or not before(now, lst.lead))
+            if lst is not None and (now - lst.cycle) & MASK32 > FLAG_LAG and not flag \
+                    and not deciding:
                 wrong = f"low while {lst.name()} is in flight"
             elif lst is None and settled and flag:
                 wrong = f"high with no list in flight since {closed}"
@@ -1364,7 +1396,10 @@ class Bench:
                       self.table_ends >> (32 * slot) & MASK32)
             seen = self.table_seen[slot]
             if seen is not None and before(now, seen[1]):
-                if not held >> slot & 1:
+                # A rejection window may leave once its record's release command is taken
+                handed = any(r["reject"] and r["cycle"] == seen[0] and not before(now, r["at"])
+                             for r in self.release_log)
+                if not held >> slot & 1 and not handed:
                     self.error(f"window {seen} of table slot {slot} left before its end")
                 elif window != seen:
                     self.error(f"window {seen} of table slot {slot} replaced by {window} "
@@ -1985,8 +2020,8 @@ async def test_swap_hold(dut):
     again = await bench.trigger(0, bank=1)
     await bench.drain(70000)
 
-    # The IN_FLIGHT trigger holds carrier 0 on until its own rejection
-    for lst, decided in ((first, again.event), (queued, queued.event)):
+    # Carrier 0 stays held by the first list's walk after its IN_FLIGHT trigger is rejected
+    for lst, decided in ((first, first.event), (queued, queued.event)):
         walked = lst.walked_at
         low = bench.hold_first_low.get(lst.ident)
         bench.log(f"{lst.name()}: hold from {lst.cycle} to {low}, last candidate read at "
@@ -1995,12 +2030,12 @@ async def test_swap_hold(dut):
                 or before((decided + FLAG_LAG) & MASK32, low):
             bench.error(f"{lst.name()}: hold ended at {low}, expected after the table walk's "
                         f"last candidate read at {walked} and by {decided}")
-    for lst in (empty, again):
+    for lst, decided in ((empty, empty.event), (again, first.event)):
         low = bench.hold_first_low.get(lst.ident)
         if low is None or before(low, (lst.cycle + 1) & MASK32) \
-                or before((lst.event + FLAG_LAG) & MASK32, low):
+                or before((decided + FLAG_LAG) & MASK32, low):
             bench.error(f"{lst.name()}: hold ended at {low}, expected after the trigger and by "
-                        f"the rejection at {lst.event}")
+                        f"{decided}")
     if (queued.resolved, empty.resolved, again.resolved) != ("admitted", "EMPTY", "IN_FLIGHT"):
         bench.error(f"outcomes {queued.resolved}, {empty.resolved}, {again.resolved}, expected "
                     f"admitted, EMPTY and IN_FLIGHT")
@@ -2088,15 +2123,26 @@ async def test_done_merge(dut):
     await bench.settle_tables()
 
     # Rate recoveries far faster than RREC bring list-done events of dispatch close together
-    for latency in (1, 2, 3, 5, 8, 12):
+    for index, latency in enumerate((1, 2, 3, 5, 8, 12)):
         bench.rrec_latency = lambda attempt, latency=latency: latency
         await slot(bench, 0xF00 + latency)
-        await bench.trigger(0)
-        await bench.trigger(1)
-        await bench.trigger(3)
-        await bench.trigger(2)
+        lists = [await bench.trigger(0), await bench.trigger(1)]
+        empty = await bench.trigger(3)
+        lists.append(await bench.trigger(2))
         await bench.run(latency)
         await bench.trigger(3)
+
+        # Time the empty lists of carrier 3, decided at their checks, onto the list-done of
+        # the later lists, from the delays that the first ones showed
+        first = lists[0]
+        await bench.run_until(lambda: first.done and empty.done, 20000, "the first list-done")
+        dispatch = (first.done[0] - first.event) & MASK32
+        prompt = (empty.done[0] - empty.cycle) & MASK32
+        for number, lst in enumerate(lists[1:]):
+            await bench.run_until(lambda: lst.event is not None, 20000, "the next admission")
+            target = (lst.event + dispatch - prompt + (index + number) % 3 - 1) & MASK32
+            if before((bench.now + 2) & MASK32, target):
+                await bench.trigger(3, at=target)
         await bench.drain(20000)
     bench.log(f"{bench.merge_meets} cycles with a waiting list-done request and a dispatch "
               f"list-done")

@@ -9,6 +9,7 @@ module tk_sched_tb
   input  logic tb_strobe,
   input  logic [31:0] tb_count,
   input  logic [CARRIERS*$bits(tk_carrier_cfg_t)-1:0] cfg_flat,
+  input  logic [CARRIERS*8-1:0] attempt_count_flat,
 
   // candidate table writes
   input  logic table_we,
@@ -135,6 +136,7 @@ module tk_sched_tb
 
   tk_sched dut (
     .clk, .rst_n, .flush, .tb_strobe, .tb_count, .regs_all_cfg,
+    .regs_sched_attempt_count(attempt_count_flat),
     .sched_regs_cand_carrier, .sched_regs_cand_index, .regs_sched_cand,
     .sched_regs_expanding, .sched_regs_slot_start, .sched_regs_slot_count,
     .sched_regs_slot_cycle, .sched_regs_slot_seen, .sched_all_now,
