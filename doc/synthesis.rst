@@ -65,7 +65,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-``tk_top`` is the whole block, and ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"). The other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). Every row except ``tk_core`` was measured on the RTL that has ``tk_subsys``. ``tk_core`` was not synthesized again, and its row comes from the same target on the same core RTL. ``tk_top`` gave exactly the figures that it gave before the shared units were moved into ``tk_subsys``.
+``tk_top`` is the whole block, and ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"). The other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). Every row except ``tk_core`` was measured on the RTL that has ``tk_subsys``. ``tk_core`` was measured on the core RTL with the sorter's compare stage, and ``tk_top`` on the core RTL before that stage was added. ``tk_top`` gave exactly the figures that it gave before the shared units were moved into ``tk_subsys``.
 
 .. list-table::
    :header-rows: 1
@@ -89,12 +89,12 @@ Results
      - −77
    * - ``tk_core``
      - ``make synth SYNTH_TOP=tk_core``
-     - 464,834
-     - 75,863
-     - 65,462
-     - −149.1
-     - −18,491
-     - 20
+     - 466,460
+     - 75,656
+     - 65,379
+     - −25.9
+     - −153
+     - 18
    * - ``tk_subsys``
      - ``make synth SYNTH_TOP=tk_subsys``
      - 180,397
@@ -152,7 +152,9 @@ Results
      - 0
      - 1
 
-``tk_top`` misses the clock in both figures, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL of the core must change before placement. The worst paths of its timing report run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. The path that misses the layout estimate runs in core 1 from the node operands (``u_llrpe.node_shadow_q``) into the ``P1`` sum (``u_llrpe.u_node.pen1_q``). The only path of the shared units among the 100 worst endpoints of ``tk_top`` is the frozen-set generator's mark step (``u_fset.u_walk.u_marks.row_q`` to ``value_m1``) at −85.3 ps. ``tk_core`` alone misses in the timing report by 149.1 ps, on the walker's next-operation decode into the copy selects of ``tk_psum`` and on the start handshake into the sort unit's metrics, and meets the layout estimate by 20 ps.
+``tk_top`` misses the clock in both figures on its core RTL, by 155.9 ps in the timing report and by 77 ps in the layout estimate, so the RTL of the core must change before placement. The worst paths of its timing report run inside each core's sort unit, from the flip state of the Rate-1 and SPC steps (``u_sort.flipped_q``) into the pairwise compares and candidate metrics (``u_sort.ahead_q``, ``u_sort.cand_metric_q``), at −155.9, −144.8 and −137.6 ps. The path that misses the layout estimate runs in core 1 from the node operands (``u_llrpe.node_shadow_q``) into the ``P1`` sum (``u_llrpe.u_node.pen1_q``). The only path of the shared units among the 100 worst endpoints of ``tk_top`` is the frozen-set generator's mark step (``u_fset.u_walk.u_marks.row_q`` to ``value_m1``) at −85.3 ps.
+
+``tk_core`` now misses the timing report by 25.9 ps on 14 endpoints and meets the layout estimate by 18 ps, so its remaining paths are left to placement. They run through the sorter's compare stage, from the registered candidate metrics through the pairwise compares and the survivor count into ``u_sort.survive_q``, and through the order extraction of the fast-node operands, from ``u_llrpe.u_node.taken_q`` into ``rel0_q``, ``rel_q`` and ``order_q``. The ``P1`` sum (``u_llrpe.node_shadow_q`` to ``u_llrpe.u_node.pen1_q``) is at −4.5 ps in this report and was not changed. The paths that missed on the earlier RTL are gone. The sums and the compares now take a cycle each, the walk drives the next stage in one-hot form to the copy selects, and the sort metrics are cleared one cycle after the start handshake (Turku-SCL microarchitecture, sections "Operation stream" and "Leaf timing"). Each PE also forms both ``g`` sums before the partial sum picks one. No multicycle or false path was added. The fast-node operands, the node's CRC fold and the Rate-1 and SPC state grew one core from 41,941 µm² to about 65,400 µm².
 
 ``tk_subsys`` meets the layout estimate with no time to spare and misses by 62.9 ps in the timing report. Each of the 100 worst endpoints in its report is in the scheduler, apart from one path from the scheduler into the frozen-set generator:
 
@@ -163,7 +165,7 @@ Results
 
 The scheduler meets the clock on its own (2.8 ps), and its list-queue path has more than 89 ps of slack there, so the same RTL loses about 150 ps on that path when it is synthesized inside the larger top. The four units without these paths, ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out``, meet the clock in both figures. None of their endpoints is among the 100 worst of ``tk_subsys``.
 
-The scheduler, the frozen-set generator and the core have changes in progress that these figures do not include. The rows of ``tk_sched``, ``tk_fset``, ``tk_core``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
+The scheduler and the frozen-set generator have changes in progress that these figures do not include, and ``tk_top`` does not include the core's compare stage yet. The rows of ``tk_sched``, ``tk_fset``, ``tk_subsys`` and ``tk_top`` must therefore be measured again once those changes are in. The worst paths of a top move by about 100 ps from one run to the next on small RTL changes.
 
 What has not been run
 ---------------------
