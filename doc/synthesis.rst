@@ -167,13 +167,7 @@ Results
 The scheduler meets the clock on its own (2.8 ps), and its list-queue path has more than 89 ps of slack there, so the same RTL loses about 150 ps on that path when it is synthesized inside the larger top. The four units without these paths, ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out``, meet the clock in both figures. None of their endpoints is among the 100 worst of ``tk_subsys``.
 
 File                            Contents
-=============================== ==============================================================
-``pnr/<block>/config.mk``       Floorplan, corners, macros and hooks of the block
-``pnr/reset_timing.tcl``        Takes the reset cuts back at the clock tree stage
-``pnr/final_figures.tcl``       Writes slack per corner, failing paths and unrouted nets
-``pnr/figures.py``              Reads the reports and judges the block
-=============================== ==============================================================
-
+=============================== =======================================================
 The run of a block leaves these files in ``build/pnr/<block>/``:
 
 =================================================== =======================================

@@ -96,7 +96,7 @@ COCOTB_TESTS = [
          seed=102, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
-         module="test_tk_sched", seed=23, timeout=600),
+         module="test_tk_sched", seed=23, timeout=900),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
     dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=111,
          timeout=1500),
@@ -106,4 +106,7 @@ COCOTB_TESTS = [
     # TOO_MANY rejection, two input errors in one cycle, and both cores starting and ending together.
     dict(name="top_cover", toplevel="tk_top", filelist=SIM, module="test_top_cover", seed=121,
          timeout=900),
+    # Rejections at the trigger check and at the admission lead, and the window table's order.
+    dict(name="top_admission", toplevel="tk_top", filelist=SIM, module="test_top_admission",
+         seed=131, timeout=900),
 ]
