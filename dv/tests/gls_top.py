@@ -10,12 +10,11 @@ from cocotb.triggers import ClockCycles
 
 from tk_env import (CCE_BEATS, CTRL, DECODE_COUNT, DETECT_COUNT, IRQ_DETECTION, IRQ_ENABLE,
                     IRQ_LIST_DONE, IRQ_REJECT, IRQ_STATUS, RECORD_COUNT, Expected, TopEnv,
-                    carrier_base, expand, plan_span, reject_count, rejection,
-                    small_slot)
+                    carrier_base, expand, plan_span, reject_count, reject_release,
+                    rejection, small_slot)
 from tkmodel.records import STATUS
 
 CARRIER = 1
-LEAD = 16
 MARGIN = 20
 
 
@@ -53,8 +52,8 @@ async def gate_level_search(dut):
     trigger = await env.write_region(CARRIER, {cces[0]: region[cces[0]]})
     want = rejection(CARRIER, "NO_SLOT", 0, settings.list_log)
     await env.wait_records(start + 1, 400, "NO_SLOT rejection")
-    env.compare(env.records[start:], [Expected(want, trigger + LEAD, "NO_SLOT rejection",
-                                               release_max=trigger + LEAD + 8)])
+    env.compare(env.records[start:], [Expected(want, reject_release(trigger),
+                                               "NO_SLOT rejection")])
     env.assert_clean()
 
     # Decode the list in the first slot
