@@ -247,7 +247,7 @@ Setup at BC and hold at WC are printed but not judged.
 Layout results
 ~~~~~~~~~~~~~~
 
-Both layouts in the table were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator. The layouts of the final RTL are given below the table as far as they were run. Both were synthesized by ``make synth`` first. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack beside it gives the margin.
+Both blocks were laid out on the final RTL, each by one call of ``make pnr`` from its own synthesis, ``tk_core`` on six threads and ``tk_subsys`` on three, with CI's tests running on the same eight-core machine. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
 
 .. list-table::
    :header-rows: 1
@@ -257,29 +257,29 @@ Both layouts in the table were made on the RTL that first had the subsystem modu
      - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
      - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
    * - Die area
-     - 121,696 µm²
-     - 91,831 µm²
+     - 121,633 µm²
+     - 94,481 µm²
    * - Cell area, macros included
-     - 73,828 µm²
-     - 47,522 µm²
+     - 73,859 µm²
+     - 48,962 µm²
    * - Utilization of the core area
      - 62.2 %
      - 53.2 %
    * - Standard cells (taps included, fillers not)
-     - 571,524, no macro
-     - 220,034 and 11 macros
+     - 579,593, no macro
+     - 229,235 and 11 macros
    * - Setup at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 66.3 ps)
-     - 0 / 0 ps (worst slack 177.4 ps)
+     - 0 / 0 ps (worst slack 20.8 ps)
+     - 0 / 0 ps (worst slack 135.5 ps)
    * - Hold at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 23.9 ps)
-     - 0 / 0 ps (worst slack 9.4 ps)
+     - 0 / 0 ps (worst slack 20.2 ps)
+     - 0 / 0 ps (worst slack 14.3 ps)
    * - Setup at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 620.8 ps)
-     - 0 / 0 ps (worst slack 678.8 ps)
+     - 0 / 0 ps (worst slack 635.8 ps)
+     - 0 / 0 ps (worst slack 675.2 ps)
    * - Hold at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 64.0 ps)
-     - 0 / 0 ps (worst slack 59.9 ps)
+     - 0 / 0 ps (worst slack 41.8 ps)
+     - 0 / 0 ps (worst slack 52.1 ps)
    * - Unrouted nets
      - 0
      - 0
@@ -287,17 +287,15 @@ Both layouts in the table were made on the RTL that first had the subsystem modu
      - 0
      - 0
    * - Run time of the flow
-     - about 122 min without the GDS (placement 31 min on 4 threads, clock tree 43 min, global routing 23 min and detailed routing about 21 min on 2 threads, final report 1 min on 4)
-     - 62 min on 2 threads (clock tree 15 min, global route 7 min, detailed route 7 min, GDS 7 min)
+     - 22.6 min (placement 5 min, clock tree 6 min, routing 3 min, final report 2 min, GDS merge 6 min)
+     - 16.7 min (placement 5 min, clock tree 2 min, routing 2 min, final report 3 min, GDS merge 2 min)
    * - Result
-     - Pass, GDS not written
+     - Pass
      - Pass
 
-The core's run was not one call of ``make pnr``. It was started as ``make pnr PNR_BLOCK=tk_core`` starts it, on four threads, and resumed once at the clock tree stage from its own placement on two threads, after the repository path in its config had been fixed. During detailed routing its work folder was deleted by a dry run of the target (``make -n pnr``, which now runs nothing). The router ran on to the end and wrote its database, and the fill and final report stages were then run on it alone, without the GDS merge. The stage logs up to global routing were lost with the folder, so ``pnr/figures.py`` cannot judge this run, and the figures above were read from the router's metrics, the final report's metrics and ``6_figures.rpt``, with the stage times read from the logs before they were lost. Its placement used the constraints from before the cut on the asynchronous pins was added, and in ``tk_core`` that cut covers the same paths as the cut on ``rst_n``. A clean run of ``make pnr PNR_BLOCK=tk_core`` has not been made.
+The paths that miss in the timing report of synthesis (section "Results") are repaired by placement in both blocks: the sorter's compare stage of the core and the scheduler's paths inside the subsystem meet at WC after layout. An earlier layout of both blocks, on the RTL before the sort's compare stage and the admission rework, also passed, with 66.3 ps and 177.4 ps of setup slack at WC.
 
-The clock tree stage of the core took 43 minutes, most of them in the repair of hold on 16,784 endpoints at up to −364 ps. These are the paths from the inputs. Their minimum delay of 30 ps is taken from the ideal clock at the port, while the tree's latency at the registers is about 415 ps at WC, so each such path needs about 400 ps of delay buffers at WC. The same latency adds to the setup slack of every input path and takes from that of every output path. Port delays taken from a clock that follows the tree's latency would describe the neighbouring block better and save most of these buffers, and they have not been tried.
-
-The run times were measured on a shared machine whose load was about twice its core count, and the flow's steps got about half a core each. They are an upper bound for a machine of your own.
+Each block's port delays are taken from the ideal clock at the port, while the clock tree's latency at the registers is several hundred picoseconds at WC. Every input path therefore gets hold buffers and gains setup slack that the neighbouring block may not give, and every output path loses as much. Port delays that follow the tree have not been tried, and ``tk_top`` has not been laid out as a whole, so the paths between a core and the subsystem are timed only against these port delays.
 
 Equivalence and gate-level simulation
 -------------------------------------
