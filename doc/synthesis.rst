@@ -405,11 +405,11 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
      - pass, the rejection and both records equal to the model
      - 2,982 s, of which 2,255 s after the reset
 
-Both ran on the ``tk_top`` netlist of the RTL with ``tk_subsys``.
+Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was run again on the netlist of the final RTL (``make synth SYNTH_TOP=tk_top``) and passed, with no output x on any of 305 edges, in 360 s, of which 247 s simulating. ``make gls`` was not run again on the final RTL.
 
 The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.6 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
 
-``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and the gate-level runs above were made on the RTL with the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL.
+``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it.
