@@ -132,8 +132,9 @@ A trigger is checked exactly ``TRIGGER_CHECK`` (8) cycles after its ``llr_tlast`
 3. The check cycle is at or past ``D - ADMIT_LEAD`` (see `Admission lead`_). The list is rejected with reason ``LATE_TRIGGER``.
 4. The attempt count of the active candidate table is 0. The list is rejected with reason ``EMPTY``.
 5. The attempt count is over 48. The list is rejected with reason ``TOO_MANY``.
+6. The list's release window ``[D, D + 5n)``, with ``n`` the attempt count, overlaps a window in the window table (see `Release`_). The list is rejected with reason ``WINDOW``.
 
-The attempt count is the number of attempts that the expansion below would make, counted from the candidate table and the size masks alone: in blind mode the number of enabled sizes summed over the candidates with ``VALID`` = 1, in known-candidate and broadcast modes 1 when candidate 0 has ``VALID`` = 1 and at least one enabled size, and 0 otherwise. It waits for no prediction, so every one of these rejections is decided in the check cycle. A list rejected here is not expanded, and its list-done event follows at once.
+The attempt count is the number of attempts that the expansion below would make, counted from the candidate table and the size masks alone: in blind mode the number of enabled sizes summed over the candidates with ``VALID`` = 1, in known-candidate and broadcast modes 1 when candidate 0 has ``VALID`` = 1 and at least one enabled size, and 0 otherwise. It waits for no prediction, so every one of these rejections is decided in the check cycle. A list that passes every rule takes its release window in the table in the check cycle and owns it from then on. At most one trigger is checked per cycle, because triggers come from one stream, and a check sees every window taken by the checks before it, including one in the previous cycle. A list rejected here is not expanded, takes no window and has its list-done event at once. Its record is kept in the carrier's rejection entry (see `Release`_).
 
 Expansion
 ~~~~~~~~~
@@ -178,7 +179,7 @@ Each valid attempt's decode length ``C`` is predicted from its frozen set (see `
 * ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
 * ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
 
-The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D`` and its release window (below) overlaps no window in the table. A list with no valid attempt is only checked against the window table. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``, and if the window overlaps it is rejected with reason ``WINDOW``. A rejected list leaves every stored time and the window table as they were. Planning takes at most four cycles per attempt, and the stored times are committed only on admission (see `Admission lead`_ for a list that is not decided in time). Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit.
+The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D``. A list with no valid attempt is always admitted. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``. The plan decides only the deadline: the list's window was taken at its check, and a commit takes no window. A rejected list leaves every stored time as it was. Planning takes at most four cycles per attempt, and the stored times are committed only on admission (see `Admission lead`_ for a list that is not decided in time). Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit.
 
 Admission lead
 ~~~~~~~~~~~~~~
@@ -187,12 +188,14 @@ A list is decided when it is admitted or rejected. A list that has passed its tr
 
 Two constants bound ``ADMIT_LEAD`` (144):
 
-* ``REJECT_LATENCY`` (64) is the longest time from a rejection decision to its record entering the output queue. It includes waiting for the window table behind a commit and the rejections of the three other carriers decided in the same cycle. ``REJECT_LATENCY`` is at most ``ADMIT_LEAD``, so the record of a list rejected by the lead, or at its check before ``D - ADMIT_LEAD``, can leave on ``D``.
+* ``REJECT_LATENCY`` (64) is the longest time from a rejection decision to its record being ready for the output queue, in the list's first result-store entry or in the carrier's rejection entry. ``REJECT_LATENCY`` is at most ``ADMIT_LEAD``, so the record of a list rejected by its plan or by the lead, which is decided at or before ``D - ADMIT_LEAD``, is ready by ``D - OUT_PREP`` and leaves on ``D``.
 * The shortest possible planned span from a commit to ``D`` is ``DISPATCH_LEAD + SET_LOAD + C_min + RESULT_LATENCY`` = 4 + 64 + 60 + 16 = 144 cycles, where ``C_min`` = 60 is the shortest decode length of any valid attempt (broadcast mode, ``A`` = 84, AL 1, ``L`` = 1, ``N`` = 128). ``ADMIT_LEAD`` is at most this span, so a list that commits after ``D - ADMIT_LEAD`` would miss ``D`` anyway and no list that could have been admitted is lost.
+
+* ``OUT_PREP`` (8) plus one record (5) is at most ``ADMIT_LEAD``. A check rejection's record is handed to the output queue ``OUT_PREP`` cycles before its release cycle ``G``, and a list checked after that hand-over has ``D`` at least ``ADMIT_LEAD`` cycles after its check, beyond ``G + 5``, so it can never meet that record.
 
 A one-attempt list of that shortest kind, with its set in the cache and both cores idle, that commits exactly at ``D - ADMIT_LEAD`` plans its end at ``D - RESULT_LATENCY`` and is admitted, and its record leaves on ``D``.
 
-A list whose sets are all in the frozen-set cache, and that meets no other list, set load or prediction walk, commits or is rejected by its plan (``DEADLINE`` or ``WINDOW``) exactly ``12 + W + 2n + 4v`` cycles after its check cycle. Here ``n`` is its attempt count, ``v`` the number of its valid attempts and ``W`` the number of candidates walked, 48 in blind mode and 1 in known-candidate and broadcast modes.
+A list whose sets are all in the frozen-set cache, and that meets no other list, set load or prediction walk, commits or is rejected by its plan (``DEADLINE``) exactly ``12 + W + 2n + 4v`` cycles after its check cycle. Here ``n`` is its attempt count, ``v`` the number of its valid attempts and ``W`` the number of candidates walked, 48 in blind mode and 1 in known-candidate and broadcast modes.
 
 Dispatch
 ~~~~~~~~
@@ -202,16 +205,18 @@ Admitted attempts are dispatched in attempt order. Rate recovery fills the plann
 List done
 ~~~~~~~~~
 
-Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). An admitted list stays in flight from its trigger until the last beat of its last record has been accepted. A rejected list is in flight from its trigger until its rejection, and its rejection record does not keep the carrier busy.
+Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). An admitted list stays in flight from its trigger until the last beat of its last record has been accepted. A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) stays in flight until its rejection record has left, because that record is held in the list's own result-store entry. A trigger rejected at its check never puts a list in flight and does not touch a list that is already in flight.
 
 Release
 ~~~~~~~
 
-An admitted list of ``n`` attempts owns the window ``[D, D + 5n)`` in a window table shared by all carriers, and record ``j`` (attempt ``j``) is presented on the results stream with its first beat on cycle ``D + 5j``. With ``res_tready`` high, the five beats of every record are accepted on consecutive cycles and the list's records leave back to back. ``res_tvalid`` is low on every cycle that belongs to no record being sent.
+Every list that passes its trigger check owns the window ``[D, D + 5n)`` of its ``n`` attempts in a window table shared by all carriers, from its check on. Record ``j`` of an admitted list (attempt ``j``) is presented on the results stream with its first beat on cycle ``D + 5j``. With ``res_tready`` high, the five beats of every record are accepted on consecutive cycles and the list's records leave back to back. ``res_tvalid`` is low on every cycle that belongs to no record being sent.
 
-A rejected list gets a one-record window ``[G, G + 5)`` at the first free gap whose start ``G`` is at or after ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the list's region has no slot start, where ``t`` is the cycle in which the list is rejected (its decision cycle).
+A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) keeps ``[D, D + 5)`` of its window and gives the rest back. A window given back in a cycle is free for checks from the next cycle on. Its rejection record is held in the list's first result-store entry and leaves on ``D``. It has ``REJECT_COUNT`` = 0, because no other rejection is ever counted into it.
 
-The window table has one allocation port. Allocations are made in the order of their decision cycles, and within one cycle an admitted list's window goes first and rejections follow in ascending carrier order. Each allocation sees every window allocated before it. With ``res_tready`` high, every rejection record leaves on its window and never late. A list rejected at or before ``D - REJECT_LATENCY`` (at its check, by its plan or by the admission lead) has its record on the first free gap at or after ``D``. A trigger checked at or after ``D`` is rejected with reason ``LATE_TRIGGER`` and its record leaves on the first free gap at or after ``t + REJECT_LATENCY``. Its record is kept in the carrier's rejection entry, outside the result store. While that record waits, a further rejection of the same carrier gets no window and no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the rejections after the first. A rejection record waits in its entry until its release command passes it to the output queue, ``OUT_PREP`` (8) cycles before its release cycle or later when that queue is full, and a rejection after that opens a new entry. Later admissions check rejection windows like any other.
+A trigger rejected at its check (``NO_SLOT``, ``IN_FLIGHT``, ``LATE_TRIGGER``, ``EMPTY``, ``TOO_MANY`` or ``WINDOW``) takes no window while its record waits. The record is kept in the carrier's rejection entry, outside the result store, with an earliest release cycle ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the region has no slot start, where ``t`` is the check cycle. In every cycle ``c`` in which ``c + OUT_PREP`` is at or after that earliest cycle, the entry is handed to the output queue when ``[c + OUT_PREP, c + OUT_PREP + 5)`` overlaps no window in the table, and from then on that window is taken. Its record therefore leaves on the first cycle ``G`` at or after the earliest cycle for which ``[G, G + 5)`` is free in the table at ``G - OUT_PREP``. At most one entry is handed over per cycle, the lowest carrier first, and an entry that is not handed over tries again in the next cycle, so it sees every window taken before it. A check and a hand-over in one cycle never meet, because the checked list's ``D`` is at least ``ADMIT_LEAD`` cycles away (see `Admission lead`_).
+
+While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. A check rejection after the hand-over opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry waits while the output queue is full, and its record is then late.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
@@ -640,8 +645,10 @@ Errors
      - Dropped, ``OVERRUN_COUNT`` and ``IRQ_STATUS.OVERRUN``.
    * - Beat outside the carrier's window, beat of a disabled carrier, or tag change inside a CCE
      - Dropped or partial CCE, ``INPUT_ERROR_COUNT`` and ``IRQ_STATUS.INPUT_ERROR``.
-   * - Trigger with no slot start, too late, with a list in flight, or with a window conflict, an empty or oversized list, or a list still undecided at ``D - ADMIT_LEAD``
-     - Rejection record with its reason, bank freed, ``REJECT_COUNT`` and ``IRQ_STATUS.REJECT``.
+   * - Trigger with no slot start, too late, with a list in flight, with a window conflict, or with an empty or oversized list
+     - Rejection record with its reason in the first free gap at its hand-over, bank freed, ``REJECT_COUNT`` and ``IRQ_STATUS.REJECT``. A running list of the carrier keeps its window.
+   * - Plan that misses ``D``, or list still undecided at ``D - ADMIT_LEAD``
+     - Rejection record with its reason on ``D``, in the first record of the list's own window, bank freed, ``REJECT_COUNT`` and ``IRQ_STATUS.REJECT``.
    * - Attempt with ``K > E``, a CCE range outside the window, an unsupported AL or a bad size
      - ``INVALID`` record, not decoded.
    * - Table swap due between a region's first beat and the end of its expansion
@@ -681,7 +688,17 @@ Where requests meet
    * - A commit and the admission lead of the same list in one cycle
      - The list is admitted.
    * - A commit and rejections of other carriers decided in one cycle, or rejections of several carriers in one cycle
-     - The window table allocates the commit first and then the rejections in ascending carrier order, each seeing the windows allocated before it.
+     - They do not meet: a commit takes no window, a rejection after the check only gives back part of its own list's window, and a check rejection takes a window only at its hand-over.
+   * - Rejection entries of several carriers ready for hand-over in one cycle
+     - The lowest carrier is handed over and takes its window, and the others try again in the next cycle.
+   * - Two triggers checked in consecutive cycles whose windows overlap
+     - The second is rejected with reason ``WINDOW``.
+   * - A trigger checked in the cycle in which its carrier's list is rejected after its check
+     - The list is still in flight, so the trigger is rejected with reason ``IN_FLIGHT``.
+   * - A list rejection and a check rejection of one carrier in one cycle, while the carrier's waiting rejection entry is handed over in the next cycle
+     - The list's record stays in its own result-store entry and leaves on ``D``. The check rejection counts into the waiting entry, which is handed over in the next cycle with its count.
+   * - A check rejection decided in the cycle in which another list's plan is done
+     - The plan is not affected and the list commits on the cycle given in `Admission lead`_.
    * - LLR write and rate-recovery read of the same macro
      - Cannot happen, because a carrier's write bank and search bank differ, windows are whole quarters, and a window moves only when none of its moved quarters is in WRITE or SEARCH.
    * - Region's first beat and a slot start in the same cycle
