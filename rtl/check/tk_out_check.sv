@@ -25,7 +25,12 @@ module tk_out_check
   input logic [         2:0] fifo_count,
   input logic [         1:0] core_out_done_valid,
   input logic                reject_release,
-  input logic                reject_waiting
+  input logic                reject_waiting,
+  input logic                note_valid,
+  input logic                note_write,
+  input logic [ CARRIER_W-1:0] note_carrier,
+  input logic                list_reject_release,
+  input logic [ CARRIER_W-1:0] list_reject_carrier
 );
 
   // Gate the checks with a flopped reset to keep rst_n out of synchronous logic
@@ -125,6 +130,42 @@ module tk_out_check
   reject_entry_a :
   assert property (@(posedge clk) disable iff (!checks_on) reject_release |-> reject_waiting);
 
+  // A list rejection is written into the list's first store entry once, well ahead of its
+  // record, which reads it from there
+  logic [CARRIERS-1:0] note_stored;
+  logic [4:0] note_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_stored <= '0;
+      note_wait <= '0;
+    end else if (flush) begin
+      note_stored <= '0;
+      note_wait <= '0;
+    end else begin
+      note_wait <= note_valid && !note_write ? note_wait + 5'd1 : '0;
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (note_write && note_carrier == CARRIER_W'(c)) begin
+          note_stored[c] <= 1'b1;
+        end else if (list_reject_release && list_reject_carrier == CARRIER_W'(c)) begin
+          note_stored[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  note_once_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      note_write |-> !note_stored[note_carrier]);
+
+  note_wait_a :
+  assert property (@(posedge clk) disable iff (!checks_on) note_wait != '1);
+
+  list_reject_entry_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      list_reject_release |-> note_stored[list_reject_carrier] && store_read
+      && store_read_addr == STORE_ADDR_W'(int'(list_reject_carrier) * ATTEMPT_MAX));
+
 endmodule
 
 bind tk_out tk_out_check u_out_check (
@@ -142,13 +183,18 @@ bind tk_out tk_out_check u_out_check (
   .now_ahead_q        (u_stream.now_ahead_q),
   .now_lead_q         (u_stream.now_lead_q),
   .store_read         (store_read_s1),
-  .store_write        (store_write),
+  .store_write        (store_write || note_write),
   .store_read_addr    (read_addr_s1),
-  .store_write_addr   (fifo_entries[fifo_read_ptr].addr),
+  .store_write_addr   (store_addr_mux),
   .sched_out_ctx_valid  (sched_out_ctx_valid),
   .sched_out_ctx_carrier(sched_out_ctx_carrier),
   .fifo_count         (fifo_count),
   .core_out_done_valid(core_out_done_valid),
   .reject_release     (valid_s1 && cmd_s1.reject),
-  .reject_waiting     (reject_entries[cmd_s1.carrier].valid)
+  .reject_waiting     (reject_entries[cmd_s1.carrier].valid),
+  .note_valid         (note_valid_q),
+  .note_write         (note_write),
+  .note_carrier       (note_carrier_q),
+  .list_reject_release(valid_s1 && cmd_s1.list_reject),
+  .list_reject_carrier(cmd_s1.carrier)
 );

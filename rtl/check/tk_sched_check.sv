@@ -44,29 +44,36 @@ module tk_sched_check
   input logic                                   list_plan_commit,
   input logic [CARRIER_W-1:0]                   list_plan_carrier,
   input logic [ATTEMPT_MAX-1:0]                 list_plan_valid_map,
-  input logic                                   list_release_insert_list,
-  input logic                                   window_insert_reject,
-  input logic [CARRIER_W-1:0]                   window_insert_carrier,
-  input logic [CARRIER_W-1:0]                   list_release_carrier,
-  input logic [ATTEMPT_W:0]                     list_release_query_count,
+  input logic [ATTEMPT_W:0]                     expand_list_attempt_count,
   input logic                                   sched_out_ctx_valid,
   input logic [CYCLE_W-1:0]                     plan_now,
   input logic [2:0]                             release_queue_count,
-  input logic [2*CARRIERS-1:0]                  window_held,
-  input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_start,
-  input logic [2*CARRIERS-1:0][CYCLE_W-1:0]     window_end,
-  input logic [CARRIERS-1:0]                    reject_new,
-  input logic [CARRIERS-1:0]                    reject_note_new,
-  input logic [CARRIERS-1:0][2:0]               reject_note_count,
-  input logic [CARRIERS-1:0][2:0]               reject_count_next,
-  input logic [CARRIERS-1:0]                    list_slot_valid,
+  input logic                                   check_valid,
   input logic [CARRIER_W-1:0]                   check_carrier,
   input logic                                   check_pass,
-  input logic                                   plan_query,
-  input logic [ATTEMPT_W:0]                     plan_attempt_count
+  input tk_reason_e                             check_reason,
+  input logic                                   check_seen,
+  input logic [CYCLE_W-1:0]                     check_deadline,
+  input logic [CARRIERS-1:0]                    list_slot_valid,
+  input logic                                   window_hit,
+  input logic                                   take_valid,
+  input logic [CARRIER_W-1:0]                   take_carrier,
+  input logic [CYCLE_W-1:0]                     take_start,
+  input logic [CYCLE_W-1:0]                     take_end,
+  input logic [ATTEMPT_W:0]                     take_count,
+  input logic [CARRIERS-1:0]                    cut,
+  input logic [CARRIERS-1:0]                    list_busy,
+  input logic [CARRIERS-1:0]                    window_held,
+  input logic [CARRIERS-1:0][CYCLE_W-1:0]       window_start,
+  input logic [CARRIERS-1:0][CYCLE_W-1:0]       window_end,
+  input logic [CARRIERS-1:0]                    window_near,
+  input logic [CARRIERS-1:0]                    handover,
+  input logic                                   list_present,
+  input logic                                   sched_out_release_list_reject
 );
 
-  localparam int unsigned Slots = 2 * CARRIERS;
+  localparam logic [CYCLE_W-1:0] RecordCycles = RECORD_BEATS;
+  localparam logic [CYCLE_W-1:0] RejectLatency = REJECT_LATENCY;
   localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
   localparam logic [CYCLE_W-1:0] DispatchLead = DISPATCH_LEAD;
 
@@ -115,53 +122,277 @@ module tk_sched_check
   // The walk makes the attempts that the count at the check promised
   a_plan_attempts :
   assert property (@(posedge clk) disable iff (reset_active)
-    plan_query |-> plan_attempt_count != '0
-                   && plan_attempt_count <= (ATTEMPT_W + 1)'(ATTEMPT_MAX));
+    list_plan_commit |-> expand_list_attempt_count != '0
+                         && expand_list_attempt_count <= (ATTEMPT_W + 1)'(ATTEMPT_MAX));
+
+  // The walk makes exactly the attempts of the window taken at the check
+  logic [CARRIERS-1:0][ATTEMPT_W:0] take_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_count_q <= '0;
+    end else if (take_valid) begin
+      take_count_q[take_carrier] <= take_count;
+    end
+  end
+
+  a_plan_window :
+  assert property (@(posedge clk) disable iff (reset_active)
+    list_plan_commit |-> expand_list_attempt_count == take_count_q[list_plan_carrier]);
 
   // A list that passed its check is the only one of its carrier
   a_check_one_list :
   assert property (@(posedge clk) disable iff (reset_active)
     check_pass |-> !list_slot_valid[check_carrier]);
 
-  // A rejection record opens only where none waits, and counts never overflow
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_reject_note
-    a_reject_new_once :
-    assert property (@(posedge clk) disable iff (reset_active)
-      reject_new[c] |-> !reject_note_new[c]);
+  // Rejection windows, one per carrier at most, from their hand-over to their end
+  logic [CARRIERS-1:0] reject_held_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] reject_start_q;
+  logic release_fire;
+  logic handover_fire;
+  logic [CYCLE_W-1:0] handover_start;
 
-    a_reject_count_room :
-    assert property (@(posedge clk) disable iff (reset_active)
-      reject_count_next[c] >= reject_note_count[c]);
-  end
+  assign release_fire = sched_out_release_valid && out_sched_release_ready;
+  assign handover_fire = release_fire && sched_out_release_reject;
+  assign handover_start = now + OutPrep;
 
-  // Windows never overlap, and none leaves the table before its end
-  for (genvar i = 0; i < Slots; i++) begin : g_window_i
-    for (genvar j = i + 1; j < Slots; j++) begin : g_window_j
-      a_window_disjoint :
-      assert property (@(posedge clk) disable iff (reset_active)
-        window_held[i] && window_held[j]
-        |-> !(is_before(window_start[i], window_end[j])
-              && is_before(window_start[j], window_end[i])));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_held_q <= '0;
+      reject_start_q <= '0;
+    end else if (flush) begin
+      reject_held_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (handover_fire && sched_out_release_carrier == CARRIER_W'(c)) begin
+          reject_held_q[c] <= 1'b1;
+          reject_start_q[c] <= sched_out_release_cycle;
+        end else if (reject_start_q[c] + RecordCycles == now) begin
+          reject_held_q[c] <= 1'b0;
+        end
+      end
     end
   end
 
-  logic window_insert;
-  logic [$clog2(Slots)-1:0] window_insert_slot;
+  // Overlap of a window with the list windows and the rejection windows in the table
+  function automatic logic overlaps(input logic [CYCLE_W-1:0] a_start,
+                                    input logic [CYCLE_W-1:0] a_end,
+                                    input logic [CYCLE_W-1:0] b_start,
+                                    input logic [CYCLE_W-1:0] b_end);
+    return is_before(a_start, b_end) && is_before(b_start, a_end);
+  endfunction
 
-  assign window_insert = list_release_insert_list || window_insert_reject;
-  assign window_insert_slot = window_insert_reject ? {1'b1, window_insert_carrier}
-                              : {1'b0, list_release_carrier};
+  logic take_list_hit;
+  logic take_reject_hit;
+  logic handover_list_hit;
+  logic handover_reject_hit;
 
-  a_window_insert_free :
+  always_comb begin
+    take_list_hit = 1'b0;
+    take_reject_hit = 1'b0;
+    handover_list_hit = 1'b0;
+    handover_reject_hit = 1'b0;
+    for (int i = 0; i < CARRIERS; i++) begin
+      if (window_held[i] && overlaps(take_start, take_end, window_start[i], window_end[i])) begin
+        take_list_hit = 1'b1;
+      end
+      if (reject_held_q[i] && overlaps(take_start, take_end, reject_start_q[i],
+                                       reject_start_q[i] + RecordCycles)) begin
+        take_reject_hit = 1'b1;
+      end
+      if (window_held[i] && overlaps(handover_start, handover_start + RecordCycles,
+                                     window_start[i], window_end[i])) begin
+        handover_list_hit = 1'b1;
+      end
+      if (reject_held_q[i] && overlaps(handover_start, handover_start + RecordCycles,
+                                       reject_start_q[i], reject_start_q[i] + RecordCycles)) begin
+        handover_reject_hit = 1'b1;
+      end
+    end
+  end
+
+  // The window rule sees the table of the check cycle, with the window taken and the windows
+  // cut in the cycle before
+  logic check_window_rule;
+
+  assign check_window_rule = check_valid
+                             && (check_reason == REASON_NONE || check_reason == REJECT_WINDOW);
+
+  a_check_window :
   assert property (@(posedge clk) disable iff (reset_active)
-    window_insert |-> !window_held[window_insert_slot] || window_end[window_insert_slot] == now);
+    check_window_rule |-> window_hit == take_list_hit);
 
-  // Every window starts well after its insertion, so a rejection window can leave the table
-  // when its record is taken
-  a_window_insert_ahead :
+  a_take_free :
   assert property (@(posedge clk) disable iff (reset_active)
-    window_insert |=> !is_before(window_start[$past(window_insert_slot)],
-                                 now + OutPrep + OutPrep));
+    take_valid |-> !take_list_hit && !take_reject_hit && !list_busy[take_carrier]
+                   && (!window_held[take_carrier] || window_end[take_carrier] == now)
+                   && take_count != '0 && take_count <= (ATTEMPT_W + 1)'(ATTEMPT_MAX)
+                   && take_end == take_start + RecordCycles * CYCLE_W'(take_count));
+
+  // Every list window stays unchanged until its end, apart from a cut to its first record before
+  // any of its commands is prepared, and leaves the table exactly at its end
+  for (genvar i = 0; i < CARRIERS; i++) begin : g_window
+    logic take_here;
+
+    assign take_here = take_valid && take_carrier == CARRIER_W'(i);
+
+    a_window_kept :
+    assert property (@(posedge clk) disable iff (reset_active)
+      window_held[i] && !take_here && window_end[i] != now && !cut[i]
+      |=> window_held[i] && $stable(window_start[i]) && $stable(window_end[i]));
+
+    a_window_freed :
+    assert property (@(posedge clk) disable iff (reset_active)
+      window_held[i] && window_end[i] == now && !take_here |=> !window_held[i]);
+
+    a_window_cut :
+    assert property (@(posedge clk) disable iff (reset_active)
+      cut[i] |-> window_held[i] && list_busy[i] && !window_near[i] && !take_here);
+
+    a_window_cut_end :
+    assert property (@(posedge clk) disable iff (reset_active)
+      cut[i] |=> window_held[i] && window_end[i] == window_start[i] + RecordCycles);
+
+    a_window_taken :
+    assert property (@(posedge clk) disable iff (reset_active)
+      take_here |=> window_held[i] && window_start[i] == $past(take_start)
+                    && window_end[i] == $past(take_end));
+  end
+
+  // No two windows of the table overlap
+  for (genvar i = 0; i < CARRIERS; i++) begin : g_window_i
+    for (genvar j = 0; j < CARRIERS; j++) begin : g_window_j
+      if (j > i) begin : g_list
+        a_window_disjoint :
+        assert property (@(posedge clk) disable iff (reset_active)
+          window_held[i] && window_held[j]
+          |-> !overlaps(window_start[i], window_end[i], window_start[j], window_end[j]));
+
+        a_reject_disjoint :
+        assert property (@(posedge clk) disable iff (reset_active)
+          reject_held_q[i] && reject_held_q[j]
+          |-> !overlaps(reject_start_q[i], reject_start_q[i] + RecordCycles,
+                        reject_start_q[j], reject_start_q[j] + RecordCycles));
+      end
+
+      a_list_reject_disjoint :
+      assert property (@(posedge clk) disable iff (reset_active)
+        window_held[i] && reject_held_q[j]
+        |-> !overlaps(window_start[i], window_end[i], reject_start_q[j],
+                      reject_start_q[j] + RecordCycles));
+    end
+  end
+
+  // Rejection entries, opened by a check rejection when none waits or the waiting one is
+  // handed over in the same cycle, with their earliest release cycle
+  logic check_reject;
+  logic [CARRIERS-1:0] entry_waiting_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] entry_earliest_q;
+  logic [CYCLE_W-1:0] check_earliest;
+
+  assign check_reject = check_valid && check_reason != REASON_NONE;
+
+  always_comb begin
+    check_earliest = now + RejectLatency;
+    if (check_seen && is_before(check_earliest, check_deadline)) begin
+      check_earliest = check_deadline;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_waiting_q <= '0;
+      entry_earliest_q <= '0;
+    end else if (flush) begin
+      entry_waiting_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (check_reject && check_carrier == CARRIER_W'(c)
+            && (!entry_waiting_q[c] || handover[c])) begin
+          entry_waiting_q[c] <= 1'b1;
+          entry_earliest_q[c] <= check_earliest;
+        end else if (handover[c]) begin
+          entry_waiting_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Each entry is handed over on the first cycle at or after its earliest release less
+  // OUT_PREP in which its one-record window is free, the port is free and no lower carrier is
+  // handed over, and its window starts OUT_PREP later
+  logic [CARRIERS-1:0] entry_due;
+  logic [CARRIERS-1:0] handover_expected;
+  logic handover_free;
+
+  assign handover_free = !handover_list_hit && !handover_reject_hit && out_sched_release_ready
+                         && !list_present;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    handover_expected = '0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      entry_due[c] = entry_waiting_q[c] && !is_before(handover_start, entry_earliest_q[c]);
+      if (!found && entry_due[c]) begin
+        found = 1'b1;
+        handover_expected[c] = handover_free;
+      end
+    end
+  end
+
+  a_handover_cycle :
+  assert property (@(posedge clk) disable iff (reset_active)
+    handover == handover_expected);
+
+  a_handover_command :
+  assert property (@(posedge clk) disable iff (reset_active)
+    handover != '0 |-> handover_fire && sched_out_release_cycle == handover_start
+                       && handover[sched_out_release_carrier]);
+
+  a_handover_only :
+  assert property (@(posedge clk) disable iff (reset_active)
+    handover_fire |-> handover != '0);
+
+  a_reject_window_free :
+  assert property (@(posedge clk) disable iff (reset_active)
+    handover_fire |-> !reject_held_q[sched_out_release_carrier]);
+
+  // The record of a list rejected after its check leaves on its deadline, once
+  logic [CARRIERS-1:0] cut_open_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] list_deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_open_q <= '0;
+      list_deadline_q <= '0;
+    end else if (flush) begin
+      cut_open_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (take_valid && take_carrier == CARRIER_W'(c)) begin
+          list_deadline_q[c] <= take_start;
+        end
+        if (cut[c]) begin
+          cut_open_q[c] <= 1'b1;
+        end else if (release_fire && sched_out_release_list_reject
+                     && sched_out_release_carrier == CARRIER_W'(c)) begin
+          cut_open_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_list_reject_record :
+  assert property (@(posedge clk) disable iff (reset_active)
+    release_fire && sched_out_release_list_reject
+    |-> !sched_out_release_reject && cut_open_q[sched_out_release_carrier]
+        && sched_out_release_cycle == list_deadline_q[sched_out_release_carrier]
+        && sched_out_release_last && sched_out_release_attempt == '0);
+
+  a_list_reject_in_flight :
+  assert property (@(posedge clk) disable iff (reset_active)
+    cut_open_q != '0 |-> (cut_open_q & ~list_busy) == '0);
 
   // The swap of a carrier is held from its trigger to the end of its expansion
   a_swap_hold_trigger :
@@ -173,11 +404,8 @@ module tk_sched_check
     (expanding_list & ~sched_regs_expanding) == '0);
 
   // Release commands in time order and never early
-  logic release_fire;
   logic release_seen_q;
   logic [CYCLE_W-1:0] release_last_q;
-
-  assign release_fire = sched_out_release_valid && out_sched_release_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +434,7 @@ module tk_sched_check
   a_reject_last :
   assert property (@(posedge clk) disable iff (reset_active)
     release_fire && sched_out_release_reject |-> sched_out_release_last
-    && sched_out_release_attempt == '0);
+    && sched_out_release_attempt == '0 && !sched_out_release_list_reject);
 
   // One release command per admitted attempt, in attempt order
   logic [CARRIERS-1:0] list_open_q;
@@ -226,27 +454,29 @@ module tk_sched_check
     end else if (flush) begin
       list_open_q <= '0;
     end else begin
-      if (release_fire && !sched_out_release_reject) begin
+      if (release_fire && !sched_out_release_reject && !sched_out_release_list_reject) begin
         list_next_q[sched_out_release_carrier] <= release_next + 1'b1;
         if (sched_out_release_last) begin
           list_open_q[sched_out_release_carrier] <= 1'b0;
         end
       end
-      if (list_release_insert_list) begin
-        list_open_q[list_release_carrier] <= 1'b1;
-        list_next_q[list_release_carrier] <= '0;
-        list_count_q[list_release_carrier] <= list_release_query_count;
+      if (list_plan_commit) begin
+        list_open_q[list_plan_carrier] <= 1'b1;
+        list_next_q[list_plan_carrier] <= '0;
+        list_count_q[list_plan_carrier] <= expand_list_attempt_count;
       end
     end
   end
 
   a_list_admit_closed :
   assert property (@(posedge clk) disable iff (reset_active)
-    list_release_insert_list |-> !list_open_q[list_release_carrier]);
+    list_plan_commit |-> !list_open_q[list_plan_carrier]
+                         && window_held[list_plan_carrier] && list_busy[list_plan_carrier]
+                         && !window_near[list_plan_carrier]);
 
   a_release_of_open_list :
   assert property (@(posedge clk) disable iff (reset_active)
-    release_fire && !sched_out_release_reject
+    release_fire && !sched_out_release_reject && !sched_out_release_list_reject
     |-> list_open_q[sched_out_release_carrier]
         && {1'b0, sched_out_release_attempt} == release_next
         && sched_out_release_last == (release_next + 1'b1 == release_count));
@@ -413,24 +643,30 @@ bind tk_sched tk_sched_check u_sched_check (
   .list_plan_commit            (list_plan_commit),
   .list_plan_carrier           (list_plan_carrier),
   .list_plan_valid_map         (list_plan_valid_map),
-  .list_release_insert_list    (list_release_insert_list),
-  .window_insert_reject        (u_release.insert_reject),
-  .window_insert_carrier       (u_release.gap_carrier_q),
-  .list_release_carrier        (list_release_carrier),
-  .list_release_query_count    (list_release_query_count),
+  .expand_list_attempt_count   (expand_list_attempt_count),
   .sched_out_ctx_valid         (sched_out_ctx_valid),
   .plan_now                    (u_plan.plan_now_q),
   .release_queue_count         (u_release.fifo_count_q),
+  .check_valid                 (u_list.check_valid),
+  .check_carrier               (u_list.check.carrier),
+  .check_pass                  (u_list.check_pass),
+  .check_reason                (u_list.check_reason),
+  .check_seen                  (u_list.check.seen),
+  .check_deadline              (u_list.check.deadline),
+  .list_slot_valid             (u_list.slot_valid_q),
+  .window_hit                  (release_list_window_hit),
+  .take_valid                  (list_release_take_valid),
+  .take_carrier                (list_release_take_carrier),
+  .take_start                  (list_release_take_start),
+  .take_end                    (list_release_take_end),
+  .take_count                  (list_release_take_count),
+  .cut                         (list_release_cut),
+  .list_busy                   (release_list_busy),
   .window_held                 (u_release.held_q),
   .window_start                (u_release.start_q),
   .window_end                  (u_release.end_q),
-  .reject_new                  (u_reject.new_now),
-  .reject_note_new             (u_reject.note_new_q),
-  .reject_note_count           (u_reject.note_count_q),
-  .reject_count_next           (u_reject.has_count),
-  .list_slot_valid             (u_list.slot_valid_q),
-  .check_carrier               (u_list.check.carrier),
-  .check_pass                  (u_list.check_pass),
-  .plan_query                  (list_release_query_valid),
-  .plan_attempt_count          (list_release_query_count)
+  .window_near                 (u_release.near_q),
+  .handover                    (release_reject_handover),
+  .list_present                (u_release.present),
+  .sched_out_release_list_reject(sched_out_release_list_reject)
 );

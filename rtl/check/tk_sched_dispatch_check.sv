@@ -6,8 +6,8 @@ module tk_sched_dispatch_check
   input logic                       clk,
   input logic                       rst_n,
   input logic                       flush,
-  input logic                       list_release_insert_list,
-  input logic [CARRIER_W-1:0]       list_release_carrier,
+  input logic                       list_plan_commit,
+  input logic [CARRIER_W-1:0]       list_plan_carrier,
   input logic [ATTEMPT_W:0]         expand_list_attempt_count,
   input logic [ATTEMPT_MAX-1:0]     expand_list_valid_map,
   input logic                       list_dispatch_admit,
@@ -30,6 +30,7 @@ module tk_sched_dispatch_check
   input logic [CARRIER_W-1:0]       sched_out_release_carrier,
   input logic [ATTEMPT_W-1:0]       sched_out_release_attempt,
   input logic                       sched_out_release_reject,
+  input logic                       sched_out_release_list_reject,
   input logic                       out_sched_list_done_valid,
   input logic [CARRIER_W-1:0]       out_sched_list_done_carrier
 );
@@ -68,7 +69,27 @@ module tk_sched_dispatch_check
   end
 
   assign release_fire = sched_out_release_valid && out_sched_release_ready
-                        && !sched_out_release_reject;
+                        && !sched_out_release_reject && !sched_out_release_list_reject;
+
+  // Lists rejected after their check, from their record's command to their last beat
+  logic [CARRIERS-1:0] rejected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rejected_q <= '0;
+    end else if (flush) begin
+      rejected_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (sched_out_release_valid && out_sched_release_ready && sched_out_release_list_reject
+            && sched_out_release_carrier == CARRIER_W'(c)) begin
+          rejected_q[c] <= 1'b1;
+        end else if (out_sched_list_done_valid && out_sched_list_done_carrier == CARRIER_W'(c)) begin
+          rejected_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int a = 0; a < ATTEMPT_MAX; a++) begin
@@ -123,23 +144,23 @@ module tk_sched_dispatch_check
       if (rrec_sched_done) read_q[read_carrier_q][read_attempt_q] <= 1'b1;
       if (release_fire) released_q[sched_out_release_carrier][sched_out_release_attempt] <= 1'b1;
       if (dispatch_top_done_valid) done_q[dispatch_top_done_carrier] <= 1'b1;
-      if (out_sched_list_done_valid) begin
+      if (out_sched_list_done_valid && !rejected_q[out_sched_list_done_carrier]) begin
         live_q[out_sched_list_done_carrier] <= 1'b0;
         member_q[out_sched_list_done_carrier] <= '0;
         valid_q[out_sched_list_done_carrier] <= '0;
       end
-      if (list_release_insert_list) begin
-        live_q[list_release_carrier] <= 1'b1;
-        any_valid_q[list_release_carrier] <= list_dispatch_admit;
-        done_q[list_release_carrier] <= 1'b0;
-        bank_q[list_release_carrier] <= list_dispatch_bank;
-        member_q[list_release_carrier] <= admit_members;
-        valid_q[list_release_carrier] <= expand_list_valid_map;
-        core_q[list_release_carrier] <= list_dispatch_core_map;
-        started_q[list_release_carrier] <= '0;
-        ended_q[list_release_carrier] <= '0;
-        read_q[list_release_carrier] <= '0;
-        released_q[list_release_carrier] <= '0;
+      if (list_plan_commit) begin
+        live_q[list_plan_carrier] <= 1'b1;
+        any_valid_q[list_plan_carrier] <= list_dispatch_admit;
+        done_q[list_plan_carrier] <= 1'b0;
+        bank_q[list_plan_carrier] <= list_dispatch_bank;
+        member_q[list_plan_carrier] <= admit_members;
+        valid_q[list_plan_carrier] <= expand_list_valid_map;
+        core_q[list_plan_carrier] <= list_dispatch_core_map;
+        started_q[list_plan_carrier] <= '0;
+        ended_q[list_plan_carrier] <= '0;
+        read_q[list_plan_carrier] <= '0;
+        released_q[list_plan_carrier] <= '0;
       end
     end
   end
@@ -214,9 +235,14 @@ module tk_sched_dispatch_check
         && member_q[sched_out_release_carrier][sched_out_release_attempt]
         && !released_q[sched_out_release_carrier][sched_out_release_attempt]);
 
-  a_list_end_complete :
+  a_list_end_known :
   assert property (@(posedge clk) disable iff (reset_active)
     out_sched_list_done_valid
+    |-> live_q[out_sched_list_done_carrier] != rejected_q[out_sched_list_done_carrier]);
+
+  a_list_end_complete :
+  assert property (@(posedge clk) disable iff (reset_active)
+    out_sched_list_done_valid && !rejected_q[out_sched_list_done_carrier]
     |-> live_q[out_sched_list_done_carrier]
         && (member_q[out_sched_list_done_carrier] & ~released_q[out_sched_list_done_carrier])
            == '0
@@ -226,7 +252,7 @@ module tk_sched_dispatch_check
 
   a_admit_free :
   assert property (@(posedge clk) disable iff (reset_active)
-    list_release_insert_list |-> !live_q[list_release_carrier]);
+    list_plan_commit |-> !live_q[list_plan_carrier] && !rejected_q[list_plan_carrier]);
 
 endmodule : tk_sched_dispatch_check
 
@@ -234,8 +260,8 @@ bind tk_sched tk_sched_dispatch_check u_sched_dispatch_check (
   .clk                        (clk),
   .rst_n                      (rst_n),
   .flush                      (flush),
-  .list_release_insert_list   (list_release_insert_list),
-  .list_release_carrier       (list_release_carrier),
+  .list_plan_commit           (list_plan_commit),
+  .list_plan_carrier          (list_plan_carrier),
   .expand_list_attempt_count  (expand_list_attempt_count),
   .expand_list_valid_map      (expand_list_valid_map),
   .list_dispatch_admit        (list_dispatch_admit),
@@ -261,6 +287,7 @@ bind tk_sched tk_sched_dispatch_check u_sched_dispatch_check (
   .sched_out_release_carrier  (sched_out_release_carrier),
   .sched_out_release_attempt  (sched_out_release_attempt),
   .sched_out_release_reject   (sched_out_release_reject),
+  .sched_out_release_list_reject(sched_out_release_list_reject),
   .out_sched_list_done_valid  (out_sched_list_done_valid),
   .out_sched_list_done_carrier(out_sched_list_done_carrier)
 );

@@ -19,6 +19,12 @@ module tk_out
   input  tk_reason_e                             sched_out_reject_reason,
   input  logic            [                31:0] sched_out_reject_timestamp,
   input  logic            [                 1:0] sched_out_reject_list_log,
+  input  logic                                   sched_out_list_reject_valid,
+  output logic                                   out_sched_list_reject_ready,
+  input  logic            [       CARRIER_W-1:0] sched_out_list_reject_carrier,
+  input  tk_reason_e                             sched_out_list_reject_reason,
+  input  logic            [                31:0] sched_out_list_reject_timestamp,
+  input  logic            [                 1:0] sched_out_list_reject_list_log,
   input  logic                                   sched_out_release_valid,
   output logic                                   out_sched_release_ready,
   input  logic            [       CARRIER_W-1:0] sched_out_release_carrier,
@@ -26,6 +32,7 @@ module tk_out
   input  tk_attempt_t                            sched_out_release_fields,
   input  logic                                   sched_out_release_last,
   input  logic                                   sched_out_release_reject,
+  input  logic                                   sched_out_release_list_reject,
   input  logic            [         CYCLE_W-1:0] sched_out_release_cycle,
   output logic                                   out_sched_list_done_valid,
   output logic            [       CARRIER_W-1:0] out_sched_list_done_carrier,
@@ -58,6 +65,16 @@ module tk_out
 
   localparam int OUTCOME_W = $bits(outcome_t);
 
+  // Record fields of a list rejected after its check, kept above the outcome in the list's first
+  // store entry
+  typedef struct packed {
+    tk_reason_e reason;
+    logic [31:0] timestamp;
+    logic [1:0] list_log;
+  } note_t;
+
+  localparam int NOTE_W = $bits(note_t);
+
   typedef struct packed {
     logic [STORE_ADDR_W-1:0] addr;
     outcome_t outcome;
@@ -66,6 +83,7 @@ module tk_out
   // Release command
   typedef struct packed {
     logic reject;
+    logic list_reject;
     logic last;
     logic [CARRIER_W-1:0] carrier;
     logic [ATTEMPT_W-1:0] attempt;
@@ -148,6 +166,40 @@ module tk_out
     end
   end
 
+  // List rejection waiting for a free store cycle, after the release reads and the core results
+  logic note_valid_q;
+  logic [CARRIER_W-1:0] note_carrier_q;
+  note_t note_q;
+  logic note_write;
+
+  assign out_sched_list_reject_ready = !note_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_valid_q <= 1'b0;
+    end else if (flush) begin
+      note_valid_q <= 1'b0;
+    end else if (sched_out_list_reject_valid && out_sched_list_reject_ready) begin
+      note_valid_q <= 1'b1;
+    end else if (note_write) begin
+      note_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_carrier_q <= '0;
+      note_q <= '0;
+    end else if (sched_out_list_reject_valid && out_sched_list_reject_ready) begin
+      note_carrier_q <= sched_out_list_reject_carrier;
+      note_q <= '{
+        reason: sched_out_list_reject_reason,
+        timestamp: sched_out_list_reject_timestamp,
+        list_log: sched_out_list_reject_list_log
+      };
+    end
+  end
+
   // Result store
   release_cmd_t cmd_s1;
   logic valid_s1;
@@ -156,19 +208,34 @@ module tk_out
   logic [STORE_W-1:0] store_wdata;
   logic [STORE_ADDR_W-1:0] store_addr_mux;
 
-  // Read the store only for attempts that were decoded
+  // Read the store only for attempts that were decoded and for list rejections
   // An invalid attempt's record shows no outcome, and its entry is never written.
-  assign store_read_s1 = valid_s1 && !cmd_s1.reject && cmd_s1.fields.invalid_reason == REASON_NONE;
-  assign store_addr_mux = store_read_s1 ? read_addr_s1 : fifo_entries[fifo_read_ptr].addr;
-  assign store_wdata = STORE_W'(fifo_entries[fifo_read_ptr].outcome);
+  assign store_read_s1 = valid_s1 && !cmd_s1.reject
+                         && (cmd_s1.list_reject || cmd_s1.fields.invalid_reason == REASON_NONE);
+  assign note_write = note_valid_q && !store_read_s1 && fifo_count == '0;
+
+  always_comb begin
+    if (store_read_s1) begin
+      store_addr_mux = read_addr_s1;
+    end else if (note_write) begin
+      store_addr_mux = store_addr(note_carrier_q, '0);
+    end else begin
+      store_addr_mux = fifo_entries[fifo_read_ptr].addr;
+    end
+    if (note_write) begin
+      store_wdata = STORE_W'({note_q, OUTCOME_W'(0)});
+    end else begin
+      store_wdata = STORE_W'(fifo_entries[fifo_read_ptr].outcome);
+    end
+  end
 
   tk_ram_sp #(
     .WIDTH(STORE_W),
     .DEPTH(STORE_DEPTH)
   ) u_store (
     .clk  (clk),
-    .en   (store_read_s1 || store_write),
-    .we   (store_write),
+    .en   (store_read_s1 || store_write || note_write),
+    .we   (store_write || note_write),
     .addr (store_addr_mux),
     .wdata(store_wdata),
     .rdata(store_rdata)
@@ -224,6 +291,7 @@ module tk_out
       read_addr_s1 <= '0;
     end else if (release_accept) begin
       cmd_s1.reject <= sched_out_release_reject;
+      cmd_s1.list_reject <= sched_out_release_list_reject;
       cmd_s1.last <= sched_out_release_last;
       cmd_s1.carrier <= sched_out_release_carrier;
       cmd_s1.attempt <= sched_out_release_attempt;
@@ -243,8 +311,8 @@ module tk_out
     end
   end
 
-  // The scheduler counts a rejection into the waiting record until the record's release command
-  // has been accepted, so a rejection in the cycle after it opens a new entry.
+  // A check rejection decided in the cycle of its entry's hand-over arrives with the command in
+  // s1, after the entry was read for the record, so it opens a new entry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_entries <= '0;
@@ -309,13 +377,32 @@ module tk_out
 
   outcome_t outcome_s2;
   outcome_t outcome_masked_s2;
+  note_t note_s2;
+  reject_entry_t reject_read_s2;
 
   assign outcome_s2 = outcome_t'(store_rdata[OUTCOME_W-1:0]);
+  assign note_s2 = note_t'(store_rdata[OUTCOME_W+:NOTE_W]);
 
   always_comb begin
     outcome_masked_s2 = outcome_s2;
     outcome_masked_s2.payload = outcome_s2.payload & payload_mask_s2;
-    if (cmd_s2.reject || cmd_s2.fields.invalid_reason != REASON_NONE) outcome_masked_s2 = '0;
+    if (cmd_s2.reject || cmd_s2.list_reject || cmd_s2.fields.invalid_reason != REASON_NONE) begin
+      outcome_masked_s2 = '0;
+    end
+  end
+
+  // A list rejection's record comes from its store entry and never carries a count
+  always_comb begin
+    reject_read_s2 = reject_s2;
+    if (cmd_s2.list_reject) begin
+      reject_read_s2 = '{
+        valid: 1'b1,
+        reason: note_s2.reason,
+        timestamp: note_s2.timestamp,
+        list_log: note_s2.list_log,
+        count: '0
+      };
+    end
   end
 
   // Stage s3: status and duplicate lookup
@@ -343,19 +430,21 @@ module tk_out
       context_s3 <= '0;
     end else if (valid_s2) begin
       cmd_s3 <= cmd_s2;
-      reject_s3 <= reject_s2;
+      reject_s3 <= reject_read_s2;
       outcome_s3 <= outcome_masked_s2;
       context_s3 <= contexts[cmd_s2.carrier];
     end
   end
 
   tk_status_e base_status_s3;
+  logic rejected_s3;
   logic decoded_s3;
 
-  assign decoded_s3 = !cmd_s3.reject && cmd_s3.fields.invalid_reason == REASON_NONE;
+  assign rejected_s3 = cmd_s3.reject || cmd_s3.list_reject;
+  assign decoded_s3 = !rejected_s3 && cmd_s3.fields.invalid_reason == REASON_NONE;
 
   always_comb begin
-    if (cmd_s3.reject) begin
+    if (rejected_s3) begin
       base_status_s3 = STATUS_REJECTED;
     end else if (cmd_s3.fields.invalid_reason != REASON_NONE) begin
       base_status_s3 = STATUS_INVALID;
@@ -375,7 +464,7 @@ module tk_out
     .clk                    (clk),
     .rst_n                  (rst_n),
     .flush                  (flush),
-    .out_dup_valid_s3       (valid_s3 && !cmd_s3.reject),
+    .out_dup_valid_s3       (valid_s3 && !rejected_s3),
     .out_dup_attempt_s3     (cmd_s3.attempt),
     .out_dup_detected_s3    (base_status_s3 == STATUS_DETECTED),
     .out_dup_rnti_index_s3  (outcome_s3.rnti_index),
@@ -439,7 +528,7 @@ module tk_out
     info_s4 = '0;
     head_s4.status = status_s4;
     head_s4.carrier = cmd_s4.carrier;
-    if (cmd_s4.reject) begin
+    if (cmd_s4.reject || cmd_s4.list_reject) begin
       head_s4.reason = reject_s4.reason;
       head_s4.last = 1'b1;
       head_s4.list_log = {1'b0, reject_s4.list_log};
@@ -529,7 +618,7 @@ module tk_out
     sched_out_ctx.window_count,
     core_out_result[0].bits[K_MAX-1:A_MAX],
     core_out_result[1].bits[K_MAX-1:A_MAX],
-    store_rdata[STORE_W-1:OUTCOME_W],
+    store_rdata[STORE_W-1:OUTCOME_W+NOTE_W],
     cmd_s4.fields.rnti_mask,
     reject_s4.valid,
     context_s4.threshold

@@ -67,6 +67,12 @@ module tk_sched
   output tk_reason_e                                sched_out_reject_reason,
   output logic [31:0]                               sched_out_reject_timestamp,
   output logic [1:0]                                sched_out_reject_list_log,
+  output logic                                      sched_out_list_reject_valid,
+  input  logic                                      out_sched_list_reject_ready,
+  output logic [CARRIER_W-1:0]                      sched_out_list_reject_carrier,
+  output tk_reason_e                                sched_out_list_reject_reason,
+  output logic [31:0]                               sched_out_list_reject_timestamp,
+  output logic [1:0]                                sched_out_list_reject_list_log,
   output logic                                      sched_out_release_valid,
   input  logic                                      out_sched_release_ready,
   output logic [CARRIER_W-1:0]                      sched_out_release_carrier,
@@ -74,6 +80,7 @@ module tk_sched
   output tk_attempt_t                               sched_out_release_fields,
   output logic                                      sched_out_release_last,
   output logic                                      sched_out_release_reject,
+  output logic                                      sched_out_release_list_reject,
   output logic [CYCLE_W-1:0]                        sched_out_release_cycle,
   input  logic                                      out_sched_list_done_valid,
   input  logic [CARRIER_W-1:0]                      out_sched_list_done_carrier
@@ -196,20 +203,19 @@ module tk_sched
 
   // Unit links
   logic [CARRIERS-1:0] release_list_busy;
-  logic release_list_overlap;
-  logic release_list_table_busy;
-  logic release_reject_gap_busy;
-  logic [CARRIERS-1:0] release_reject_passed;
-  logic [CARRIERS-1:0] release_reject_next;
-  logic list_release_query_valid;
-  logic [CYCLE_W-1:0] list_release_query_deadline;
-  logic [ATTEMPT_W:0] list_release_query_count;
-  logic list_release_insert_list;
-  logic [CARRIER_W-1:0] list_release_carrier;
-  logic reject_release_gap_valid;
-  logic [CARRIER_W-1:0] reject_release_gap_carrier;
-  logic [CYCLE_W-1:0] reject_release_gap_base;
-  logic reject_list_alloc_busy;
+  logic release_list_window_hit;
+  logic list_release_probe_valid;
+  logic [CYCLE_W-1:0] list_release_probe_start;
+  logic [CYCLE_W-1:0] list_release_probe_end;
+  logic list_release_take_valid;
+  logic [CARRIER_W-1:0] list_release_take_carrier;
+  logic [CYCLE_W-1:0] list_release_take_start;
+  logic [CYCLE_W-1:0] list_release_take_end;
+  logic [CYCLE_W-1:0] list_release_take_first_end;
+  logic [ATTEMPT_W:0] list_release_take_count;
+  logic [CARRIERS-1:0] list_release_cut;
+  logic [CARRIERS-1:0] reject_release_due;
+  logic [CARRIERS-1:0] release_reject_handover;
   logic list_check_reject_valid;
   logic [CARRIER_W-1:0] list_check_reject_carrier;
   tk_reason_e list_check_reject_reason;
@@ -218,7 +224,6 @@ module tk_sched
   logic [1:0] list_check_reject_list_log;
   logic [CARRIERS-1:0] list_reject_valid;
   tk_reason_e [CARRIERS-1:0] list_reject_reason;
-  logic [CARRIERS-1:0][CYCLE_W-1:0] list_reject_base;
   logic [CARRIERS-1:0][31:0] list_reject_timestamp;
   logic [CARRIERS-1:0][1:0] list_reject_list_log;
   logic list_expand_idle;
@@ -299,14 +304,17 @@ module tk_sched
     .expand_list_mode(expand_list_mode),
     .expand_list_cfg(expand_list_cfg),
     .release_list_busy(release_list_busy),
-    .release_list_overlap(release_list_overlap),
-    .release_list_table_busy(release_list_table_busy),
-    .reject_list_alloc_busy(reject_list_alloc_busy),
-    .list_release_query_valid(list_release_query_valid),
-    .list_release_query_deadline(list_release_query_deadline),
-    .list_release_query_count(list_release_query_count),
-    .list_release_insert_list(list_release_insert_list),
-    .list_release_carrier(list_release_carrier),
+    .release_list_window_hit(release_list_window_hit),
+    .list_release_probe_valid(list_release_probe_valid),
+    .list_release_probe_start(list_release_probe_start),
+    .list_release_probe_end(list_release_probe_end),
+    .list_release_take_valid(list_release_take_valid),
+    .list_release_take_carrier(list_release_take_carrier),
+    .list_release_take_start(list_release_take_start),
+    .list_release_take_end(list_release_take_end),
+    .list_release_take_first_end(list_release_take_first_end),
+    .list_release_take_count(list_release_take_count),
+    .list_release_cut(list_release_cut),
     .list_plan_start(list_plan_start),
     .list_plan_abort(list_plan_abort),
     .list_plan_count(list_plan_count),
@@ -332,7 +340,6 @@ module tk_sched
     .list_check_reject_list_log(list_check_reject_list_log),
     .list_reject_valid(list_reject_valid),
     .list_reject_reason(list_reject_reason),
-    .list_reject_base(list_reject_base),
     .list_reject_timestamp(list_reject_timestamp),
     .list_reject_list_log(list_reject_list_log),
     .list_top_done_mask(list_top_done_mask)
@@ -342,6 +349,7 @@ module tk_sched
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
+    .now(now_q),
     .list_check_reject_valid(list_check_reject_valid),
     .list_check_reject_carrier(list_check_reject_carrier),
     .list_check_reject_reason(list_check_reject_reason),
@@ -350,21 +358,21 @@ module tk_sched
     .list_check_reject_list_log(list_check_reject_list_log),
     .list_reject_valid(list_reject_valid),
     .list_reject_reason(list_reject_reason),
-    .list_reject_base(list_reject_base),
     .list_reject_timestamp(list_reject_timestamp),
     .list_reject_list_log(list_reject_list_log),
-    .release_reject_passed(release_reject_passed),
-    .release_reject_next(release_reject_next),
-    .release_reject_gap_busy(release_reject_gap_busy),
-    .reject_release_gap_valid(reject_release_gap_valid),
-    .reject_release_gap_carrier(reject_release_gap_carrier),
-    .reject_release_gap_base(reject_release_gap_base),
-    .reject_list_alloc_busy(reject_list_alloc_busy),
+    .release_reject_handover(release_reject_handover),
+    .reject_release_due(reject_release_due),
     .sched_out_reject_valid(sched_out_reject_valid),
     .sched_out_reject_carrier(sched_out_reject_carrier),
     .sched_out_reject_reason(sched_out_reject_reason),
     .sched_out_reject_timestamp(sched_out_reject_timestamp),
     .sched_out_reject_list_log(sched_out_reject_list_log),
+    .sched_out_list_reject_valid(sched_out_list_reject_valid),
+    .out_sched_list_reject_ready(out_sched_list_reject_ready),
+    .sched_out_list_reject_carrier(sched_out_list_reject_carrier),
+    .sched_out_list_reject_reason(sched_out_list_reject_reason),
+    .sched_out_list_reject_timestamp(sched_out_list_reject_timestamp),
+    .sched_out_list_reject_list_log(sched_out_list_reject_list_log),
     .sched_regs_reject(sched_regs_reject)
   );
 
@@ -487,20 +495,20 @@ module tk_sched
     .rst_n(rst_n),
     .flush(flush),
     .now(now_q),
-    .list_release_query_valid(list_release_query_valid),
-    .list_release_query_deadline(list_release_query_deadline),
-    .list_release_query_count(list_release_query_count),
-    .list_release_insert_list(list_release_insert_list),
-    .list_release_carrier(list_release_carrier),
-    .reject_release_gap_valid(reject_release_gap_valid),
-    .reject_release_gap_carrier(reject_release_gap_carrier),
-    .reject_release_gap_base(reject_release_gap_base),
-    .release_list_overlap(release_list_overlap),
-    .release_list_table_busy(release_list_table_busy),
+    .list_release_probe_valid(list_release_probe_valid),
+    .list_release_probe_start(list_release_probe_start),
+    .list_release_probe_end(list_release_probe_end),
+    .list_release_take_valid(list_release_take_valid),
+    .list_release_take_carrier(list_release_take_carrier),
+    .list_release_take_start(list_release_take_start),
+    .list_release_take_end(list_release_take_end),
+    .list_release_take_first_end(list_release_take_first_end),
+    .list_release_take_count(list_release_take_count),
+    .list_release_cut(list_release_cut),
+    .release_list_window_hit(release_list_window_hit),
     .release_list_busy(release_list_busy),
-    .release_reject_gap_busy(release_reject_gap_busy),
-    .release_reject_passed(release_reject_passed),
-    .release_reject_next(release_reject_next),
+    .reject_release_due(reject_release_due),
+    .release_reject_handover(release_reject_handover),
     .release_mem_req(release_mem_req),
     .release_mem_addr(release_mem_addr),
     .mem_release_grant(mem_release_grant),
@@ -512,6 +520,7 @@ module tk_sched
     .sched_out_release_fields(sched_out_release_fields),
     .sched_out_release_last(sched_out_release_last),
     .sched_out_release_reject(sched_out_release_reject),
+    .sched_out_release_list_reject(sched_out_release_list_reject),
     .sched_out_release_cycle(sched_out_release_cycle),
     .out_sched_list_done_valid(out_sched_list_done_valid),
     .out_sched_list_done_carrier(out_sched_list_done_carrier)

@@ -40,14 +40,17 @@ module tk_sched_list
   input  tk_mode_e                         expand_list_mode,
   input  tk_carrier_cfg_t                  expand_list_cfg,
   input  logic [CARRIERS-1:0]              release_list_busy,
-  input  logic                             release_list_overlap,
-  input  logic                             release_list_table_busy,
-  input  logic                             reject_list_alloc_busy,
-  output logic                             list_release_query_valid,
-  output logic [CYCLE_W-1:0]               list_release_query_deadline,
-  output logic [ATTEMPT_W:0]               list_release_query_count,
-  output logic                             list_release_insert_list,
-  output logic [CARRIER_W-1:0]             list_release_carrier,
+  input  logic                             release_list_window_hit,
+  output logic                             list_release_probe_valid,
+  output logic [CYCLE_W-1:0]               list_release_probe_start,
+  output logic [CYCLE_W-1:0]               list_release_probe_end,
+  output logic                             list_release_take_valid,
+  output logic [CARRIER_W-1:0]             list_release_take_carrier,
+  output logic [CYCLE_W-1:0]               list_release_take_start,
+  output logic [CYCLE_W-1:0]               list_release_take_end,
+  output logic [CYCLE_W-1:0]               list_release_take_first_end,
+  output logic [ATTEMPT_W:0]               list_release_take_count,
+  output logic [CARRIERS-1:0]              list_release_cut,
   output logic                             list_plan_start,
   output logic                             list_plan_abort,
   output logic [ATTEMPT_W:0]               list_plan_count,
@@ -73,17 +76,17 @@ module tk_sched_list
   output logic [1:0]                       list_check_reject_list_log,
   output logic [CARRIERS-1:0]              list_reject_valid,
   output tk_reason_e [CARRIERS-1:0]        list_reject_reason,
-  output logic [CARRIERS-1:0][CYCLE_W-1:0] list_reject_base,
   output logic [CARRIERS-1:0][31:0]        list_reject_timestamp,
   output logic [CARRIERS-1:0][1:0]         list_reject_list_log,
   output logic [CARRIERS*BANKS-1:0]        list_top_done_mask
 );
 
-  localparam int unsigned Banks = CARRIERS * BANKS;
   localparam int unsigned CheckStages = TRIGGER_CHECK - 2;
   localparam logic [CYCLE_W-1:0] ArriveToCheck = CheckStages - 1;
   localparam logic [CYCLE_W-1:0] AdmitLead = ADMIT_LEAD;
   localparam logic [CYCLE_W-1:0] RejectLatency = REJECT_LATENCY;
+  localparam logic [CYCLE_W-1:0] RecordCycles = RECORD_BEATS;
+  localparam int unsigned LengthW = 11;
   localparam int unsigned PadCycles = 3;
 
   function automatic logic is_before(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
@@ -107,6 +110,10 @@ module tk_sched_list
     logic [CYCLE_W-1:0] lead;
     logic [CYCLE_W-1:0] lead_last;
     logic [CYCLE_W-1:0] reject_min;
+    logic [CYCLE_W-1:0] window_end;
+    logic [CYCLE_W-1:0] first_end;
+    logic [7:0] count;
+    logic [LengthW-1:0] length;
     logic [31:0] timestamp;
     logic [1:0] list_log;
     logic [1:0] window_base;
@@ -156,17 +163,17 @@ module tk_sched_list
     arrive.window_count = llrbuf_sched_trigger_window_count;
   end
 
-  // Form the deadline, the lead cycle and the earliest rejection window over the stages, one
-  // 32-bit sum or compare per stage and the deadline in two halves. Take the attempt count a
-  // cycle before the check, which is safe because the carrier's swap is held from its region's
-  // first beat.
+  // Form the deadline, the lead cycle, the release window and the earliest release of a
+  // rejection record over the stages, one 32-bit sum or compare per path and stage and the
+  // deadline in two halves. The attempt count is taken in the stage after the arrival, which is
+  // safe because the carrier's swap is held from its region's first beat.
   localparam int unsigned HalfW = CYCLE_W / 2;
 
   trigger_t [CheckStages-1:0] stage_next;
-  logic [7:0] count_early;
+  logic [7:0] count_arrive;
   logic [HalfW:0] deadline_low;
 
-  assign count_early = regs_sched_attempt_count[stage_q[4].carrier];
+  assign count_arrive = regs_sched_attempt_count[stage_q[0].carrier];
   assign deadline_low = {1'b0, stage_q[0].cycle[HalfW-1:0]} + {1'b0, stage_q[0].offset[HalfW-1:0]};
 
   always_comb begin
@@ -177,18 +184,22 @@ module tk_sched_list
     stage_next[1].deadline[HalfW-1:0] = deadline_low[HalfW-1:0];
     stage_next[1].deadline_carry = deadline_low[HalfW];
     stage_next[1].reject_min = stage_q[0].check + RejectLatency;
+    stage_next[1].count = count_arrive;
+    stage_next[1].length = LengthW'({count_arrive, 2'b00}) + LengthW'(count_arrive);
     stage_next[2].deadline[CYCLE_W-1:HalfW] = stage_q[1].cycle[CYCLE_W-1:HalfW]
                                               + stage_q[1].offset[CYCLE_W-1:HalfW]
                                               + HalfW'(stage_q[1].deadline_carry);
     stage_next[3].lead = stage_q[2].deadline - AdmitLead;
+    stage_next[3].window_end = stage_q[2].deadline + CYCLE_W'(stage_q[2].length);
     if (stage_q[2].seen && is_before(stage_q[2].reject_min, stage_q[2].deadline)) begin
       stage_next[3].reject_min = stage_q[2].deadline;
     end
     stage_next[4].lead_last = stage_q[3].lead - 1'b1;
+    stage_next[4].first_end = stage_q[3].deadline + RecordCycles;
     stage_next[5].late = !is_before(stage_q[4].check, stage_q[4].lead);
     stage_next[5].lead_next = !is_before(stage_q[4].check, stage_q[4].lead_last);
-    stage_next[5].empty = count_early == '0;
-    stage_next[5].too_many = count_early > 8'(ATTEMPT_MAX);
+    stage_next[5].empty = stage_q[4].count == '0;
+    stage_next[5].too_many = stage_q[4].count > 8'(ATTEMPT_MAX);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,7 +239,7 @@ module tk_sched_list
   assign check_valid = stage_valid_q[CheckStages-1];
   assign check = stage_q[CheckStages-1];
   assign check_late = check.late;
-  assign check_in_flight = release_list_busy[check.carrier] || slot_valid_q[check.carrier];
+  assign check_in_flight = release_list_busy[check.carrier];
 
   always_comb begin
     check_reason = REASON_NONE;
@@ -242,6 +253,8 @@ module tk_sched_list
       check_reason = REJECT_EMPTY;
     end else if (check.too_many) begin
       check_reason = REJECT_TOO_MANY;
+    end else if (release_list_window_hit) begin
+      check_reason = REJECT_WINDOW;
     end
   end
 
@@ -252,6 +265,18 @@ module tk_sched_list
   assign list_check_reject_base = check.reject_min;
   assign list_check_reject_timestamp = check.timestamp;
   assign list_check_reject_list_log = check.list_log;
+
+  // Window of the next check, compared with the table a cycle ahead, and the window that a
+  // passing list takes
+  assign list_release_probe_valid = stage_valid_q[CheckStages-2];
+  assign list_release_probe_start = stage_q[CheckStages-2].deadline;
+  assign list_release_probe_end = stage_q[CheckStages-2].window_end;
+  assign list_release_take_valid = check_pass;
+  assign list_release_take_carrier = check.carrier;
+  assign list_release_take_start = check.deadline;
+  assign list_release_take_end = check.window_end;
+  assign list_release_take_first_end = check.first_end;
+  assign list_release_take_count = check.count[ATTEMPT_W:0];
 
   // Lists that passed their checks and are undecided, one per carrier, in check order
   slot_t [CARRIERS-1:0] slot_q;
@@ -332,41 +357,28 @@ module tk_sched_list
 
   // Sequence one list at a time through expansion and planning
   logic plan_admit;
-  logic plan_blocked;
   logic plan_outcome;
   logic cur_lead;
   logic cur_open;
   logic drain_to_plan;
-  logic replan_q;
   logic [1:0] pad_q;
-  tk_reason_e result_q;
 
   assign cur_open = state_q inside {LIST_LOAD, LIST_EXPAND, LIST_DRAIN, LIST_PLAN};
   assign cur_lead = cur_open && slot_valid_q[cur_q] && slot_lead_q[cur_q];
   assign plan_outcome = state_q == LIST_PLAN && plan_list_done && !cur_lead;
 
-  // Admit only when every window decided before this cycle is in the table and no rejection is
-  // decided in it, or plan again from the new cycle. A rejection that only counts blocks too,
-  // which keeps the release handshake off this path.
-  assign plan_blocked = reject_list_alloc_busy || release_list_table_busy
-                        || list_check_reject_valid || lead_reject != '0;
-  assign plan_admit = plan_outcome && !plan_list_miss && !plan_blocked && !release_list_overlap;
+  assign plan_admit = plan_outcome && !plan_list_miss;
   assign drain_to_plan = state_q == LIST_DRAIN && pad_q == '0 && expand_list_drained && !cur_lead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= LIST_IDLE;
       cur_q <= '0;
-      replan_q <= 1'b0;
       pad_q <= '0;
-      result_q <= REASON_NONE;
     end else if (flush) begin
       state_q <= LIST_IDLE;
-      replan_q <= 1'b0;
       pad_q <= '0;
-      result_q <= REASON_NONE;
     end else begin
-      replan_q <= 1'b0;
       if (cur_lead) begin
         state_q <= LIST_DROP;
       end else begin
@@ -400,17 +412,7 @@ module tk_sched_list
           end
           LIST_PLAN: begin
             if (plan_outcome) begin
-              if (plan_list_miss) begin
-                result_q <= REJECT_DEADLINE;
-                state_q <= LIST_RESULT;
-              end else if (plan_blocked) begin
-                replan_q <= 1'b1;
-              end else if (release_list_overlap) begin
-                result_q <= REJECT_WINDOW;
-                state_q <= LIST_RESULT;
-              end else begin
-                state_q <= LIST_IDLE;
-              end
+              state_q <= plan_list_miss ? LIST_RESULT : LIST_IDLE;
             end
           end
           LIST_RESULT: begin
@@ -446,8 +448,7 @@ module tk_sched_list
       slot_clear[c] = lead_reject[c]
                       || ((plan_admit || plan_reject) && cur_q == CARRIER_W'(c));
       list_reject_valid[c] = lead_reject[c] || (plan_reject && cur_q == CARRIER_W'(c));
-      list_reject_reason[c] = lead_reject[c] ? REJECT_UNDECIDED : result_q;
-      list_reject_base[c] = slot_q[c].deadline;
+      list_reject_reason[c] = lead_reject[c] ? REJECT_UNDECIDED : REJECT_DEADLINE;
       list_reject_timestamp[c] = slot_q[c].timestamp;
       list_reject_list_log[c] = slot_q[c].list_log;
     end
@@ -509,8 +510,7 @@ module tk_sched_list
   end
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_in_flight
-    assign sched_regs_in_flight[c] = release_list_busy[c] || slot_valid_q[c]
-                                     || checking_q[c] != '0;
+    assign sched_regs_in_flight[c] = release_list_busy[c] || checking_q[c] != '0;
     assign sched_regs_expanding[c] = hold_q[c] != '0
                                      || (llrbuf_sched_trigger_valid
                                          && llrbuf_sched_trigger_carrier == CARRIER_W'(c));
@@ -527,19 +527,15 @@ module tk_sched_list
   assign list_expand_window_base = cur.window_base;
   assign list_expand_window_count = cur.window_count;
 
-  // Planner and window requests
-  assign list_plan_start = drain_to_plan || replan_q;
+  // Planner, and the part of a rejected list's window that it gives back
+  assign list_plan_start = drain_to_plan;
   assign list_plan_abort = cur_lead;
   assign list_plan_count = expand_list_valid_count;
   assign list_plan_valid_map = expand_list_valid_map;
   assign list_plan_deadline = cur.deadline;
   assign list_plan_carrier = cur_q;
   assign list_plan_commit = plan_admit;
-  assign list_release_query_valid = drain_to_plan;
-  assign list_release_query_deadline = cur.deadline;
-  assign list_release_query_count = expand_list_attempt_count;
-  assign list_release_insert_list = plan_admit;
-  assign list_release_carrier = cur_q;
+  assign list_release_cut = list_reject_valid;
 
   // List context
   tk_list_ctx_t ctx;
@@ -613,6 +609,7 @@ module tk_sched_list
                            arrive_cfg.window_base, arrive_cfg.window_count,
                            arrive_cfg.threshold, arrive_cfg.sizes, arrive_cfg.rnti_enable,
                            arrive_cfg.rnti, check.cycle, check.offset, check.lead, check.check,
-                           check.deadline_carry, cur.deadline, cur.lead_last, cur.list_log, Banks};
+                           check.deadline_carry, check.count[7:ATTEMPT_W+1], check.length,
+                           cur.lead_last, cur.list_log};
 
 endmodule : tk_sched_list

@@ -7,20 +7,20 @@ module tk_sched_release
   input  logic                             rst_n,
   input  logic                             flush,
   input  logic [CYCLE_W-1:0]               now,
-  input  logic                             list_release_query_valid,
-  input  logic [CYCLE_W-1:0]               list_release_query_deadline,
-  input  logic [ATTEMPT_W:0]               list_release_query_count,
-  input  logic                             list_release_insert_list,
-  input  logic [CARRIER_W-1:0]             list_release_carrier,
-  input  logic                             reject_release_gap_valid,
-  input  logic [CARRIER_W-1:0]             reject_release_gap_carrier,
-  input  logic [CYCLE_W-1:0]               reject_release_gap_base,
-  output logic                             release_list_overlap,
-  output logic                             release_list_table_busy,
+  input  logic                             list_release_probe_valid,
+  input  logic [CYCLE_W-1:0]               list_release_probe_start,
+  input  logic [CYCLE_W-1:0]               list_release_probe_end,
+  input  logic                             list_release_take_valid,
+  input  logic [CARRIER_W-1:0]             list_release_take_carrier,
+  input  logic [CYCLE_W-1:0]               list_release_take_start,
+  input  logic [CYCLE_W-1:0]               list_release_take_end,
+  input  logic [CYCLE_W-1:0]               list_release_take_first_end,
+  input  logic [ATTEMPT_W:0]               list_release_take_count,
+  input  logic [CARRIERS-1:0]              list_release_cut,
+  output logic                             release_list_window_hit,
   output logic [CARRIERS-1:0]              release_list_busy,
-  output logic                             release_reject_gap_busy,
-  output logic [CARRIERS-1:0]              release_reject_passed,
-  output logic [CARRIERS-1:0]              release_reject_next,
+  input  logic [CARRIERS-1:0]              reject_release_due,
+  output logic [CARRIERS-1:0]              release_reject_handover,
   output logic                             release_mem_req,
   output logic [STORE_ADDR_W-1:0]          release_mem_addr,
   input  logic                             mem_release_grant,
@@ -32,30 +32,26 @@ module tk_sched_release
   output tk_attempt_t                      sched_out_release_fields,
   output logic                             sched_out_release_last,
   output logic                             sched_out_release_reject,
+  output logic                             sched_out_release_list_reject,
   output logic [CYCLE_W-1:0]               sched_out_release_cycle,
   input  logic                             out_sched_list_done_valid,
   input  logic [CARRIER_W-1:0]             out_sched_list_done_carrier
 );
 
-  // Slot 0 to 3 hold list windows and 4 to 7 rejection windows, by carrier
-  localparam int unsigned Slots = 2 * CARRIERS;
-  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned LenW = ATTEMPT_W + 4;
   localparam int unsigned Depth = 4;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam logic [CYCLE_W-1:0] RecordCycles = RECORD_BEATS;
   localparam logic [CYCLE_W-1:0] OutPrep = OUT_PREP;
-  localparam int unsigned Cands = Slots + 1;
-  localparam int unsigned RelW = 12;
-  localparam int unsigned GapStages = 8;
-  localparam logic [RelW-1:0] RelMax = '1;
-  localparam logic [RelW:0] RecordRel = (RelW + 1)'(RECORD_BEATS);
+  localparam logic [CYCLE_W-1:0] PrepLead = ADMIT_LEAD - RESULT_LATENCY;
+  localparam int unsigned GapW = 3;
 
   // Prepared release command
   typedef struct packed {
-    logic [SlotW-1:0] slot;
+    logic [CARRIER_W-1:0] carrier;
     logic [ATTEMPT_W-1:0] attempt;
     logic last;
+    logic list_reject;
     logic [CYCLE_W-1:0] cycle;
     tk_attempt_t fields;
   } command_t;
@@ -64,287 +60,101 @@ module tk_sched_release
     return $signed(a - b) < 0;
   endfunction
 
-  // Window table, each window held until its end and valid until its last command
-  logic [Slots-1:0] held_q;
-  logic [Slots-1:0] valid_q;
-  logic [Slots-1:0][CYCLE_W-1:0] start_q;
-  logic [Slots-1:0][CYCLE_W-1:0] end_q;
-  logic [Slots-1:0][ATTEMPT_W:0] count_q;
+  // Window table, one list window per carrier, held until its end
+  logic [CARRIERS-1:0] held_q;
+  logic [CARRIERS-1:0] open_q;
+  logic [CARRIERS-1:0] cut_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] start_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] end_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] first_end_q;
+  logic [CARRIERS-1:0][ATTEMPT_W:0] count_q;
+  logic [CARRIERS-1:0] take_here;
 
-  // Admission query
-  logic [CYCLE_W-1:0] query_start_q;
-  logic [LenW-1:0] query_length_q;
-  logic [CYCLE_W-1:0] query_end_q;
-  logic [ATTEMPT_W:0] query_count_q;
-  logic [Slots-1:0] query_hit;
+  for (genvar i = 0; i < CARRIERS; i++) begin : g_take
+    assign take_here[i] = list_release_take_valid && list_release_take_carrier == CARRIER_W'(i);
+  end
+
+  // Compare the window of the next check with the table a cycle ahead of the check, against
+  // both the whole window and its first record, and against the window taken in between. A
+  // window cut in that cycle is free for the check, and the take is seen if it happened.
+  logic [CARRIERS-1:0] probe_full;
+  logic [CARRIERS-1:0] probe_first;
+  logic probe_take;
+  logic [CARRIERS-1:0] hit_full_q;
+  logic [CARRIERS-1:0] hit_first_q;
+  logic hit_take_q;
+  logic [CARRIERS-1:0] cut_seen_q;
+  logic take_seen_q;
+
+  for (genvar i = 0; i < CARRIERS; i++) begin : g_probe
+    assign probe_full[i] = held_q[i] && is_before(list_release_probe_start, end_q[i])
+                           && is_before(start_q[i], list_release_probe_end);
+    assign probe_first[i] = held_q[i] && is_before(list_release_probe_start, first_end_q[i])
+                            && is_before(start_q[i], list_release_probe_end);
+  end
+
+  assign probe_take = is_before(list_release_probe_start, list_release_take_end)
+                      && is_before(list_release_take_start, list_release_probe_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      query_start_q <= '0;
-      query_length_q <= '0;
-      query_end_q <= '0;
-      query_count_q <= '0;
-      release_list_overlap <= 1'b0;
-    end else begin
-      if (list_release_query_valid) begin
-        query_start_q <= list_release_query_deadline;
-        query_length_q <= LenW'({list_release_query_count, 2'b00})
-                          + LenW'(list_release_query_count);
-        query_count_q <= list_release_query_count;
-      end
-      query_end_q <= query_start_q + CYCLE_W'(query_length_q);
-      release_list_overlap <= query_hit != '0;
+      hit_full_q <= '0;
+      hit_first_q <= '0;
+      hit_take_q <= 1'b0;
+    end else if (list_release_probe_valid) begin
+      hit_full_q <= probe_full;
+      hit_first_q <= probe_first;
+      hit_take_q <= probe_take;
     end
   end
 
-  for (genvar i = 0; i < Slots; i++) begin : g_query
-    assign query_hit[i] = held_q[i] && is_before(query_start_q, end_q[i])
-                          && is_before(start_q[i], query_end_q);
-  end
-
-  // Find the first free gap of one record at or after the base, in a fixed number of cycles.
-  // Every time is taken relative to the base and clipped to RelW bits. The gap lies at most the
-  // length of every window in the table past the base (8 x 240 cycles), well inside that range.
-  // The candidates are the base itself and the end of every window after it.
-  logic [GapStages-1:0] gap_valid_q;
-  logic [CARRIER_W-1:0] gap_carrier_q;
-  logic [CYCLE_W-1:0] gap_base_q;
-  logic [Slots-1:0] gap_relevant_q;
-  logic [Slots-1:0][RelW-1:0] gap_rel_start_q;
-  logic [Slots-1:0][RelW-1:0] gap_rel_end_q;
-  logic [Cands-1:0] gap_free_q;
-  logic [Cands-1:0][RelW-1:0] gap_cand_q;
-  logic [Cands-1:0][Cands-1:0] gap_below_q;
-  logic [Cands-1:0] gap_free_keep_q;
-  logic [Cands-1:0][RelW-1:0] gap_cand_keep_q;
-  logic [RelW-1:0] gap_offset_q;
-  logic [CYCLE_W-1:0] gap_start_q;
-  logic [CYCLE_W-1:0] gap_end_q;
-
-  assign release_reject_gap_busy = gap_valid_q != '0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_valid_q <= '0;
+      cut_seen_q <= '0;
+      take_seen_q <= 1'b0;
     end else if (flush) begin
-      gap_valid_q <= '0;
+      cut_seen_q <= '0;
+      take_seen_q <= 1'b0;
     end else begin
-      gap_valid_q <= {gap_valid_q[GapStages-2:0], reject_release_gap_valid};
+      cut_seen_q <= list_release_cut;
+      take_seen_q <= list_release_take_valid;
     end
   end
 
-  // Take the times relative to the base in two 16-bit halves over two cycles, because the
-  // table stays still during the search, and clip them with the upper half
-  localparam int unsigned HalfW = CYCLE_W / 2;
+  assign release_list_window_hit = ((hit_full_q & ~cut_seen_q) | (hit_first_q & cut_seen_q)) != '0
+                                   || (hit_take_q && take_seen_q);
 
-  logic [Slots-1:0] gap_held_q;
-  logic [Slots-1:0][HalfW:0] rel_start_low_q;
-  logic [Slots-1:0][HalfW:0] rel_end_low_q;
-  logic [Slots-1:0][CYCLE_W-1:0] rel_start;
-  logic [Slots-1:0][CYCLE_W-1:0] rel_end;
+  // Compare the one-record window of a hand-over in the next cycle with the table. A window
+  // taken or cut in this cycle lies at least ADMIT_LEAD ahead, and one that ends cannot
+  // overlap, so the registered result is exact.
+  logic [CYCLE_W-1:0] now_prep_q;
+  logic [CYCLE_W-1:0] handover_low_q;
+  logic [CYCLE_W-1:0] handover_high_q;
+  logic [CARRIERS-1:0] handover_overlap;
+  logic handover_hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_held_q <= '0;
-      rel_start_low_q <= '0;
-      rel_end_low_q <= '0;
-    end else if (gap_valid_q[0]) begin
-      for (int i = 0; i < Slots; i++) begin
-        gap_held_q[i] <= held_q[i];
-        rel_start_low_q[i] <= {1'b0, start_q[i][HalfW-1:0]} - {1'b0, gap_base_q[HalfW-1:0]};
-        rel_end_low_q[i] <= {1'b0, end_q[i][HalfW-1:0]} - {1'b0, gap_base_q[HalfW-1:0]};
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      rel_start[i] = {start_q[i][CYCLE_W-1:HalfW] - gap_base_q[CYCLE_W-1:HalfW]
-                      - HalfW'(rel_start_low_q[i][HalfW]), rel_start_low_q[i][HalfW-1:0]};
-      rel_end[i] = {end_q[i][CYCLE_W-1:HalfW] - gap_base_q[CYCLE_W-1:HalfW]
-                    - HalfW'(rel_end_low_q[i][HalfW]), rel_end_low_q[i][HalfW-1:0]};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_carrier_q <= '0;
-      gap_base_q <= '0;
-      gap_relevant_q <= '0;
-      gap_rel_start_q <= '0;
-      gap_rel_end_q <= '0;
+      now_prep_q <= OutPrep;
+      handover_low_q <= OutPrep + 1'b1;
+      handover_high_q <= OutPrep + 1'b1 + RecordCycles;
     end else begin
-      if (reject_release_gap_valid) begin
-        gap_carrier_q <= reject_release_gap_carrier;
-        gap_base_q <= reject_release_gap_base;
-      end
-      if (gap_valid_q[1]) begin
-        for (int i = 0; i < Slots; i++) begin
-          gap_relevant_q[i] <= gap_held_q[i] && !rel_end[i][CYCLE_W-1] && rel_end[i] != '0;
-          if (rel_start[i][CYCLE_W-1]) begin
-            gap_rel_start_q[i] <= '0;
-          end else if (rel_start[i][CYCLE_W-2:RelW] != '0) begin
-            gap_rel_start_q[i] <= RelMax;
-          end else begin
-            gap_rel_start_q[i] <= rel_start[i][RelW-1:0];
-          end
-          if (rel_end[i][CYCLE_W-2:RelW] != '0) begin
-            gap_rel_end_q[i] <= RelMax;
-          end else begin
-            gap_rel_end_q[i] <= rel_end[i][RelW-1:0];
-          end
-        end
-      end
+      now_prep_q <= now + OutPrep + 1'b1;
+      handover_low_q <= now + OutPrep + 32'd2;
+      handover_high_q <= now + OutPrep + 32'd2 + RecordCycles;
     end
   end
 
-  // Mark every candidate that no window overlaps
-  logic [Cands-1:0] cand_exists;
-  logic [Cands-1:0][RelW-1:0] cand_value;
-  logic [Cands-1:0] cand_free;
-
-  always_comb begin
-    cand_exists[0] = 1'b1;
-    cand_value[0] = '0;
-    for (int i = 0; i < Slots; i++) begin
-      cand_exists[i+1] = gap_relevant_q[i];
-      cand_value[i+1] = gap_rel_end_q[i];
-    end
-    for (int k = 0; k < Cands; k++) begin
-      cand_free[k] = cand_exists[k];
-      for (int j = 0; j < Slots; j++) begin
-        if (gap_relevant_q[j] && {1'b0, gap_rel_start_q[j]} < {1'b0, cand_value[k]} + RecordRel
-            && gap_rel_end_q[j] > cand_value[k]) begin
-          cand_free[k] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Add the base to the gap's offset, the upper half only as an increment, and form the end a
-  // cycle later
-  logic [HalfW:0] start_low;
-
-  assign start_low = {1'b0, gap_base_q[HalfW-1:0]} + (HalfW + 1)'(gap_offset_q);
-
-  // Order the candidates, then pick the earliest free one
-  logic [Cands-1:0] cand_pick;
-  logic [RelW-1:0] cand_offset;
-
-  always_comb begin
-    cand_offset = '0;
-    for (int a = 0; a < Cands; a++) begin
-      cand_pick[a] = gap_free_keep_q[a];
-      for (int b = 0; b < Cands; b++) begin
-        if (b != a && gap_free_keep_q[b] && gap_below_q[b][a]) begin
-          cand_pick[a] = 1'b0;
-        end
-      end
-      if (cand_pick[a]) begin
-        cand_offset = cand_offset | gap_cand_keep_q[a];
-      end
-    end
+  for (genvar i = 0; i < CARRIERS; i++) begin : g_handover_overlap
+    assign handover_overlap[i] = held_q[i] && is_before(handover_low_q, end_q[i])
+                                 && is_before(start_q[i], handover_high_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_free_q <= '0;
-      gap_cand_q <= '0;
-      gap_below_q <= '0;
-      gap_free_keep_q <= '0;
-      gap_cand_keep_q <= '0;
-      gap_offset_q <= '0;
-      gap_start_q <= '0;
-      gap_end_q <= '0;
+      handover_hit_q <= 1'b0;
     end else begin
-      if (gap_valid_q[2]) begin
-        gap_free_q <= cand_free;
-        gap_cand_q <= cand_value;
-      end
-      if (gap_valid_q[3]) begin
-        gap_free_keep_q <= gap_free_q;
-        gap_cand_keep_q <= gap_cand_q;
-        for (int a = 0; a < Cands; a++) begin
-          for (int b = 0; b < Cands; b++) begin
-            gap_below_q[a][b] <= gap_cand_q[a] < gap_cand_q[b];
-          end
-        end
-      end
-      if (gap_valid_q[4]) begin
-        gap_offset_q <= cand_offset;
-      end
-      if (gap_valid_q[5]) begin
-        gap_start_q <= {gap_base_q[CYCLE_W-1:HalfW] + HalfW'(start_low[HalfW]),
-                        start_low[HalfW-1:0]};
-      end
-      if (gap_valid_q[6]) begin
-        gap_end_q <= gap_start_q + RecordCycles;
-      end
-    end
-  end
-
-  // Compare the next window to insert with the table a cycle ahead of its insertion. Its start
-  // is settled by then and the table only changes at insertions.
-  logic [CYCLE_W-1:0] insert_start;
-  logic [Slots-1:0] before_q;
-
-  assign insert_start = gap_valid_q[GapStages-1:GapStages-2] != '0 ? gap_start_q : query_start_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      before_q <= '0;
-    end else begin
-      for (int i = 0; i < Slots; i++) begin
-        before_q[i] <= is_before(insert_start, start_q[i]);
-      end
-    end
-  end
-
-  // Insertion
-  logic insert;
-  logic insert_reject;
-  logic insert_q;
-  logic [SlotW-1:0] insert_slot;
-  logic [CYCLE_W-1:0] insert_end;
-  logic [ATTEMPT_W:0] insert_count;
-  logic [Slots-1:0] later_slots;
-
-  assign insert_reject = gap_valid_q[GapStages-1];
-  assign insert = list_release_insert_list || insert_reject;
-  assign insert_slot = insert_reject ? {1'b1, gap_carrier_q} : {1'b0, list_release_carrier};
-  assign insert_end = insert_reject ? gap_end_q : query_end_q;
-  assign insert_count = insert_reject ? (ATTEMPT_W + 1)'(1) : query_count_q;
-
-  // Keep admissions off the cycle after an insertion, whose overlap flag is not yet new
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      insert_q <= 1'b0;
-    end else if (flush) begin
-      insert_q <= 1'b0;
-    end else begin
-      insert_q <= insert;
-    end
-  end
-
-  assign release_list_table_busy = insert_q;
-
-  for (genvar i = 0; i < Slots; i++) begin : g_later
-    assign later_slots[i] = insert && before_q[i] && valid_q[i] && insert_slot != SlotW'(i);
-  end
-
-  // Window order, written pairwise at each insertion
-  logic [Slots-1:0][Slots-1:0] earlier_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      earlier_q <= '0;
-    end else if (insert) begin
-      for (int i = 0; i < Slots; i++) begin
-        if (insert_slot != SlotW'(i)) begin
-          earlier_q[insert_slot][i] <= before_q[i];
-          earlier_q[i][insert_slot] <= !before_q[i];
-        end
-      end
+      handover_hit_q <= handover_overlap != '0;
     end
   end
 
@@ -353,93 +163,168 @@ module tk_sched_release
   logic [CountW-1:0] fifo_count_q;
   command_t head;
   logic head_valid;
-  logic [CYCLE_W-1:0] now_prep_q;
   logic present;
-  logic fire;
-  logic remove;
+  logic pop;
 
   assign head = fifo_q[0];
   assign head_valid = fifo_count_q != '0;
   assign present = head_valid && !is_before(now_prep_q, head.cycle);
-  assign fire = present && out_sched_release_ready;
-  assign remove = fire && head.last;
+  assign pop = present && out_sched_release_ready;
 
-  assign sched_out_release_valid = present;
-  assign sched_out_release_carrier = head.slot[CARRIER_W-1:0];
-  assign sched_out_release_attempt = head.attempt;
-  assign sched_out_release_fields = head.fields;
-  assign sched_out_release_last = head.last;
-  assign sched_out_release_reject = head.slot[SlotW-1];
-  assign sched_out_release_cycle = head.cycle;
+  // Hand over the lowest due rejection entry when its window is free, no earlier hand-over's
+  // window is still ahead and no list record holds the port
+  logic [GapW-1:0] gap_q;
+  logic handover_open;
+  logic handover_any;
+  logic [CARRIER_W-1:0] handover_carrier;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_prep_q <= OutPrep;
-    end else begin
-      now_prep_q <= now + OutPrep + 1'b1;
+  assign handover_open = !handover_hit_q && gap_q == '0 && !present && out_sched_release_ready;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    release_reject_handover = '0;
+    handover_carrier = '0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (!found && reject_release_due[c]) begin
+        found = 1'b1;
+        release_reject_handover[c] = handover_open;
+        handover_carrier = CARRIER_W'(c);
+      end
     end
   end
 
-  // Pick the earliest window with a command left to prepare
-  logic [Slots-1:0] prep_open_q;
-  logic [Slots-1:0][ATTEMPT_W-1:0] prep_attempt_q;
-  logic [Slots-1:0] first;
-  logic [CARRIERS-1:0][STORE_ADDR_W-1:0] prep_addr;
+  assign handover_any = release_reject_handover != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (flush) begin
+      gap_q <= '0;
+    end else if (handover_any) begin
+      gap_q <= GapW'(RECORD_BEATS - 1);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
+
+  // Release port
+  always_comb begin
+    sched_out_release_valid = present || handover_any;
+    sched_out_release_carrier = handover_carrier;
+    sched_out_release_attempt = '0;
+    sched_out_release_fields = '0;
+    sched_out_release_last = 1'b1;
+    sched_out_release_reject = !present;
+    sched_out_release_list_reject = 1'b0;
+    sched_out_release_cycle = now_prep_q;
+    if (present) begin
+      sched_out_release_carrier = head.carrier;
+      sched_out_release_attempt = head.attempt;
+      sched_out_release_fields = head.fields;
+      sched_out_release_last = head.last;
+      sched_out_release_list_reject = head.list_reject;
+      sched_out_release_cycle = head.cycle;
+    end
+  end
+
+  // Mark each window once it is within the preparation lead. Starts differ, so the marks rise
+  // in start order, one per cycle at most, and their order is kept as an age matrix. A list is
+  // decided at least ADMIT_LEAD before its start, so its count and kind are final by then.
+  logic [CYCLE_W-1:0] near_edge_q;
+  logic [CARRIERS-1:0] near_q;
+  logic [CARRIERS-1:0] near_next;
+  logic [CARRIERS-1:0][CARRIERS-1:0] older_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_edge_q <= PrepLead;
+    end else begin
+      near_edge_q <= now + PrepLead + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < CARRIERS; i++) begin : g_near
+    assign near_next[i] = open_q[i] && !take_here[i] && !is_before(near_edge_q, start_q[i]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_q <= '0;
+      older_q <= '0;
+    end else if (flush) begin
+      near_q <= '0;
+      older_q <= '0;
+    end else begin
+      near_q <= near_next;
+      for (int i = 0; i < CARRIERS; i++) begin
+        if (near_next[i] && !near_q[i]) begin
+          for (int j = 0; j < CARRIERS; j++) begin
+            if (j != i) begin
+              older_q[j][i] <= near_q[j];
+              older_q[i][j] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the oldest marked window with a command left to prepare
+  logic [CARRIERS-1:0] prep_open_q;
+  logic [CARRIERS-1:0][ATTEMPT_W-1:0] prep_attempt_q;
+  logic [CARRIERS-1:0] candidate;
+  logic [CARRIERS-1:0] first;
   logic pick_any;
-  logic pick_reject;
-  logic [SlotW-1:0] pick_slot;
+  logic pick_cut;
+  logic [CARRIER_W-1:0] pick_carrier;
   logic [ATTEMPT_W-1:0] pick_attempt;
+  logic [CYCLE_W-1:0] pick_start;
   logic pick_last;
   logic room;
   logic prepare;
-  logic p1_valid_q;
-  command_t p1_q;
-  logic [CYCLE_W-1:0] pick_start;
-  logic [CYCLE_W-1:0] p1_start_q;
-  logic [LenW-1:0] p1_offset_q;
+
+  assign candidate = near_q & prep_open_q;
 
   always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      first[i] = prep_open_q[i];
-      for (int j = 0; j < Slots; j++) begin
-        if (j != i && prep_open_q[j] && !earlier_q[i][j]) begin
+    for (int i = 0; i < CARRIERS; i++) begin
+      first[i] = candidate[i];
+      for (int j = 0; j < CARRIERS; j++) begin
+        if (j != i && candidate[j] && older_q[j][i]) begin
           first[i] = 1'b0;
         end
       end
     end
   end
 
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_addr
-    assign prep_addr[c] = STORE_ADDR_W'(c * ATTEMPT_MAX) + STORE_ADDR_W'(prep_attempt_q[c]);
-  end
-
   always_comb begin
-    pick_slot = '0;
+    pick_carrier = '0;
     pick_attempt = '0;
     pick_start = '0;
     pick_last = 1'b0;
+    pick_cut = 1'b0;
     release_mem_addr = '0;
-    for (int i = 0; i < Slots; i++) begin
+    for (int i = 0; i < CARRIERS; i++) begin
       if (first[i]) begin
-        pick_slot |= SlotW'(i);
+        pick_carrier |= CARRIER_W'(i);
         pick_attempt |= prep_attempt_q[i];
         pick_start |= start_q[i];
         pick_last |= {1'b0, prep_attempt_q[i]} + 1'b1 == count_q[i];
-      end
-    end
-    for (int c = 0; c < CARRIERS; c++) begin
-      if (first[c]) begin
-        release_mem_addr |= prep_addr[c];
+        pick_cut |= cut_q[i];
+        release_mem_addr |= STORE_ADDR_W'(i * ATTEMPT_MAX) + STORE_ADDR_W'(prep_attempt_q[i]);
       end
     end
   end
 
-  // Skip the cycle of an insertion, whose order is not yet in the table
+  logic p1_valid_q;
+  command_t p1_q;
+  logic [CYCLE_W-1:0] p1_start_q;
+  logic [LenW-1:0] p1_offset_q;
+
   assign pick_any = first != '0;
-  assign pick_reject = first[Slots-1:CARRIERS] != '0;
   assign room = {1'b0, fifo_count_q} + (CountW + 1)'(p1_valid_q) < (CountW + 1)'(Depth);
-  assign release_mem_req = pick_any && !pick_reject && room && !insert;
-  assign prepare = pick_any && room && !insert && (pick_reject || mem_release_grant);
+  assign release_mem_req = pick_any && !pick_cut && room;
+  assign prepare = pick_any && room && (pick_cut || mem_release_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,42 +345,23 @@ module tk_sched_release
     end else if (prepare) begin
       p1_start_q <= pick_start;
       p1_offset_q <= LenW'({pick_attempt, 2'b00}) + LenW'(pick_attempt);
-      p1_q.slot <= pick_slot;
+      p1_q.carrier <= pick_carrier;
       p1_q.attempt <= pick_attempt;
       p1_q.last <= pick_last;
+      p1_q.list_reject <= pick_cut;
     end
   end
 
-  // Drop the prepared commands of windows that come after an inserted one. They form the tail
-  // of the queue, and a command already presented stays so that the handshake holds.
-  logic [Depth-1:0] keep;
-  logic [CountW-1:0] kept;
-  logic [CountW-1:0] base_count;
+  // Command queue
   logic [CountW-1:0] pop_count;
-  logic push;
   command_t push_entry;
 
-  always_comb begin
-    logic run;
-    run = 1'b1;
-    kept = '0;
-    for (int i = 0; i < Depth; i++) begin
-      keep[i] = !later_slots[fifo_q[i].slot] || (i == 0 && present);
-      run = run && keep[i] && CountW'(i) < fifo_count_q;
-      if (run) begin
-        kept = CountW'(i + 1);
-      end
-    end
-  end
-
-  assign base_count = insert ? kept : fifo_count_q;
-  assign pop_count = base_count - CountW'(fire);
-  assign push = p1_valid_q && !later_slots[p1_q.slot];
+  assign pop_count = fifo_count_q - CountW'(pop);
 
   always_comb begin
     push_entry = p1_q;
     push_entry.cycle = p1_start_q + CYCLE_W'(p1_offset_q);
-    push_entry.fields = p1_q.slot[SlotW-1] ? '0 : mem_release_attempt;
+    push_entry.fields = p1_q.list_reject ? '0 : mem_release_attempt;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -504,7 +370,7 @@ module tk_sched_release
     end else if (flush) begin
       fifo_count_q <= '0;
     end else begin
-      fifo_count_q <= pop_count + CountW'(push);
+      fifo_count_q <= pop_count + CountW'(p1_valid_q);
     end
   end
 
@@ -518,84 +384,70 @@ module tk_sched_release
     end
 
     always_ff @(posedge clk) begin
-      if (push && pop_count == CountW'(i)) begin
+      if (p1_valid_q && pop_count == CountW'(i)) begin
         fifo_q[i] <= push_entry;
-      end else if (fire) begin
+      end else if (pop) begin
         fifo_q[i] <= behind;
       end
     end
   end
 
-  // Table updates, with the window flags apart from the data they qualify
-  logic [Slots-1:0][ATTEMPT_W-1:0] issue_attempt_q;
-  logic [Slots-1:0] head_here;
-  logic [Slots-1:0] fire_here;
-  logic [Slots-1:0] insert_here;
-  logic [Slots-1:0] prepare_here;
-
-  for (genvar i = 0; i < Slots; i++) begin : g_slot
-    assign head_here[i] = present && head.slot == SlotW'(i);
-    assign fire_here[i] = fire && head.slot == SlotW'(i);
-    assign insert_here[i] = insert && insert_slot == SlotW'(i);
-    assign prepare_here[i] = prepare && first[i];
-  end
-
+  // Table updates. A cut keeps the first record of the window and its record is the list's
+  // rejection.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-      valid_q <= '0;
+      open_q <= '0;
       prep_open_q <= '0;
     end else if (flush) begin
       held_q <= '0;
-      valid_q <= '0;
+      open_q <= '0;
       prep_open_q <= '0;
     end else begin
-      for (int i = 0; i < Slots; i++) begin
-        if (insert_here[i]) begin
+      for (int i = 0; i < CARRIERS; i++) begin
+        if (take_here[i]) begin
           held_q[i] <= 1'b1;
-          valid_q[i] <= 1'b1;
+          open_q[i] <= 1'b1;
           prep_open_q[i] <= 1'b1;
         end else begin
-          if (end_q[i] == now || (fire_here[i] && head.last && i >= CARRIERS)) begin
+          if (end_q[i] == now) begin
             held_q[i] <= 1'b0;
           end
-          if (fire_here[i] && head.last) begin
-            valid_q[i] <= 1'b0;
+          if (out_sched_list_done_valid && out_sched_list_done_carrier == CARRIER_W'(i)) begin
+            open_q[i] <= 1'b0;
           end
-          if (later_slots[i]) begin
-            prep_open_q[i] <= !(head_here[i] && head.last);
-          end else if (prepare_here[i]) begin
-            prep_open_q[i] <= !pick_last;
+          if (prepare && first[i] && pick_last) begin
+            prep_open_q[i] <= 1'b0;
           end
         end
       end
     end
   end
 
-  // Step the issue cursor, and the preparation cursor or return it to the first command not
-  // presented
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cut_q <= '0;
       start_q <= '0;
       end_q <= '0;
+      first_end_q <= '0;
       count_q <= '0;
-      issue_attempt_q <= '0;
       prep_attempt_q <= '0;
     end else begin
-      for (int i = 0; i < Slots; i++) begin
-        if (insert_here[i]) begin
-          start_q[i] <= insert_start;
-          end_q[i] <= insert_end;
-          count_q[i] <= insert_count;
-          issue_attempt_q[i] <= '0;
+      for (int i = 0; i < CARRIERS; i++) begin
+        if (take_here[i]) begin
+          cut_q[i] <= 1'b0;
+          start_q[i] <= list_release_take_start;
+          end_q[i] <= list_release_take_end;
+          first_end_q[i] <= list_release_take_first_end;
+          count_q[i] <= list_release_take_count;
           prep_attempt_q[i] <= '0;
         end else begin
-          if (fire_here[i]) begin
-            issue_attempt_q[i] <= issue_attempt_q[i] + 1'b1;
+          if (list_release_cut[i]) begin
+            cut_q[i] <= 1'b1;
+            end_q[i] <= first_end_q[i];
+            count_q[i] <= (ATTEMPT_W + 1)'(1);
           end
-          if (later_slots[i]) begin
-            prep_attempt_q[i] <= issue_attempt_q[i] + ATTEMPT_W'(head_here[i]);
-          end else if (prepare_here[i]) begin
+          if (prepare && first[i]) begin
             prep_attempt_q[i] <= prep_attempt_q[i] + 1'b1;
           end
         end
@@ -603,31 +455,7 @@ module tk_sched_release
     end
   end
 
-  // Admitted lists until tk_out reports their last beat
-  logic [CARRIERS-1:0] list_open_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_open_q <= '0;
-    end else if (flush) begin
-      list_open_q <= '0;
-    end else begin
-      for (int c = 0; c < CARRIERS; c++) begin
-        if (list_release_insert_list && list_release_carrier == CARRIER_W'(c)) begin
-          list_open_q[c] <= 1'b1;
-        end else if (out_sched_list_done_valid && out_sched_list_done_carrier == CARRIER_W'(c)) begin
-          list_open_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // A rejection window leaves the table when its record is taken. Every later window starts
-  // at least REJECT_LATENCY less the allocation wait after its decision, past that record's end.
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
-    assign release_list_busy[c] = list_open_q[c];
-    assign release_reject_passed[c] = remove && head.slot == SlotW'(CARRIERS + c);
-    assign release_reject_next[c] = head_valid && head.slot == SlotW'(CARRIERS + c);
-  end
+  // Lists in flight, from their check until tk_out reports their last beat
+  assign release_list_busy = open_q;
 
 endmodule : tk_sched_release

@@ -145,6 +145,12 @@ module tk_subsys
   tk_reason_e                         sched_out_reject_reason;
   logic [31:0]                        sched_out_reject_timestamp;
   logic [1:0]                         sched_out_reject_list_log;
+  logic                               sched_out_list_reject_valid;
+  logic                               out_sched_list_reject_ready;
+  logic [CARRIER_W-1:0]               sched_out_list_reject_carrier;
+  tk_reason_e                         sched_out_list_reject_reason;
+  logic [31:0]                        sched_out_list_reject_timestamp;
+  logic [1:0]                         sched_out_list_reject_list_log;
   logic                               sched_out_release_valid;
   logic                               out_sched_release_ready;
   logic [CARRIER_W-1:0]               sched_out_release_carrier;
@@ -152,6 +158,7 @@ module tk_subsys
   tk_attempt_t                        sched_out_release_fields;
   logic                               sched_out_release_last;
   logic                               sched_out_release_reject;
+  logic                               sched_out_release_list_reject;
   logic [CYCLE_W-1:0]                 sched_out_release_cycle;
   logic                               out_sched_list_done_valid;
   logic [CARRIER_W-1:0]               out_sched_list_done_carrier;
@@ -365,6 +372,12 @@ module tk_subsys
     .sched_out_reject_reason           (sched_out_reject_reason),
     .sched_out_reject_timestamp        (sched_out_reject_timestamp),
     .sched_out_reject_list_log         (sched_out_reject_list_log),
+    .sched_out_list_reject_valid       (sched_out_list_reject_valid),
+    .out_sched_list_reject_ready       (out_sched_list_reject_ready),
+    .sched_out_list_reject_carrier     (sched_out_list_reject_carrier),
+    .sched_out_list_reject_reason      (sched_out_list_reject_reason),
+    .sched_out_list_reject_timestamp   (sched_out_list_reject_timestamp),
+    .sched_out_list_reject_list_log    (sched_out_list_reject_list_log),
     .sched_out_release_valid           (sched_out_release_valid),
     .out_sched_release_ready           (out_sched_release_ready),
     .sched_out_release_carrier         (sched_out_release_carrier),
@@ -372,6 +385,7 @@ module tk_subsys
     .sched_out_release_fields          (sched_out_release_fields),
     .sched_out_release_last            (sched_out_release_last),
     .sched_out_release_reject          (sched_out_release_reject),
+    .sched_out_release_list_reject     (sched_out_release_list_reject),
     .sched_out_release_cycle           (sched_out_release_cycle),
     .out_sched_list_done_valid         (out_sched_list_done_valid),
     .out_sched_list_done_carrier       (out_sched_list_done_carrier)
@@ -395,6 +409,12 @@ module tk_subsys
     .sched_out_reject_reason     (sched_out_reject_reason),
     .sched_out_reject_timestamp  (sched_out_reject_timestamp),
     .sched_out_reject_list_log   (sched_out_reject_list_log),
+    .sched_out_list_reject_valid (sched_out_list_reject_valid),
+    .out_sched_list_reject_ready (out_sched_list_reject_ready),
+    .sched_out_list_reject_carrier(sched_out_list_reject_carrier),
+    .sched_out_list_reject_reason(sched_out_list_reject_reason),
+    .sched_out_list_reject_timestamp(sched_out_list_reject_timestamp),
+    .sched_out_list_reject_list_log(sched_out_list_reject_list_log),
     .sched_out_release_valid     (sched_out_release_valid),
     .out_sched_release_ready     (out_sched_release_ready),
     .sched_out_release_carrier   (sched_out_release_carrier),
@@ -402,6 +422,7 @@ module tk_subsys
     .sched_out_release_fields    (sched_out_release_fields),
     .sched_out_release_last      (sched_out_release_last),
     .sched_out_release_reject    (sched_out_release_reject),
+    .sched_out_release_list_reject(sched_out_release_list_reject),
     .sched_out_release_cycle     (sched_out_release_cycle),
     .out_sched_list_done_valid   (out_sched_list_done_valid),
     .out_sched_list_done_carrier (out_sched_list_done_carrier),
