@@ -214,9 +214,9 @@ Every list that passes its trigger check owns the window ``[D, D + 5n)`` of its 
 
 A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) keeps ``[D, D + 5)`` of its window and gives the rest back. A window given back in a cycle is free for checks from the next cycle on. Its rejection record is held in the list's first result-store entry and leaves on ``D``. It has ``REJECT_COUNT`` = 0, because no other rejection is ever counted into it.
 
-A trigger rejected at its check (``NO_SLOT``, ``IN_FLIGHT``, ``LATE_TRIGGER``, ``EMPTY``, ``TOO_MANY`` or ``WINDOW``) takes no window while its record waits. The record is kept in the carrier's rejection entry, outside the result store, with an earliest release cycle ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the region has no slot start, where ``t`` is the check cycle. In every cycle ``c`` in which ``c + OUT_PREP`` is at or after that earliest cycle, the entry is handed to the output queue when ``[c + OUT_PREP, c + OUT_PREP + 5)`` overlaps no window in the table, and from then on that window is taken. Its record therefore leaves on the first cycle ``G`` at or after the earliest cycle for which ``[G, G + 5)`` is free in the table at ``G - OUT_PREP``. At most one entry is handed over per cycle, the lowest carrier first, and an entry that is not handed over tries again in the next cycle, so it sees every window taken before it. A check and a hand-over in one cycle never meet, because the checked list's ``D`` is at least ``ADMIT_LEAD`` cycles away (see `Admission lead`_).
+A trigger rejected at its check (``NO_SLOT``, ``IN_FLIGHT``, ``LATE_TRIGGER``, ``EMPTY``, ``TOO_MANY`` or ``WINDOW``) takes no window while its record waits. The record is kept in the carrier's rejection entry, outside the result store, with an earliest release cycle ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the region has no slot start, where ``t`` is the check cycle. In every cycle ``c`` in which ``c + OUT_PREP`` is at or after that earliest cycle, the entry is handed to the output queue when ``[c + OUT_PREP, c + OUT_PREP + 5)`` overlaps no window in the table, and from then on that window is taken. Its record therefore leaves on the first cycle ``G`` at or after the earliest cycle for which ``[G, G + 5)`` is free in the table at ``G - OUT_PREP``. At most one entry is handed over per cycle, the lowest carrier first, and an entry that is not handed over tries again in the next cycle, so it sees every window taken before it. A check and a hand-over in one cycle never meet, because the checked list's ``D`` is at least ``ADMIT_LEAD`` cycles away (see `Admission lead`_). The window rule of a check sees the table of its own cycle, so it includes a window taken by the check of the previous cycle and not the part of a window given back in the previous cycle.
 
-While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. A check rejection after the hand-over opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry waits while the output queue is full, and its record is then late.
+While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. A check rejection after the hand-over opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry also waits in a cycle in which the output queue is full or a late record of a list is still to be queued. Its window then starts ``OUT_PREP`` cycles after the cycle in which it is handed over, and the record leaves late only when the sink stalls.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
@@ -553,7 +553,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
    * - 0x000C
      - ``IRQ_STATUS``
      - RW1C
-     - ``[0]`` ``LIST_DONE`` (last record of a list left), ``[1]`` ``REJECT``, ``[2]`` ``OVERRUN``, ``[3]`` ``INPUT_ERROR``, ``[4]`` ``LATE``, ``[5]`` ``DETECTION`` (a detected record left).
+     - ``[0]`` ``LIST_DONE`` (last record of a list left, the record of a list rejected after its check included), ``[1]`` ``REJECT``, ``[2]`` ``OVERRUN``, ``[3]`` ``INPUT_ERROR``, ``[4]`` ``LATE``, ``[5]`` ``DETECTION`` (a detected record left).
    * - 0x0010
      - ``IRQ_ENABLE``
      - RW
@@ -697,6 +697,8 @@ Where requests meet
      - The list is still in flight, so the trigger is rejected with reason ``IN_FLIGHT``.
    * - A list rejection and a check rejection of one carrier in one cycle, while the carrier's waiting rejection entry is handed over in the next cycle
      - The list's record stays in its own result-store entry and leaves on ``D``. The check rejection counts into the waiting entry, which is handed over in the next cycle with its count.
+   * - A check rejection of a carrier in the cycle in which the carrier's waiting rejection entry is handed over
+     - The entry leaves with the count it had before that cycle, and the rejection opens a new entry.
    * - A check rejection decided in the cycle in which another list's plan is done
      - The plan is not affected and the list commits on the cycle given in `Admission lead`_.
    * - LLR write and rate-recovery read of the same macro

@@ -198,13 +198,13 @@ These units are instantiated in ``tk_subsys``.
    * - ``tk_llrbuf``
      - LLR sink, lane saturation, windows, bank ownership, input errors, overruns, trigger, read port for ``tk_rrec``, list-done handling.
    * - ``tk_sched``
-     - Cycle counter, slot start and region latches, and the list-done merge (in ``tk_sched_base``, which the formal proof instantiates too), trigger checks and admission lead, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, rejection records, window table with its allocation port, release timing, list-done.
+     - Cycle counter, slot start and region latches, and the list-done merge (in ``tk_sched_base``, which the formal proof instantiates too), trigger checks and admission lead, expansion into the attempt memory and list contexts, prediction requests, planning and admission, dispatch, rejection entries, window table, hand-overs, release timing, list-done.
    * - ``tk_fset``
      - Code length and rate-matching mode, reliability walk, marks, cycle prediction, four-set cache with pinning, set loads into the cores.
    * - ``tk_rrec``
      - Rate recovery of one attempt at a time into a core's fill buffer.
    * - ``tk_out``
-     - Result store, screening, duplicate suppression, record formatting, rejection entries, results stream, output events.
+     - Result store (with the records of lists rejected after their check), screening, duplicate suppression, record formatting, rejection entries, results stream, output events.
 
 Scheduler
 ---------
@@ -228,18 +228,20 @@ Scheduler
    * - ``tk_sched_dispatch``
      - Rate recovery, set loads and core starts of admitted attempts.
    * - ``tk_sched_reject``
-     - Rejection records, notices to ``tk_out``, window requests in decision order.
+     - Rejection entries and their earliest release cycles, notices to ``tk_out``.
    * - ``tk_sched_release``
-     - Window table, its allocation port, release commands.
+     - Window table, its compares for the check and the hand-over, release commands.
 
 Trigger check
 ~~~~~~~~~~~~~
 
-A trigger arrives two cycles after its ``llr_tlast`` beat and passes six register stages, so it is checked exactly ``TRIGGER_CHECK`` cycles after the beat. The stages form ``D`` (in two 16-bit halves), ``D - ADMIT_LEAD``, the late flag and the earliest start of a rejection window, ``max(D, t + REJECT_LATENCY)`` with ``t`` the check cycle, one 32-bit sum or compare per stage. The last stage registers the ``EMPTY`` and ``TOO_MANY`` flags from ``regs_sched_attempt_count`` a cycle before the check, and in the check cycle the rules read these registers and the carrier's in-flight state of that cycle.
+A trigger arrives two cycles after its ``llr_tlast`` beat and passes six register stages, so it is checked exactly ``TRIGGER_CHECK`` cycles after the beat. The stages form ``D`` (in two 16-bit halves), ``D - ADMIT_LEAD``, the late flag, the window end ``D + 5n``, the end of its first record ``D + 5`` and the earliest release cycle of a rejection record, ``max(D, t + REJECT_LATENCY)`` with ``t`` the check cycle, one 32-bit sum or compare per path and stage. The attempt count ``n`` is read from ``regs_sched_attempt_count`` in the first stage, and the last stage registers the ``EMPTY`` and ``TOO_MANY`` flags from it. In the check cycle the rules read these registers, the carrier's in-flight state of that cycle and the window flag.
+
+The window flag is formed a cycle ahead. In the cycle before the check, ``tk_sched_release`` compares ``[D, D + 5n)`` with every list window of the table, both whole and cut to its first record, and with the window of the trigger being checked in that cycle. In the check cycle it takes the cut result for a window that was cut in the cycle before, and the result against the other trigger only when that trigger passed. The flag therefore sees exactly the table of the check cycle, with a window taken or given back in the cycle before, and the check cycle holds only a few gates after registers.
 
 ``tk_regs`` keeps that attempt count for every carrier. A shadow count follows each applied candidate write, adding the enabled sizes of the new entry (when ``VALID``) and subtracting those of the old one, and the swap copies it with the table. Outside blind mode the count is 1 when candidate 0 is valid with an enabled size. The count read a cycle before the check is that of the table that the check and the walk see, because the swap is held from the region's first beat.
 
-A list that passes takes its carrier's list slot. A carrier has at most one, because a second trigger is rejected with ``IN_FLIGHT``, and the slots are served in check order through an age matrix.
+A list that passes takes its carrier's list slot and its carrier's entry of the window table in the check cycle. A carrier has at most one of each, because a second trigger is rejected with ``IN_FLIGHT``, and the slots are served in check order through an age matrix. The carrier is in flight from the check until ``tk_out`` reports the last beat of the list's last record, whether the list is admitted or rejected by its plan or the lead.
 
 Admission lead
 ~~~~~~~~~~~~~~
@@ -268,16 +270,21 @@ The walk makes one attempt in two cycles and passes each walked candidate in one
    * - Planner start to the commit cycle
      - ``4v + 5``
 
-Allocation port
-~~~~~~~~~~~~~~~
+Window table
+~~~~~~~~~~~~
 
-``tk_sched_reject`` splits each cycle's rejections by carrier. A carrier's list rejection goes before its trigger check's. The first opens a record when none waits and asks for a window, and any other counts into the waiting record. Window requests wait one per carrier and are taken oldest first, lower carrier first within a cycle, through an age matrix. Notices to ``tk_out`` leave one per cycle from the cycle after the decision: counts first (the carrier whose record's release command is next before the others), then new records in carrier order.
+``tk_sched_release`` holds one list window per carrier with its start, end, first-record end and record count. A window is written at its check and held until the counter reaches its end. A list rejected by its plan or by the lead cuts its window to the first record in the cycle of its rejection (``list_release_cut``), and the window's only command then releases the list's rejection record from its store entry.
 
-The gap search in ``tk_sched_release`` is a pipeline of eight stages and takes one request at a time, so a window is inserted eight cycles after its request starts and the next request starts a cycle later. It takes every window time relative to the base and clips it to 12 bits a cycle later, which holds, because the first free gap lies at most 8 x (240 + 4) cycles past the base. The candidates are the base and the end of every window after it. The stages mark the free candidates, order them, pick the earliest, add the base and compare the result with the table a cycle ahead of the insertion. An admission inserts its window in the planner's done cycle without the search, and only when no request waits, none is decided in that cycle and no window was inserted the cycle before. Otherwise the plan is run again from the new cycle.
+Rejection records need no entries in the table. Their windows lie within ``OUT_PREP + 5`` cycles of their hand-over, and a list window starts at least ``ADMIT_LEAD`` cycles after its check, so the two kinds meet only at a hand-over. A hand-over in cycle ``c`` wants ``[c + OUT_PREP, c + OUT_PREP + 5)``, which is compared with the list windows in the cycle before, using a registered ``c + OUT_PREP``. A window taken, cut or ended in that cycle cannot reach the hand-over's window, so the registered result is exact. A hand-over blocks the next four cycles through a down-counter, which stands for the rejection windows themselves.
 
-A rejection window leaves the table when its record's release command is taken. Every later window starts at least ``REJECT_LATENCY`` less the allocation wait after its decision, or ``ADMIT_LEAD`` after its commit, which is past the end of that record. The scheduler checker asserts that every window starts at least 16 cycles after its insertion.
+``tk_sched_reject`` keeps each carrier's entry flag and its earliest release cycle, and registers a due flag a cycle ahead (``c + OUT_PREP`` at or after the earliest cycle). In each cycle the lowest carrier with a due flag is handed over when the window is free, the port carries no list command and ``tk_out`` is ready. The hand-over drives the release port directly with release cycle ``c + OUT_PREP``.
 
-The bound ``P + wait + OUT_PREP <= REJECT_LATENCY <= ADMIT_LEAD <= span`` holds with these figures:
+Release commands
+~~~~~~~~~~~~~~~~
+
+A window is marked near once its start is within ``ADMIT_LEAD - RESULT_LATENCY`` (128) cycles. Every list is decided at least ``ADMIT_LEAD`` cycles before its start, so the count and kind of a near window are final and none of its commands has been prepared when it is cut. Starts differ, so the marks rise in start order, at most one per cycle, and an age matrix set when a mark rises gives the order of the near windows without a compare. Commands of the oldest near window are prepared one per cycle into a queue of four, reading the attempt's fields from the attempt memory, and each is presented at its release cycle less ``OUT_PREP``. A new window starts past every near window, so a prepared command is never overtaken.
+
+The bound ``REJECT_LATENCY <= ADMIT_LEAD <= span`` holds with these figures for the record of a list rejected by its plan or by the lead. It is decided at least ``ADMIT_LEAD`` cycles before its release cycle.
 
 .. list-table::
    :header-rows: 1
@@ -285,18 +292,12 @@ The bound ``P + wait + OUT_PREP <= REJECT_LATENCY <= ADMIT_LEAD <= span`` holds 
 
    * - Term
      - Cycles
-   * - Request register after the decision
-     - 1
-   * - Wait for the windows of the three other carriers (``wait``)
-     - 3 x 9 = 27
-   * - Own allocation (``P``)
-     - 9
-   * - Command preparation after the insertion
-     - 3
-   * - ``OUT_PREP``
-     - 8
-   * - Sum, the latest a record enters the output queue after its decision
-     - 48
+   * - Wait in ``tk_sched_reject`` behind the notes of three other carriers and the carrier's own check notice
+     - 4 x 1 + 1 = 5
+   * - Wait in ``tk_out`` for each of those notes to be written, behind release reads and core results
+     - 4 x 8 = 32
+   * - Sum, the latest a list rejection is in its store entry after its decision
+     - 37
    * - ``REJECT_LATENCY``
      - 64
    * - ``ADMIT_LEAD``
@@ -304,7 +305,7 @@ The bound ``P + wait + OUT_PREP <= REJECT_LATENCY <= ADMIT_LEAD <= span`` holds 
    * - Shortest span from a commit to ``D``
      - 144
 
-An admission uses no allocation slot, because it is made only when the port is idle, so a commit and four rejections decided in one cycle stay within the bound.
+A check rejection's notice reaches ``tk_out`` in the cycle after the check and is in the carrier's entry a cycle later, long before its earliest release cycle ``t + REJECT_LATENCY`` less ``OUT_PREP``. A count decided up to the cycle before the hand-over reaches the entry before the record reads it, and one decided in the hand-over cycle opens a new entry.
 
 Shared-unit signals
 -------------------
@@ -374,12 +375,14 @@ The scheduler owns the cycle counter and drives ``sched_all_now`` (current cycle
    * - ``sched_out_ctx_valid``, ``sched_out_ctx_carrier``, ``sched_out_ctx`` (``tk_list_ctx_t``)
      - List context of an admitted list.
    * - ``sched_out_reject_valid``, ``sched_out_reject_carrier``, ``sched_out_reject_reason``, ``sched_out_reject_timestamp``, ``sched_out_reject_list_log``
-     - A rejection, one per cycle from the cycle after its decision. ``tk_out`` fills the carrier's rejection entry, or increments its count when one waits.
-   * - ``sched_out_release_valid``, ``out_sched_release_ready``, ``sched_out_release_carrier``, ``sched_out_release_attempt``, ``sched_out_release_fields`` (``tk_attempt_t``), ``sched_out_release_last``, ``sched_out_release_reject``, ``sched_out_release_cycle``
-     - Release command with the attempt's static fields from the attempt memory and its release cycle ``T``. The scheduler issues it at ``T - OUT_PREP`` (8) when ``tk_out`` is ready, or as soon after as it is ready. ``tk_out`` presents the first beat at ``T`` when the stream is free, and otherwise as soon as it is.
+     - A check rejection, in the cycle after its check. ``tk_out`` fills the carrier's rejection entry, or increments its count when one waits and its record has not been read.
+   * - ``sched_out_list_reject_valid``, ``out_sched_list_reject_ready``, ``sched_out_list_reject_carrier``, ``sched_out_list_reject_reason``, ``sched_out_list_reject_timestamp``, ``sched_out_list_reject_list_log``
+     - A list rejected by its plan or by the lead, lowest carrier first. ``tk_out`` holds one and writes it into the list's first store entry in a cycle without a release read or core result.
+   * - ``sched_out_release_valid``, ``out_sched_release_ready``, ``sched_out_release_carrier``, ``sched_out_release_attempt``, ``sched_out_release_fields`` (``tk_attempt_t``), ``sched_out_release_last``, ``sched_out_release_reject``, ``sched_out_release_list_reject``, ``sched_out_release_cycle``
+     - Release command with the attempt's static fields from the attempt memory and its release cycle ``T``. The scheduler issues a list's command at ``T - OUT_PREP`` (8) when ``tk_out`` is ready, or as soon after as it is ready, and a hand-over only when ``tk_out`` is ready. ``reject`` marks a record from the carrier's rejection entry and ``list_reject`` the record of a list rejected after its check, read from its store entry. ``tk_out`` presents the first beat at ``T`` when the stream is free, and otherwise as soon as it is.
    * - ``out_sched_list_done_valid``, ``out_sched_list_done_carrier``
-     - Last beat of a list's last record accepted, so the list is no longer in flight.
+     - Last beat of a list's last record accepted, the record of a list rejected after its check included, so the list is no longer in flight.
    * - ``out_regs_record``, ``out_regs_detect``, ``out_regs_late``, ``out_regs_list_done``
      - Output events for counters and interrupts.
    * - ``sched_regs_reject[c]``, ``sched_regs_decode``
-     - Rejection events, one with each rejection notice, and decode events.
+     - Rejection events, one with each notice of either kind (a carrier's list rejection note waits a cycle behind its own check notice), and decode events.
