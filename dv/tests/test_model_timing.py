@@ -7,9 +7,10 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from tkmodel.construction import construct  # noqa: E402
 from tkmodel.timing import (ADMIT_LEAD, DISPATCH_LEAD, REJECT_LATENCY, RESULT_LATENCY,  # noqa: E402
-                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, attempt_count, cached_commit,
-                            earliest_decision, expansion_cycles, lead_cycle, op_cycles,
-                            release_cycles, rrec_cycles, settle, trigger_check)
+                            SET_GEN, SET_LOAD, TRIGGER_CHECK, Plan, Release, attempt_count,
+                            cached_commit, earliest_decision, earliest_release, expansion_cycles,
+                            first_free, lead_cycle, op_cycles, release_cycles, rrec_cycles, settle,
+                            trigger_check)
 
 
 def test_costs():
@@ -66,18 +67,19 @@ def test_third_attempt_waits_for_a_core():
     assert third.rrec_end == max(result.attempts[1].rrec_end, first.start) + 19
 
 
-def test_deadline_and_window_rejections_keep_state():
+def test_deadline_rejection_keeps_state():
     plan = Plan()
     assert plan.admit(0, 5000, [(837, 8, 512, False)], 1).admitted
-    saved = (list(plan.core_free), plan.rrec_free, plan.set_free, list(plan.windows))
+    saved = (list(plan.core_free), plan.rrec_free, plan.set_free)
     late = plan.admit(10, 1100, [(837, 8, 512, False)], 1)
     assert not late.admitted and late.reason == "DEADLINE"
-    clash = plan.admit(10, 5003, [(100, 1, 128, True)], 1)
-    assert not clash.admitted and clash.reason == "WINDOW"
-    assert saved == (list(plan.core_free), plan.rrec_free, plan.set_free, list(plan.windows))
-    touching = plan.admit(10, 9000, [], 2)
-    assert touching.admitted and touching.window == (9000, 9010)
-    assert plan.admit(10, 5005, [], 1).admitted
+    assert saved == (list(plan.core_free), plan.rrec_free, plan.set_free)
+
+    # The plan takes no window, so lists with the same window are both admitted
+    assert plan.admit(10, 5003, [(100, 1, 128, True)], 1).admitted
+    result = plan.admit(10, 9000, [], 2)
+    assert result.admitted and result.window == (9000, 9010)
+    assert plan.admit(10, 9000, [], 2).admitted
 
 
 def test_deadline_edge():
@@ -98,22 +100,24 @@ def test_busy_flags_and_wrap():
     assert later.attempts[0].core == 1 or later.attempts[0].start == 4000 + 64
 
 
-def test_reject_window_gap():
-    plan = Plan()
-    plan.windows = [(100, 110), (112, 130)]
-    assert plan.reject_window(40, 95) == (130, 135)
-    assert plan.reject_window(0, 200) == (200, 205)
-    assert plan.reject_window(300) == (364, 369)
+def test_first_free_gap():
+    windows = [(100, 110), (112, 130)]
+    assert first_free(windows, 104) == 130
+    assert first_free(windows, 200) == 200
+    assert first_free(windows, 107) == 130
+    assert first_free(windows, 95) == 95
+    assert first_free([((1 << 32) - 3, 4)], (1 << 32) - 6) == 4
 
 
-def test_reject_window_from_the_decision():
-    # D until the decision is REJECT_LATENCY before it, then the decision plus the latency
+def test_earliest_release():
+    # D until the check is REJECT_LATENCY before it, then the check plus the latency
     deadline = 5000
-    for decided, start in ((deadline - 145, deadline), (deadline - 64, deadline),
-                           (deadline - 63, deadline + 1), (deadline - 1, deadline + 63),
-                           (deadline, deadline + 64), (deadline + 1, deadline + 65)):
-        assert Plan().reject_window(decided, deadline) == (start, start + 5), decided
-    assert Plan().reject_window((1 << 32) - 10, 3) == (54, 59)
+    for check, start in ((deadline - 145, deadline), (deadline - 64, deadline),
+                         (deadline - 63, deadline + 1), (deadline - 1, deadline + 63),
+                         (deadline, deadline + 64), (deadline + 1, deadline + 65)):
+        assert earliest_release(check, deadline) == start, check
+    assert earliest_release(300) == 364
+    assert earliest_release((1 << 32) - 10, 3) == 54
 
 
 def test_attempt_count():
@@ -141,6 +145,9 @@ def test_trigger_check_order():
         assert trigger_check(check, deadline, True, False, 0) == "LATE_TRIGGER"
     assert trigger_check(deadline + 1, deadline, True, True, 5) == "IN_FLIGHT"
     assert trigger_check(deadline + 1, deadline, False, True, 5) == "NO_SLOT"
+    assert trigger_check(lead - 1, deadline, True, False, 5, True) == "WINDOW"
+    assert trigger_check(lead - 1, deadline, True, False, 49, True) == "TOO_MANY"
+    assert trigger_check(lead, deadline, True, False, 5, True) == "LATE_TRIGGER"
 
 
 def test_lead_settles_undecided_lists():
@@ -148,7 +155,7 @@ def test_lead_settles_undecided_lists():
     lead = deadline - ADMIT_LEAD
     assert settle(deadline, lead - 1, "DEADLINE") == ("DEADLINE", lead - 1)
     assert settle(deadline, lead, "admitted") == ("admitted", lead)
-    assert settle(deadline, lead, "WINDOW") == ("WINDOW", lead)
+    assert settle(deadline, lead, "DEADLINE") == ("DEADLINE", lead)
     assert settle(deadline, lead + 1, "admitted") == ("UNDECIDED", lead)
     assert settle(deadline, None, "admitted") == ("UNDECIDED", lead)
     assert TRIGGER_CHECK == 8 and REJECT_LATENCY <= ADMIT_LEAD
@@ -187,19 +194,6 @@ def test_shortest_list_at_the_lead():
     assert not late.admitted and late.reason == "DEADLINE"
 
 
-def test_allocation_order():
-    # Commit first, then rejections by carrier, each seeing the windows before it
-    plan = Plan()
-    deadline = 1000
-    decided = deadline - ADMIT_LEAD
-    assert plan.admit(decided + DISPATCH_LEAD, deadline, [], 2).admitted
-    windows = plan.allocate([(3, decided, deadline), (0, decided, deadline + 3),
-                             (2, decided, deadline), (1, decided, deadline + 30)])
-    assert windows == {0: (1010, 1015), 1: (1030, 1035), 2: (1015, 1020), 3: (1020, 1025)}
-    assert plan.windows == [(1000, 1010), (1010, 1015), (1030, 1035), (1015, 1020),
-                            (1020, 1025)]
-
-
 def test_release_cycles():
     assert release_cycles(1000, 3) == [1000, 1005, 1010]
 
@@ -213,3 +207,104 @@ def test_fill_waits_for_the_start_of_an_earlier_list():
     assert second.rrec_end == first[0].start + rrec_cycles(1, 128)
     assert second.set_end == max(first[1].set_end, first[0].start) + SET_LOAD
     assert second.start == first[0].end + 4
+
+
+def test_checks_at_the_lead():
+    deadline = 10000
+    release = Release()
+    assert release.check(0, deadline - 145, deadline, 2) is None
+    assert release.windows == [(deadline, deadline + 10)]
+    assert release.check(1, deadline - 144, deadline, 2) == "LATE_TRIGGER"
+    assert release.check(2, deadline - 1, deadline, 2) == "LATE_TRIGGER"
+    assert release.windows == [(deadline, deadline + 10)]
+
+    # Carrier 1 waits behind the admitted window, carrier 2 for its latency
+    made = release.advance(deadline + 100)
+    assert [(h.carrier, h.cycle, h.release) for h in made] == [
+        (1, deadline + 2, deadline + 10), (2, deadline + 55, deadline + 63)]
+    assert [h.entry.reason for h in made] == ["LATE_TRIGGER"] * 2
+
+
+def test_consecutive_checks():
+    release = Release()
+    assert release.check(0, 1000, 5000, 4) is None
+    assert release.check(1, 1001, 5015, 1) == "WINDOW"
+    assert release.check(2, 1002, 5020, 1) is None
+    assert release.check(3, 1003, 4995, 1) is None
+    assert release.check(3, 1004, 6000, 1) == "IN_FLIGHT"
+    assert sorted(release.windows) == [(4995, 5000), (5000, 5020), (5020, 5025)]
+
+    # The WINDOW record goes after both lists, the IN_FLIGHT record at its own D
+    made = release.advance(7000)
+    assert [(h.carrier, h.cycle, h.release) for h in made] == [(1, 5017, 5025),
+                                                               (3, 5992, 6000)]
+
+
+def test_shrink_and_reuse():
+    release = Release()
+    deadline = 5000
+    assert release.check(0, 1000, deadline, 4) is None
+    lead = deadline - ADMIT_LEAD
+    assert release.reject_after_check(0, lead) == deadline
+    assert release.check(0, lead, 6000, 1) == "IN_FLIGHT"
+    assert release.check(1, lead, deadline + 5, 1) == "WINDOW"
+
+    # The rest is free from the next cycle, the kept record's window is not
+    assert release.check(2, lead + 1, deadline + 5, 3) is None
+    assert release.check(3, lead + 2, deadline + 3, 1) == "WINDOW"
+    assert sorted(release.windows) == [(deadline, deadline + 5), (deadline + 5, deadline + 20)]
+    assert release.entries[0].count == 0 and release.entries[0].reason == "IN_FLIGHT"
+
+    # The list's own record is not an entry and takes nothing more
+    made = release.advance(7000)
+    assert [(h.carrier, h.cycle, h.release, h.entry.count) for h in made] == [
+        (1, deadline + 12, deadline + 20, 0), (3, deadline + 17, deadline + 25, 0),
+        (0, 5992, 6000, 0)]
+
+
+def test_list_and_check_rejection_before_a_handover():
+    release = Release()
+    assert release.check(2, 1000, 3000, 3) is None
+    assert release.check(2, 1100, 1200, 1) == "IN_FLIGHT"
+    assert release.advance(1190) == []
+    assert release.reject_after_check(2, 1191) == 3000
+    assert release.check(2, 1191, 1300, 2) == "IN_FLIGHT"
+    made = release.advance(1192)
+    assert [(h.carrier, h.cycle, h.release, h.entry.count) for h in made] == [(2, 1192, 1200, 1)]
+    assert sorted(release.windows) == [(1200, 1205), (3000, 3005)]
+    assert release.check(0, 1193, 3005, 2) is None
+
+
+def test_handover_order():
+    release = Release()
+    assert release.check(0, 990, 5012, 1) is None
+    for carrier, check in ((3, 1000), (0, 1001), (2, 1002), (1, 1003)):
+        assert release.check(carrier, check, 5000, 0) in ("EMPTY", "IN_FLIGHT")
+
+    # One a cycle, lowest carrier first, each around the windows taken before it
+    made = release.advance(6000)
+    assert [(h.carrier, h.cycle, h.release) for h in made] == [
+        (0, 4992, 5000), (1, 4997, 5005), (2, 5009, 5017), (3, 5014, 5022)]
+    assert release.entries == [None] * 4
+
+
+def test_counting_into_a_waiting_entry():
+    release = Release()
+    deadline = 2000
+    release.check(1, 1000, deadline, 0)
+    release.check(1, 1500, deadline, 60)
+    release.check(1, 1991, deadline, 0)
+    assert release.entries[1].count == 2 and release.entries[1].reason == "EMPTY"
+    made = release.advance(1992)
+    assert [(h.cycle, h.release, h.entry.count) for h in made] == [(1992, 2000, 2)]
+
+    # A rejection after the hand-over opens a new entry
+    assert release.check(1, 1993, deadline, 1) == "LATE_TRIGGER"
+    assert release.entries[1].count == 0 and release.entries[1].earliest == 1993 + 64
+    made = release.advance(2400)
+    assert [(h.cycle, h.release, h.entry.reason) for h in made] == [(2049, 2057, "LATE_TRIGGER")]
+
+    # The count saturates
+    for check in range(2500, 2800):
+        release.check(2, check, 10000, 0)
+    assert release.entries[2].count == 255 and release.entries[2].check == 2500

@@ -238,6 +238,7 @@ class Planner:
 
     def __init__(self):
         self.plan = timing.Plan(keep_core_started=True)
+        self.windows = []
 
     def end(self, now, settings, cached=False):
         work = [(c, al, n, cached) for c, al, n in list_work(settings)]
@@ -251,7 +252,7 @@ class Planner:
         moved = True
         while moved:
             moved = False
-            for low, high in self.plan.windows:
+            for low, high in self.windows:
                 if start < high and low < start + RECORD_BEATS * count:
                     start, moved = high, True
         return start
@@ -267,10 +268,11 @@ class Planner:
         work = [(c, al, n, False) for c, al, n in list_work(settings)]
         result = self.plan.admit(now, deadline, work, count)
         assert result.admitted, f"planner refused its own list: {result.reason}"
+        self.windows.append(result.window)
         return deadline
 
     def block(self, start, count=1):
-        self.plan.windows.append((start, start + RECORD_BEATS * count))
+        self.windows.append((start, start + RECORD_BEATS * count))
 
 
 def expect_list(settings, region, carrier, timestamp, label, complete=None):
@@ -370,8 +372,8 @@ def before_lead(trigger, deadline):
 
 def reject_release(trigger, deadline=None, windows=()):
     """Release cycle of a list rejected at its check, windows being those taken before."""
-    plan = timing.Plan(windows=list(windows))
-    return plan.reject_window(trigger + timing.TRIGGER_CHECK, deadline)[0]
+    check = trigger + timing.TRIGGER_CHECK
+    return timing.first_free(list(windows), timing.earliest_release(check, deadline))
 
 
 def rejection(carrier, reason, timestamp, list_log, count=0):

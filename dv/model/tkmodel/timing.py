@@ -17,6 +17,9 @@ EXPAND_ATTEMPT = 2
 COMMIT_BASE = 12
 PLAN_CYCLES_PER_ATTEMPT = 4
 RECORD_BEATS = 5
+OUT_PREP = 8
+CARRIERS = 4
+REJECT_COUNT_MAX = 255
 FAST_STAGE_MAX = 5
 LIST_LOGS = 4
 MASK32 = (1 << 32) - 1
@@ -104,12 +107,11 @@ class PlanResult:
 
 @dataclass
 class Plan:
-    """Planning state shared by every carrier."""
+    """Resource times shared by every carrier. The plan decides only the deadline."""
 
     core_free: list = field(default_factory=lambda: [Timer(), Timer()])
     rrec_free: Timer = field(default_factory=Timer)
     set_free: Timer = field(default_factory=Timer)
-    windows: list = field(default_factory=list)
     keep_core_started: bool = True
     core_started: list = field(default_factory=lambda: [Timer(), Timer()])
 
@@ -145,17 +147,19 @@ class Plan:
         return planned, core_free, rrec_free, set_free, started
 
     def admit(self, now, deadline, attempts, total_attempts):
-        """Plan a list; total_attempts counts valid and invalid attempts."""
+        """Plan a list on cycle now (commit plus DISPATCH_LEAD).
+
+        total_attempts counts valid and invalid attempts and gives the window that the
+        list has owned since its check, which the plan neither checks nor takes.
+        """
         planned, core_free, rrec_free, set_free, started = self.plan(now, deadline, attempts)
-        window = (deadline, (deadline + RECORD_BEATS * total_attempts) & MASK32)
+        window = list_window(deadline, total_attempts)
         last_end = None
         for item in planned:
             if last_end is None or before(last_end, item.end):
                 last_end = item.end
         if last_end is not None and before(deadline, (last_end + RESULT_LATENCY) & MASK32):
             return PlanResult(False, "DEADLINE", planned, window, last_end)
-        if self.overlaps(window):
-            return PlanResult(False, "WINDOW", planned, window, last_end)
 
         # Commit times only on admission
         if planned:
@@ -165,50 +169,181 @@ class Plan:
             self.rrec_free = Timer(rrec_free, True)
             self.set_free = Timer(set_free, True)
             self.tick(now)
-        self.windows.append(window)
         return PlanResult(True, "", planned, window, last_end)
 
-    def overlaps(self, window):
+
+def list_window(deadline, count):
+    return (deadline, (deadline + RECORD_BEATS * count) & MASK32)
+
+
+def overlap(first, second):
+    # Half-open windows, modulo 2^32
+    return before(first[0], second[1]) and before(second[0], first[1])
+
+
+def first_free(windows, earliest, length=RECORD_BEATS):
+    """First start at or after earliest of a window of length cycles that overlaps none."""
+    start = earliest
+    moved = True
+    while moved:
+        moved = False
+        for window in windows:
+            if overlap((start, (start + length) & MASK32), window):
+                start = window[1]
+                moved = True
+    return start
+
+
+def earliest_release(check, deadline=None):
+    """Earliest release cycle of a check rejection; deadline is None without a slot start."""
+    earliest = (check + REJECT_LATENCY) & MASK32
+    return earliest if deadline is None else later(deadline, earliest)
+
+
+@dataclass
+class RejectEntry:
+    carrier: int
+    reason: str
+    check: int
+    earliest: int
+    count: int = 0
+
+
+@dataclass
+class Handover:
+    carrier: int
+    cycle: int
+    release: int
+    entry: RejectEntry
+
+
+class Release:
+    """Window table and the carriers' rejection entries.
+
+    Feed it the events of each cycle in cycle order (check, reject_after_check,
+    list_left). Hand-overs happen in advance(now), which every event calls
+    first, so a cycle's hand-over is made before its rejections count.
+    """
+
+    def __init__(self, carriers=CARRIERS):
+        self.windows = []            # (start, end) taken
+        self.giving_back = []        # (cycle given back, window), still taken in that cycle
+        self.entries = [None] * carriers
+        self.lists = [None] * carriers
+        self.handovers = []
+        self.cursor = None           # next cycle without a hand-over decision
+
+    def taken(self, now):
+        return self.windows + [w for cycle, w in self.giving_back if not before(cycle, now)]
+
+    def free(self, window, now):
+        return not any(overlap(window, other) for other in self.taken(now))
+
+    def check(self, carrier, now, deadline, count, slot_seen=True, in_flight=None):
+        """Trigger check on cycle now. A list that passes takes [D, D + 5n) and None is
+        returned. A check rejection goes into the carrier's rejection entry."""
+        self.advance(now)
+        if in_flight is None:
+            in_flight = self.lists[carrier] is not None
+        window = list_window(deadline, count)
+        reason = trigger_check(now, deadline, slot_seen, in_flight, count,
+                               not self.free(window, now))
+        if reason is None:
+            self.windows.append(window)
+            self.lists[carrier] = window
+            return None
+        self.reject_at_check(carrier, now, reason, deadline if slot_seen else None)
+        return reason
+
+    def reject_at_check(self, carrier, now, reason, deadline=None):
+        """Count into the waiting entry, or open one with its earliest release cycle."""
+        self.advance(now)
+        entry = self.entries[carrier]
+        if entry is not None:
+            entry.count = min(entry.count + 1, REJECT_COUNT_MAX)
+            return entry
+        entry = RejectEntry(carrier, reason, now, earliest_release(now, deadline))
+        self.entries[carrier] = entry
+        return entry
+
+    def reject_after_check(self, carrier, now):
+        """DEADLINE or UNDECIDED on cycle now: keep [D, D + 5) and give the rest back.
+        Returns the release cycle D. The list stays in flight until list_left."""
+        self.advance(now)
+        window = self.lists[carrier]
         start, end = window
-        for other_start, other_end in self.windows:
-            if before(start, other_end) and before(other_start, end):
-                return True
-        return False
+        kept = (start, (start + RECORD_BEATS) & MASK32)
+        self.windows.remove(window)
+        self.windows.append(kept)
+        if kept[1] != end:
+            self.giving_back.append((now, (kept[1], end)))
+        self.lists[carrier] = kept
+        return start
 
-    def reject_window(self, decided, deadline=None):
-        """One-record window of a list rejected on cycle decided, at the first free gap.
+    def list_left(self, carrier):
+        # The list's last record has left, so the carrier has no list in flight
+        self.lists[carrier] = None
 
-        deadline is None when the list's region has no slot start.
-        """
-        earliest = (decided + REJECT_LATENCY) & MASK32
-        if deadline is not None:
-            earliest = later(deadline, earliest)
-        start = earliest
-        moved = True
-        while moved:
-            moved = False
-            for other_start, other_end in self.windows:
-                if before(start, other_end) and before(other_start, (start + RECORD_BEATS) & MASK32):
-                    start = other_end
-                    moved = True
-        window = (start, (start + RECORD_BEATS) & MASK32)
-        self.windows.append(window)
-        return window
+    def ready(self, entry, cycle):
+        release = (cycle + OUT_PREP) & MASK32
+        return not before(release, entry.earliest) \
+            and self.free((release, (release + RECORD_BEATS) & MASK32), cycle)
 
-    def allocate(self, rejections):
-        """Windows of the rejections decided in one cycle, after that cycle's commit.
+    def step(self, now, port_free=True):
+        """Hand-over decision of cycle now: the lowest carrier whose entry is ready."""
+        self.retire(now)
+        self.cursor = (now + 1) & MASK32
+        if not port_free:
+            return None
+        for entry in self.entries:
+            if entry is not None and self.ready(entry, now):
+                release = (now + OUT_PREP) & MASK32
+                self.windows.append((release, (release + RECORD_BEATS) & MASK32))
+                self.entries[entry.carrier] = None
+                handover = Handover(entry.carrier, now, release, entry)
+                self.handovers.append(handover)
+                return handover
+        return None
 
-        rejections holds (carrier, decision cycle, deadline or None); the port takes them
-        in ascending carrier order. Returns {carrier: window}.
-        """
-        windows = {}
-        for carrier, decided, deadline in sorted(rejections, key=lambda r: r[0]):
-            windows[carrier] = self.reject_window(decided, deadline)
-        return windows
+    def advance(self, now):
+        """Make every hand-over up to and including cycle now; returns the new ones."""
+        made = []
+        if self.cursor is None:
+            self.cursor = now
+        while not before(now, self.cursor):
+            cycle = self.next_ready(now)
+            if cycle is None:
+                self.cursor = (now + 1) & MASK32
+                break
+            handover = self.step(cycle)
+            if handover is not None:
+                made.append(handover)
+        return made
+
+    def next_ready(self, now):
+        # Jump to the first cycle from the cursor at which some entry could be handed over
+        best = None
+        for entry in self.entries:
+            if entry is None:
+                continue
+            cycle = later(self.cursor, (entry.earliest - OUT_PREP) & MASK32)
+            while not before(now, cycle):
+                if self.ready(entry, cycle):
+                    break
+                release = (cycle + OUT_PREP) & MASK32
+                blocking = [w for w in self.taken(cycle)
+                            if overlap((release, (release + RECORD_BEATS) & MASK32), w)]
+                cycle = (first_free(blocking, release) - OUT_PREP) & MASK32
+            else:
+                continue
+            if best is None or before(cycle, best):
+                best = cycle
+        return best
 
     def retire(self, now):
-        # Drop windows that have ended
+        # Windows that ended before now can no longer meet a check or a hand-over
         self.windows = [w for w in self.windows if before(now, w[1])]
+        self.giving_back = [(c, w) for c, w in self.giving_back if not before(c, now)]
 
 
 def attempt_count(mode, candidates):
@@ -226,8 +361,11 @@ def lead_cycle(deadline):
     return (deadline - ADMIT_LEAD) & MASK32
 
 
-def trigger_check(check, deadline, slot_seen, in_flight, count):
-    """Rejection reason of a trigger checked on cycle check, or None when it passes."""
+def trigger_check(check, deadline, slot_seen, in_flight, count, window_taken=False):
+    """Rejection reason of a trigger checked on cycle check, or None when it passes.
+
+    window_taken tells whether [D, D + 5 count) overlaps a window in the table.
+    """
     if not slot_seen:
         return "NO_SLOT"
     if in_flight:
@@ -238,6 +376,8 @@ def trigger_check(check, deadline, slot_seen, in_flight, count):
         return "EMPTY"
     if count > ATTEMPT_MAX:
         return "TOO_MANY"
+    if window_taken:
+        return "WINDOW"
     return None
 
 
@@ -273,7 +413,7 @@ def settle(deadline, decided, outcome):
     """Outcome and decision cycle of a list that passed its checks.
 
     decided is the cycle in which its plan would commit or reject it (None when it never
-    would), and outcome "admitted", "DEADLINE" or "WINDOW". A list still undecided at the
+    would), and outcome "admitted" or "DEADLINE". A list still undecided at the
     lead is rejected UNDECIDED on the lead cycle, and a decision on that cycle stands.
     """
     lead = lead_cycle(deadline)
