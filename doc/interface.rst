@@ -216,7 +216,7 @@ A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) keeps ``[D, D + 
 
 A trigger rejected at its check (``NO_SLOT``, ``IN_FLIGHT``, ``LATE_TRIGGER``, ``EMPTY``, ``TOO_MANY`` or ``WINDOW``) takes no window while its record waits. The record is kept in the carrier's rejection entry, outside the result store, with an earliest release cycle ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the region has no slot start, where ``t`` is the check cycle. In every cycle ``c`` in which ``c + OUT_PREP`` is at or after that earliest cycle, the entry is handed to the output queue when ``[c + OUT_PREP, c + OUT_PREP + 5)`` overlaps no window in the table, and from then on that window is taken. Its record therefore leaves on the first cycle ``G`` at or after the earliest cycle for which ``[G, G + 5)`` is free in the table at ``G - OUT_PREP``. At most one entry is handed over per cycle, the lowest carrier first, and an entry that is not handed over tries again in the next cycle, so it sees every window taken before it. A check and a hand-over in one cycle never meet, because the checked list's ``D`` is at least ``ADMIT_LEAD`` cycles away (see `Admission lead`_).
 
-While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. A check rejection after the hand-over opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry waits while the output queue is full, and its record is then late.
+While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. A check rejection in the cycle of the hand-over or later opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry waits while the output queue is full, and its record is then late.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
