@@ -308,3 +308,10 @@ def test_counting_into_a_waiting_entry():
     for check in range(2500, 2800):
         release.check(2, check, 10000, 0)
     assert release.entries[2].count == 255 and release.entries[2].check == 2500
+
+    # So does a rejection in the cycle of the hand-over
+    release.check(3, 3000, 4000, 0)
+    assert release.check(3, 3992, 4000, 0) == "LATE_TRIGGER"
+    assert release.entries[3].check == 3992 and release.entries[3].count == 0
+    last = release.handovers[-1]
+    assert (last.carrier, last.cycle, last.release, last.entry.count) == (3, 3992, 4000, 0)

@@ -222,7 +222,8 @@ class Release:
 
     Feed it the events of each cycle in cycle order (check, reject_after_check,
     list_left). Hand-overs happen in advance(now), which every event calls
-    first, so a cycle's hand-over is made before its rejections count.
+    first, so a check rejection in the cycle of its entry's hand-over opens a
+    new entry.
     """
 
     def __init__(self, carriers=CARRIERS):
