@@ -1,45 +1,39 @@
 """tk_top admission at the trigger check and at the lead"""
 
-import dataclasses
 import random
 
 import numpy as np
 
 import cocotb
 
-from tk_env import (CCE_BEATS, MODE_BCAST, RECORD_BEATS, Candidate, Expected, Probe, Settings,
-                    TopEnv, blocks_region, expect_list, list_work, rejection, saturate)
+from tk_env import (CCE_BEATS, MODE_BCAST, RECORD_BEATS, SEND_GAP, Candidate, Probe, Settings,
+                    TopEnv, Trigger, blocks_region, expect_list, list_work, run_round, saturate)
 from tkmodel import timing
 from tkmodel.records import STATUS
 
 LEAD = timing.ADMIT_LEAD
 SHORT_SYMBOL = 20
-SEND_GAP = 12
 BLOCKER_STEPS = 48
 
 # Far ahead of D for each kind of list, so that its own rule decides it
 FAR = {"too_many": 600, "deadline": 1000, "held": LEAD + 400}
 
 
-@dataclasses.dataclass
-class Region:
-    """One region of a carrier, placed by the check cycle of its trigger (from the slot)."""
-    carrier: int
-    settings: Settings
-    region: dict
-    check: int
-    label: str
-    kind: str = "plain"
-    earliest: int = None     # model's earliest decision when the list passes its check
-    admitted: bool = False
-
-    @property
-    def beats(self):
-        return CCE_BEATS * len(self.region)
-
-    @property
-    def first(self):
-        return self.check - timing.TRIGGER_CHECK - self.beats + 1
+def region_trigger(carrier, settings, region, check, label, kind="plain", earliest=None,
+                   admitted=False):
+    """A trigger whose list, when it passes its check, is admitted (with its commit in
+    earliest), decided by its plan (kind "deadline") or left undecided at its lead."""
+    if admitted:
+        decided = None if earliest is None else (earliest, earliest)
+        return Trigger(carrier, settings, region, check, label, "admitted", decided)
+    if earliest is None:
+        earliest = timing.earliest_decision(check, [(settings.mode, attempts_of(settings))])
+    if kind == "deadline":
+        # A plan of an uncached list decides at some cycle up to the lead
+        latest = timing.lead_cycle(settings.deadline)
+        latest = earliest if timing.before(latest, earliest) else latest
+        return Trigger(carrier, settings, region, check, label, "DEADLINE", (earliest, latest))
+    return Trigger(carrier, settings, region, check, label, "UNDECIDED", (earliest, earliest))
 
 
 def too_many_table(rntis, base):
@@ -70,113 +64,20 @@ def attempts_of(settings):
                                                 for c in settings.candidates])
 
 
-def predict(regions):
-    """Model outcome of every region: {carrier: (reason, decision cycle, window start)}.
-
-    An admitted list must come with its commit in earliest. A list that passes its check
-    is decided by its plan (kind "deadline") or must be undecided at its lead.
-    """
-    decisions = []
-    for item in regions:
-        deadline = item.settings.deadline
-        count = attempts_of(item.settings)
-        if item.admitted:
-            decisions.append((item.earliest, 0, item.carrier, "admitted", deadline, count))
-            continue
-        reason = timing.trigger_check(item.check, deadline, True, False, count)
-        if reason is not None:
-            decisions.append((item.check, 1, item.carrier, reason, deadline, count))
-            continue
-        earliest = item.earliest
-        if earliest is None:
-            earliest = timing.earliest_decision(item.check, [(item.settings.mode, count)])
-        outcome, decided = timing.settle(deadline, earliest, "DEADLINE")
-        assert outcome == "UNDECIDED" or item.kind == "deadline", (
-            f"{item.label}: could be decided before its lead")
-        decisions.append((decided, 1, item.carrier, outcome, deadline, count))
-
-    # One allocation port: by decision cycle, a commit first, then by carrier. A plan
-    # rejection of an uncached list is decided at some cycle up to D - REJECT_LATENCY, so
-    # its gap search starts at D whatever that cycle.
-    plan = timing.Plan()
-    outcome = {}
-    for decided, kind, carrier, reason, deadline, count in sorted(decisions,
-                                                                  key=lambda d: d[:3]):
-        if kind == 0:
-            window = (deadline, deadline + RECORD_BEATS * count)
-            assert not plan.overlaps(window), f"carrier {carrier}: admitted window is taken"
-            plan.windows.append(window)
-            outcome[carrier] = (reason, decided, deadline)
-            continue
-        if reason == "DEADLINE":
-            assert timing.before(decided, deadline - timing.REJECT_LATENCY + 1)
-        outcome[carrier] = (reason, decided, plan.reject_window(decided, deadline)[0])
-    return outcome
-
-
-async def run_round(env, regions, label):
-    """Commit, send every region on its cycle and check every record on its cycle."""
-    dut = env.dut
-    carriers = {item.carrier: item.settings for item in regions}
-    assert len(carriers) == len(regions), f"{label}: one region per carrier"
-    ordered = sorted(regions, key=lambda r: r.first)
-    groups = [[ordered[0]]]
-    for one, two in zip(ordered, ordered[1:]):
-        if one.first + one.beats == two.first:
-            groups[-1].append(two)
-            continue
-        assert one.first + one.beats + SEND_GAP <= two.first, (
-            f"{one.label} and {two.label} meet on the LLR stream")
-        groups.append([two])
-    assert ordered[0].first >= 150, f"{label}: first region too close to the slot start"
-    end = max(s.deadline for s in carriers.values()) + BLOCKER_STEPS * RECORD_BEATS + 200
-    outcome = predict(regions)
-
-    slot = await env.commit_stretched(carriers, end // 14 + 1)
-    expected = []
-    for item in regions:
-        deadline = item.settings.deadline
-        reason, decided, window = outcome[item.carrier]
-        if reason == "admitted":
-            records = expect_list(item.settings,
-                                  {c: saturate(v) for c, v in item.region.items()},
-                                  item.carrier, slot.count, item.label)
-            expected += [Expected(r, slot.cycle + deadline + RECORD_BEATS * j,
-                                  f"{item.label} record {j}") for j, r in enumerate(records)]
-            dut._log.info("%s: check at D%+d, admitted, %d records from D", item.label,
-                          item.check - deadline, len(records))
-            continue
-        dut._log.info("%s: check at D%+d, model %s decided at D%+d, record at D%+d", item.label,
-                      item.check - deadline, reason, decided - deadline, window - deadline)
-        expected.append(Expected(rejection(item.carrier, reason, slot.count,
-                                           item.settings.list_log),
-                                 slot.cycle + window, f"{item.label} {reason}"))
-
-    # Regions in the order of their first beats, back to back where they touch
-    start = len(env.records)
-    for group in groups:
-        lasts = len(env.llr_lasts)
-        await env.send_at([env.region_frame(item.carrier, item.region) for item in group],
-                          slot.cycle + group[0].first)
-        seen = [cycle - slot.cycle for cycle, _ in env.llr_lasts[lasts:]]
-        want = [item.first + item.beats - 1 for item in group]
-        env.check(seen == want, f"{group[0].label}: last beats on {seen}, want {want}")
-    last = max(e.release for e in expected)
-    await env.check_stream(start, expected, last - env.cycle + 300, label)
-    env.timebase.symbol_cycles = SHORT_SYMBOL
-    env.assert_clean()
-    return slot, outcome
-
-
 def place(regions, base=300, spacing=300):
     """Give each region's carrier its own D so that no two regions or records meet.
 
-    Each region's check is given relative to D on entry and from the slot on return.
+    regions holds (carrier, settings, region, check from D, label, kind) on entry, and the
+    triggers come back with their checks from the slot.
     """
-    for index, item in enumerate(regions):
-        item.settings.deadline = base + spacing * index + max(0, -item.check)
-        item.check += item.settings.deadline
-    return regions
+    triggers = []
+    for index, (carrier, settings, region, check, label, kind, earliest) in enumerate(regions):
+        settings.deadline = base + spacing * index + max(0, -check)
+        if earliest is not None:
+            earliest += settings.deadline
+        triggers.append(region_trigger(carrier, settings, region, check + settings.deadline,
+                                       label, kind, earliest))
+    return triggers
 
 
 def boundary_regions(kind, make, rntis, region, offsets):
@@ -196,13 +97,9 @@ def boundary_regions(kind, make, rntis, region, offsets):
             decided = plan + check
         else:
             check = offset
-        regions.append(Region(carrier, settings, region, check,
-                              f"{kind} list checked at D{check:+d}", kind, decided))
-    regions = place(regions)
-    for item in regions:
-        if item.earliest is not None:
-            item.earliest += item.settings.deadline
-    return regions
+        regions.append((carrier, settings, region, check, f"{kind} list checked at D{check:+d}",
+                        kind, decided))
+    return place(regions)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -233,20 +130,19 @@ async def boundaries(dut):
 async def held_round(env, rntis, blockers, ahead, label):
     """Blind lists of 48 invalid attempts, then a list checked ahead cycles before its lead."""
     one = env.noise_region(range(1))
-    regions = []
+    triggers = []
+    check = 200 + (CCE_BEATS + SEND_GAP) * blockers
+    held = small_table(rntis, 3)
+    held.deadline = check + ahead + LEAD
+    earliest = timing.earliest_decision(
+        200, [(0, BLOCKER_STEPS)] * blockers + [(0, attempts_of(held))])
     for index in range(blockers):
         settings = invalid_table(rntis, index)
         settings.deadline = 1200 + BLOCKER_STEPS * RECORD_BEATS * index
-        check = 200 + (CCE_BEATS + SEND_GAP) * index
-        regions.append(Region(index, settings, one, check, f"blocker {index}", admitted=True))
-    held = Region(3, small_table(rntis, 3), one, 200 + (CCE_BEATS + SEND_GAP) * blockers,
-                  label, "held")
-    held.settings.deadline = held.check + ahead + LEAD
-    held.earliest = timing.earliest_decision(
-        regions[0].check, [(0, BLOCKER_STEPS)] * blockers + [(0, attempts_of(held.settings))])
-    for item in regions:
-        item.earliest = held.earliest - 1
-    await run_round(env, regions + [held], label)
+        triggers.append(region_trigger(index, settings, one, 200 + (CCE_BEATS + SEND_GAP) * index,
+                                       f"blocker {index}", earliest=earliest - 1, admitted=True))
+    triggers.append(region_trigger(3, held, one, check, label, "held", earliest))
+    await run_round(env, triggers, label)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -261,8 +157,8 @@ async def undecided_held(dut):
     one = env.noise_region(range(1))
 
     # Checks at and after the lead meet LATE_TRIGGER before anything can hold them
-    late = [Region(c, small_table(rntis, c), one, offset, f"held list checked at D{offset:+d}",
-                   "held") for c, offset in enumerate((-LEAD, -1, 0, 1))]
+    late = [(c, small_table(rntis, c), one, offset, f"held list checked at D{offset:+d}", "held",
+             None) for c, offset in enumerate((-LEAD, -1, 0, 1))]
     await run_round(env, place(late), "held lists at and after the lead")
 
     await held_round(env, rntis, 1, 1, f"held list checked at D - {LEAD + 1}")
@@ -271,7 +167,9 @@ async def undecided_held(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def four_at_the_lead(dut):
-    """Four lists with new sets reach the lead in one cycle and get windows in carrier order."""
+    """A 48-attempt list left undecided at its lead keeps its first record's window, and
+    three lists with the same D, rejected WINDOW at their checks, are handed over behind it
+    one a cycle in carrier order."""
     env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=133)
     rng = random.Random(133)
     await env.reset()
@@ -279,22 +177,25 @@ async def four_at_the_lead(dut):
     env.start_watchdog(40000, "four lists at the lead")
     rntis = rng.sample(range(1, 1 << 16), 8)
 
-    # Carrier 0 expands 48 valid attempts on four new sets and holds the other three, whose
-    # regions follow its own back to back
+    # Carrier 0 expands 48 valid attempts on four new sets, and the other three regions
+    # follow its own back to back
     first = Settings(deadline=0, sizes=[20, 36, 52, 68], rntis=rntis, base=0, list_log=3,
                      candidates=[Candidate(c, 0, 0b1111) for c in range(12)])
-    regions = [Region(0, first, env.noise_region(range(12)), 250, "carrier 0, 48 attempts")]
+    tables = [(0, first, env.noise_region(range(12)), 250, "carrier 0, 48 attempts")]
     for carrier, size in ((1, 30), (2, 40), (3, 50)):
-        regions.append(Region(carrier, small_table(rntis, carrier, size),
-                              env.noise_region(range(1)), 250 + CCE_BEATS * carrier,
-                              f"carrier {carrier}, one attempt"))
-    lead = regions[-1].check + 2
-    deadline = lead + LEAD
-    for item in regions:
-        item.settings.deadline = deadline
-        item.earliest = timing.earliest_decision(regions[0].check, [(0, BLOCKER_STEPS)])
-    _, outcome = await run_round(env, regions, "four lists at one lead")
-    starts = [outcome[c][2] - deadline for c in range(4)]
+        tables.append((carrier, small_table(rntis, carrier, size), env.noise_region(range(1)),
+                       250 + CCE_BEATS * carrier, f"carrier {carrier}, one attempt"))
+    deadline = tables[-1][3] + 2 + LEAD
+    earliest = timing.earliest_decision(250, [(0, BLOCKER_STEPS)])
+    triggers = []
+    for carrier, settings, region, check, label in tables:
+        settings.deadline = deadline
+        triggers.append(region_trigger(carrier, settings, region, check, label, "held",
+                                       earliest))
+    _, outcome = await run_round(env, triggers, "four lists at one lead")
+    reasons = [o.reason for o in outcome]
+    starts = [o.release - deadline for o in outcome]
+    assert reasons == ["UNDECIDED"] + ["WINDOW"] * 3, f"model outcome {reasons}"
     assert starts == [0, 5, 10, 15], f"model windows {starts}"
 
 
@@ -309,21 +210,23 @@ async def window_taken(dut):
     rntis = rng.sample(range(1, 1 << 16), 8)
     one = env.noise_region(range(1))
 
-    # Carrier 0 owns [D0, D0 + 40) with eight invalid attempts, committed long before the rest
-    owner = Region(0, invalid_table(rntis, 0, candidates=2), one, 200, "eight invalid attempts",
-                   admitted=True)
-    owner.settings.deadline = 1000
-    owner.earliest = 500
-    many = Region(1, too_many_table(rntis, 1), one, 520, "TOO_MANY inside the window")
-    many.settings.deadline = owner.settings.deadline + 5
-    empty = Region(2, invalid_table(rntis, 2, candidates=0), one, 560,
-                   "EMPTY on the next record's gap")
-    empty.settings.deadline = owner.settings.deadline + 40
-    late = Region(3, small_table(rntis, 3), one, 0, "LATE_TRIGGER landing in the window")
-    late.settings.deadline = 620
-    late.check = owner.settings.deadline + 10 - timing.REJECT_LATENCY
-    _, outcome = await run_round(env, [owner, many, empty, late], "windows taken")
-    starts = {c: outcome[c][2] - owner.settings.deadline for c in (1, 2, 3)}
+    # Carrier 0 owns [D0, D0 + 40) with eight invalid attempts from its check on
+    owner = invalid_table(rntis, 0, candidates=2)
+    owner.deadline = 1000
+    many = too_many_table(rntis, 1)
+    many.deadline = owner.deadline + 5
+    empty = invalid_table(rntis, 2, candidates=0)
+    empty.deadline = owner.deadline + 40
+    late = small_table(rntis, 3)
+    late.deadline = 620
+    triggers = [region_trigger(0, owner, one, 200, "eight invalid attempts", earliest=500,
+                               admitted=True),
+                region_trigger(1, many, one, 520, "TOO_MANY inside the window"),
+                region_trigger(2, empty, one, 560, "EMPTY on the next record's gap"),
+                region_trigger(3, late, one, owner.deadline + 10 - timing.REJECT_LATENCY,
+                               "LATE_TRIGGER landing in the window")]
+    _, outcome = await run_round(env, triggers, "windows taken")
+    starts = {c: outcome[c].release - owner.deadline for c in (1, 2, 3)}
     assert starts == {1: 40, 2: 45, 3: 50}, f"model windows {starts}"
 
 
@@ -347,8 +250,8 @@ def list_work_cached(settings):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def commit_at_lead(dut):
-    """The shortest list commits exactly at D - ADMIT_LEAD and leaves on D, while a list held
-    behind it is rejected UNDECIDED in the same cycle; one cycle less leaves it undecided."""
+    """The shortest list commits exactly at D - ADMIT_LEAD and leaves on D, while a list of
+    the same D checked behind it is rejected WINDOW; one cycle less leaves it undecided."""
     env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=135)
     rng = random.Random(135)
     noise = np.random.default_rng(135)
@@ -360,39 +263,39 @@ async def commit_at_lead(dut):
 
     # Warm the set cache with the same list and a deadline far out
     settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
-    warm = Region(0, settings, region, 200, "warm-up list", admitted=True)
-    warm.settings.deadline = 1000
-    warm.earliest = warm.check
-    await run_round(env, [warm], "cache warm-up")
+    settings.deadline = 1000
+    await run_round(env, [region_trigger(0, settings, region, 200, "warm-up list", earliest=200,
+                                         admitted=True)], "cache warm-up")
 
-    # Commit exactly at the lead, and a one-attempt list held behind it reaches the same lead
+    # Commit exactly at the lead, and a one-attempt list with the same D checked behind it
     settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
-    exact = Region(0, settings, region, 200, "shortest list", admitted=True)
-    exact.earliest = timing.cached_commit(exact.check, MODE_BCAST, 1, 1)
-    exact.settings.deadline = exact.earliest + LEAD
-    plan = timing.Plan().admit(exact.earliest + timing.DISPATCH_LEAD, exact.settings.deadline,
+    commit = timing.cached_commit(200, MODE_BCAST, 1, 1)
+    settings.deadline = commit + LEAD
+    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, settings.deadline,
                                list_work_cached(settings), 1)
-    assert plan.admitted and plan.last_end == exact.settings.deadline - timing.RESULT_LATENCY
-    held = Region(1, small_table(rntis, 1), env.noise_region(range(1)),
-                  exact.check + CCE_BEATS, "list held behind it", "held")
-    held.settings.deadline = exact.settings.deadline
-    assert timing.before(held.check, exact.earliest), "the held list is checked after the commit"
-    held.earliest = timing.earliest_decision(exact.earliest, [(0, 1)])
+    assert plan.admitted and plan.last_end == settings.deadline - timing.RESULT_LATENCY
+    other = small_table(rntis, 1)
+    other.deadline = settings.deadline
+    exact = region_trigger(0, settings, region, 200, "shortest list", earliest=commit,
+                           admitted=True)
+    held = region_trigger(1, other, env.noise_region(range(1)), 200 + CCE_BEATS,
+                          "list with the same D", "held")
     commits = len(probe.commits)
     slot, outcome = await run_round(env, [exact, held], "commit at the lead")
-    assert outcome[1] == ("UNDECIDED", exact.earliest, exact.settings.deadline + RECORD_BEATS)
+    assert (outcome[1].reason, outcome[1].release) == ("WINDOW",
+                                                       settings.deadline + RECORD_BEATS)
     seen = [(now - slot.dut_cycle) & timing.MASK32 for _, carrier, now in probe.commits[commits:]
             if carrier == 0]
-    env.check(seen == [exact.earliest], f"shortest list committed at {seen} from the slot start, "
-                                        f"model {exact.earliest}")
+    env.check(seen == [commit], f"shortest list committed at {seen} from the slot start, "
+                                f"model {commit}")
     env.assert_clean()
 
     # A deadline one cycle earlier puts the commit one cycle past the lead
     settings, region, sent = shortest_list(env, rng, noise, rntis, 0)
-    short = Region(0, settings, region, 200, "shortest list one cycle short", "deadline")
-    commit = timing.cached_commit(short.check, MODE_BCAST, 1, 1)
-    short.settings.deadline = commit + LEAD - 1
-    short.earliest = commit
+    commit = timing.cached_commit(200, MODE_BCAST, 1, 1)
+    settings.deadline = commit + LEAD - 1
+    short = region_trigger(0, settings, region, 200, "shortest list one cycle short",
+                           "deadline", commit)
     _, outcome = await run_round(env, [short], "commit one cycle past the lead")
-    assert outcome[0] == ("UNDECIDED", commit - 1, short.settings.deadline)
-
+    assert (outcome[0].reason, outcome[0].decided, outcome[0].release) == (
+        "UNDECIDED", commit - 1, settings.deadline)

@@ -7,10 +7,10 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tk_env import (CCE_BEATS, IRQ_LATE, IRQ_STATUS, LATE_COUNT, PLAN_LEAD, RECORD_BEATS,
-                    STATUS_REG, Candidate, Expected, Planner, Settings, TopEnv, blocks_region,
-                    check_sent, expand, expect_list, list_work, reject_count, rejection,
-                    saturate)
+from tk_env import (CCE_BEATS, IRQ_LATE, IRQ_STATUS, LATE_COUNT, MODE_BLIND, PLAN_LEAD,
+                    RECORD_BEATS, STATUS_REG, Candidate, Expected, Planner, Settings, TopEnv,
+                    Trigger, blocks_region, check_sent, expand, expect_list, list_work, predict,
+                    reject_count, rejection, saturate)
 from tkmodel import timing
 from tkmodel.records import STATUS_NAME
 
@@ -36,7 +36,6 @@ def copy_plan(plan):
     copy.core_started = [timing.Timer(t.time, t.busy) for t in plan.core_started]
     copy.rrec_free = timing.Timer(plan.rrec_free.time, plan.rrec_free.busy)
     copy.set_free = timing.Timer(plan.set_free.time, plan.set_free.busy)
-    copy.windows = list(plan.windows)
     return copy
 
 
@@ -66,7 +65,7 @@ async def four_full_lists(dut):
 
     # Carriers 0 and 1 admitted in the worst case, carrier 2 short of its plan in the best.
     # Carrier 2 is rejected only after three expansions, so its deadline leaves room for
-    # them and its rejection record still goes out on D.
+    # them, and its rejection record goes out on D.
     triggers = [FIRST_AT + CCE_BEATS * CCES * (k + 1) for k in range(4)]
     planner = Planner()
     lists[0][1].deadline = planner.admit(triggers[0] + PLAN_LEAD, lists[0][1], slack=100)
@@ -74,13 +73,19 @@ async def four_full_lists(dut):
     lists[2][1].deadline = triggers[2] + 2000
     assert best_end(triggers[2], lists[2][1], copy_plan(planner.plan)) \
         + timing.RESULT_LATENCY > lists[2][1].deadline + 8
-    # Its rejection is decided by the plan, well ahead of D - REJECT_LATENCY
-    reject2 = planner.plan.reject_window(triggers[2] + timing.TRIGGER_CHECK, lists[2][1].deadline)
 
     # Carrier 3 has no valid attempt and asks for a window inside carrier 0's
     lists[3][1].deadline = lists[0][1].deadline + 50
-    assert planner.plan.overlaps((lists[3][1].deadline, lists[3][1].deadline + 48 * RECORD_BEATS))
-    reject3 = planner.plan.reject_window(triggers[3] + timing.TRIGGER_CHECK, lists[3][1].deadline)
+    checks = [t - 1 + timing.TRIGGER_CHECK for t in triggers]
+    decided = (timing.earliest_decision(checks[0], [(MODE_BLIND, 48)] * 3),
+               timing.lead_cycle(lists[2][1].deadline))
+    items = [Trigger(carrier, settings, region, checks[carrier], f"carrier {carrier}",
+                     plan="DEADLINE" if carrier == 2 else "admitted",
+                     decided=decided if carrier == 2 else None)
+             for carrier, settings, region, _ in lists]
+    outcome = predict(items)
+    assert [o.reason for o in outcome] == ["admitted", "admitted", "DEADLINE", "WINDOW"], (
+        f"model outcome {outcome}")
     for carrier, settings, _, _ in lists:
         dut._log.info("carrier %d: %d attempts, %d decoded, DEADLINE %d", carrier,
                       len(expand(settings)), len(list_work(settings)), settings.deadline)
@@ -95,10 +100,11 @@ async def four_full_lists(dut):
                       " ".join(STATUS_NAME[r.status] for r in records[:12]))
         expected += [Expected(r, slot.cycle + settings.deadline + RECORD_BEATS * j,
                               f"carrier {carrier} record {j}") for j, r in enumerate(records)]
-    expected.append(Expected(rejection(2, "DEADLINE", slot.count, lists[2][1].list_log),
-                             slot.cycle + reject2[0], "carrier 2 rejection"))
-    expected.append(Expected(rejection(3, "WINDOW", slot.count, lists[3][1].list_log),
-                             slot.cycle + reject3[0], "carrier 3 rejection"))
+    for carrier in (2, 3):
+        want = rejection(carrier, outcome[carrier].reason, slot.count,
+                         lists[carrier][1].list_log, outcome[carrier].count)
+        expected.append(Expected(want, slot.cycle + outcome[carrier].release,
+                                 f"carrier {carrier} rejection"))
 
     # Regions back to back from FIRST_AT, lower carrier first
     start = len(env.records)

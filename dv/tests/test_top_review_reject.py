@@ -9,9 +9,9 @@ from cocotb.triggers import ClockCycles
 
 from tk_env import (ACTIVE, CCE_BEATS, CTRL, IRQ_REJECT, IRQ_STATUS, LATE_COUNT, MODE_OFF,
                     PLAN_LEAD, STATUS_REG, Candidate, Expected, Planner, Settings, TopEnv,
-                    blocks_region, carrier_base, check_sent, describe, expand,
-                    expect_list, input_error_count, list_work, reject_release, rejection,
-                    reject_count, saturate, small_slot)
+                    Trigger, blocks_region, carrier_base, check_sent, describe, expand,
+                    expect_list, input_error_count, list_work, predict, reject_release,
+                    rejection, reject_count, saturate, small_slot)
 from tkmodel import timing
 from tkmodel.records import Record
 
@@ -54,9 +54,8 @@ async def rejection_gaps(dut):
     reject1, reject2 = deadline0 + 5 * count0, deadline0 + 5 * count0 + 5
     invalid.deadline, too_long.deadline = deadline0 + 5, deadline0 + 10
 
-    # Carrier 2 triggers so late that even its fastest plan misses its deadline, but early
-    # enough that a prediction walk of up to SET_GEN cycles still lets the plan reject it
-    # before the admission lead
+    # Carrier 2 triggers so late that even its fastest plan would miss its deadline, but its
+    # window lies inside carrier 0's, so its check rejects it WINDOW first
     triggers[2] = deadline0 - 510
     starts[2] = triggers[2] - CCE_BEATS * cces[2]
     (decode, al, n), = list_work(too_long)
@@ -83,19 +82,31 @@ async def rejection_gaps(dut):
         check_sent(settings, records, sent, f"carrier {carrier}")
         expected += [Expected(r, slot.cycle + settings.deadline + 5 * j,
                               f"carrier {carrier} record {j}") for j, r in enumerate(records)]
-    expected.append(Expected(rejection(1, "WINDOW", slot.count, invalid.list_log),
-                             slot.cycle + reject1, "carrier 1 WINDOW rejection"))
-    expected.append(Expected(rejection(2, "DEADLINE", slot.count, too_long.list_log),
-                             slot.cycle + reject2, "carrier 2 DEADLINE rejection"))
 
     start = len(env.records)
     regions = {0: region0, 1: env.noise_region(range(1)), 2: env.noise_region(range(16)),
                3: region3}
+    tables = {0: admitted, 1: invalid, 2: too_long, 3: behind}
+    items = {}
     for carrier in sorted(starts, key=starts.get):
         await env.wait_until(slot.cycle + starts[carrier])
         trigger = await env.write_region(carrier, regions[carrier])
         dut._log.info("carrier %d trigger on cycle %d", carrier, trigger)
         assert trigger <= slot.cycle + triggers[carrier] + 20, "region sent late"
+        items[carrier] = Trigger(carrier, tables[carrier], regions[carrier],
+                                 trigger - slot.cycle + timing.TRIGGER_CHECK,
+                                 f"carrier {carrier}")
+
+    # The model places both rejections in the gaps behind carrier 0's window
+    outcome = dict(zip(items, predict(list(items.values()))))
+    env.check([(outcome[c].reason, outcome[c].release) for c in (1, 2)]
+              == [("WINDOW", reject1), ("WINDOW", reject2)],
+              f"model outcome {outcome[1]}, {outcome[2]}")
+    for carrier, table in ((1, invalid), (2, too_long)):
+        want = rejection(carrier, outcome[carrier].reason, slot.count, table.list_log,
+                         outcome[carrier].count)
+        expected.append(Expected(want, slot.cycle + outcome[carrier].release,
+                                 f"carrier {carrier} {outcome[carrier].reason} rejection"))
     await env.check_stream(start, expected, slot.cycle + reject2 - env.cycle + 400,
                            "admitted and rejected lists")
     for carrier, want in ((0, 0), (1, 1), (2, 1), (3, 0)):

@@ -1,6 +1,7 @@
 """tk_top testbench environment"""
 
 import dataclasses
+import heapq
 import logging
 import random
 import time
@@ -1073,3 +1074,206 @@ def small_slot(rng, noise, rntis=None, sizes=(20, 36, 12, 0),
     candidates.append(Candidate(31, 0, 0b0001, 0x00))
     settings = Settings(deadline=0, sizes=list(sizes), rntis=rntis, candidates=candidates)
     return settings, region, sent
+
+
+# Rounds of triggers against the window model
+FIRST_BEAT_MIN = 150
+SEND_GAP = 12
+LEFT, CHECK, DECIDED = 0, 1, 2
+
+
+@dataclass
+class Trigger:
+    """One region of a round, placed by the check cycle of its trigger.
+
+    Cycles count from the round's slot start. plan is what the plan makes of the list
+    when it passes its check ("admitted", "DEADLINE" or "UNDECIDED"), and decided gives
+    the first and last cycle in which the plan can decide it. A list whose first
+    possible decision is past its lead is rejected UNDECIDED by the lead.
+    """
+    carrier: int
+    settings: Settings
+    region: dict
+    check: int
+    label: str
+    plan: str = "admitted"
+    decided: tuple = None
+    beats: int = None
+    complete: set = None
+    sent: list = ()
+    deadline: int = None
+
+    @property
+    def length(self):
+        return CCE_BEATS * len(self.region) if self.beats is None else self.beats
+
+    @property
+    def first(self):
+        return self.check - timing.TRIGGER_CHECK - self.length + 1
+
+    @property
+    def due(self):
+        return self.settings.deadline if self.deadline is None else self.deadline
+
+    @property
+    def count(self):
+        return timing.attempt_count(self.settings.mode, [(c.valid, c.size_mask)
+                                                         for c in self.settings.candidates])
+
+    def frame(self, env):
+        if self.beats is None:
+            return env.region_frame(self.carrier, self.region)
+        beats = []
+        for cce in sorted(self.region):
+            beats += cce_beats(self.carrier, cce, self.region[cce])
+        return env.beats_frame(beats[:self.beats])
+
+
+@dataclass
+class Outcome:
+    """Model result of one trigger. release is None for a check rejection that only
+    counts into the carrier's waiting record."""
+    reason: str
+    decided: int
+    release: int
+    count: int = 0
+
+
+def predict(triggers):
+    """Model outcome of each trigger, in the order given.
+
+    A plan decision known only to lie between two cycles is worked out at both, and the
+    round must come out the same.
+    """
+    early = predict_at(triggers, 0)
+    late = predict_at(triggers, 1)
+    assert [(o.reason, o.release, o.count) for o in early] == \
+        [(o.reason, o.release, o.count) for o in late], (
+            f"the outcome depends on the plan's decision cycle: {early}, {late}")
+    return early
+
+
+def predict_at(triggers, bound):
+    checks = [item.check for item in triggers]
+    assert len(set(checks)) == len(checks), "two triggers checked in one cycle"
+    release = timing.Release()
+    events = [(item.check, CHECK, index) for index, item in enumerate(triggers)]
+    heapq.heapify(events)
+    outcomes = [None] * len(triggers)
+    opened = {}
+    last = 0
+    while events:
+        cycle, kind, index = heapq.heappop(events)
+        last = max(last, cycle)
+        item = triggers[index]
+        deadline = item.due
+        if kind == LEFT:
+            release.advance(cycle)
+            release.list_left(item.carrier)
+            continue
+        if kind == DECIDED:
+            assert release.reject_after_check(item.carrier, cycle) == deadline
+            heapq.heappush(events, (deadline + RECORD_BEATS, LEFT, index))
+            continue
+
+        # Trigger check
+        reason = release.check(item.carrier, cycle, deadline, item.count)
+        if reason is not None:
+            outcomes[index] = Outcome(reason, cycle, None)
+            if release.entries[item.carrier].check == cycle:
+                opened[item.carrier, cycle] = index
+            continue
+        plan, decided = item.plan, None
+        if plan == "UNDECIDED":
+            decided = timing.lead_cycle(deadline)
+            assert item.decided is None or timing.before(decided, item.decided[0]), (
+                f"{item.label}: could be decided before its lead")
+        elif item.decided is not None:
+            plan, decided = timing.settle(deadline, item.decided[bound], item.plan)
+        assert plan == "admitted" or decided is not None, f"{item.label}: no decision cycle"
+        outcomes[index] = Outcome(plan, cycle if decided is None else decided, deadline)
+        if plan == "admitted":
+            heapq.heappush(events, (deadline + RECORD_BEATS * item.count, LEFT, index))
+        else:
+            heapq.heappush(events, (decided, DECIDED, index))
+
+    # Hand every waiting entry over
+    release.advance(last + (1 << 20))
+    for handover in release.handovers:
+        index = opened.pop((handover.carrier, handover.entry.check))
+        outcomes[index].release = handover.release
+        outcomes[index].count = handover.entry.count
+    assert not opened, f"entries never handed over: {opened}"
+    return outcomes
+
+
+def round_records(triggers, outcomes, slot):
+    """Expected records of a round, from its model outcomes."""
+    expected = []
+    for item, outcome in zip(triggers, outcomes):
+        if outcome.release is None:
+            continue
+        if outcome.reason != "admitted":
+            want = rejection(item.carrier, outcome.reason, slot.count, item.settings.list_log,
+                             outcome.count)
+            expected.append(Expected(want, slot.cycle + outcome.release,
+                                     f"{item.label} {outcome.reason}"))
+            continue
+        view = {c: saturate(v) for c, v in item.region.items()}
+        records = expect_list(item.settings, view, item.carrier, slot.count, item.label,
+                              item.complete)
+        check_sent(item.settings, records, item.sent, item.label)
+        expected += [Expected(r, slot.cycle + outcome.release + RECORD_BEATS * j,
+                              f"{item.label} record {j}") for j, r in enumerate(records)]
+    return expected
+
+
+async def run_round(env, triggers, label):
+    """Commit the carriers, send every region on its cycle and check every record on its
+    cycle. Returns the slot and the model outcomes."""
+    dut = env.dut
+    carriers = {}
+    for item in triggers:
+        assert carriers.setdefault(item.carrier, item.settings) is item.settings, (
+            f"{label}: carrier {item.carrier} has two tables")
+
+    # Regions in the order of their first beats, back to back where they touch
+    ordered = sorted(triggers, key=lambda t: t.first)
+    groups = [[ordered[0]]]
+    for one, two in zip(ordered, ordered[1:]):
+        if one.first + one.length == two.first:
+            groups[-1].append(two)
+            continue
+        assert one.first + one.length + SEND_GAP <= two.first, (
+            f"{one.label} and {two.label} meet on the LLR stream")
+        groups.append([two])
+    assert ordered[0].first >= FIRST_BEAT_MIN, f"{label}: first region too close to the slot"
+
+    outcomes = predict(triggers)
+    for item, outcome in zip(triggers, outcomes):
+        where = "none of its own" if outcome.release is None else \
+            f"from D{outcome.release - item.due:+d}"
+        dut._log.info("%s: check at D%+d, model %s decided at D%+d, records %s", item.label,
+                      item.check - item.due, outcome.reason, outcome.decided - item.due, where)
+    ends = [o.release + RECORD_BEATS * (t.count if o.reason == "admitted" else 1)
+            for t, o in zip(triggers, outcomes) if o.release is not None]
+    end = max(ends + [t.first for t in triggers]) + 200
+    # The commit's reads take a few short symbols, so the stretch counts on half a slot
+    short = env.timebase.symbol_cycles
+    slot = await env.commit_stretched(carriers, end // (SYMBOLS // 2) + 1)
+    expected = round_records(triggers, outcomes, slot)
+
+    start = len(env.records)
+    for group in groups:
+        lasts = len(env.llr_lasts)
+        await env.send_at([item.frame(env) for item in group], slot.cycle + group[0].first)
+        seen = [cycle - slot.cycle for cycle, _ in env.llr_lasts[lasts:]]
+        want = [item.check - timing.TRIGGER_CHECK for item in group]
+        env.check(seen == want, f"{group[0].label}: last beats on {seen}, want {want}")
+        assert env.timebase.latched_at(slot.cycle + group[-1].first) is slot, (
+            f"{group[-1].label}: region falls in a later slot")
+    last = max(e.release for e in expected)
+    await env.check_stream(start, expected, last - env.cycle + 300, label)
+    env.timebase.symbol_cycles = short
+    env.assert_clean()
+    return slot, outcomes
