@@ -109,4 +109,18 @@ COCOTB_TESTS = [
     # Rejections at the trigger check and at the admission lead, and the window table's order.
     dict(name="top_admission", toplevel="tk_top", filelist=SIM, module="test_top_admission",
          seed=131, timeout=900),
+    # Release windows taken at the check, one entry per test of the module (the module picks
+    # its test from the entry's name).
+    dict(name="top_window_own_stray_in_flight", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=141, timeout=900),
+    dict(name="top_window_own_packed_deadlines", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=142, timeout=900),
+    dict(name="top_window_own_checks_at_the_lead", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=143, timeout=900),
+    dict(name="top_window_own_result_latency", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=144, timeout=900),
+    dict(name="top_window_own_rejected_after_check", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=145, timeout=900),
+    dict(name="top_window_own_consecutive_checks", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=146, timeout=900),
 ]
