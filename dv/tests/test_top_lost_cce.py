@@ -8,9 +8,11 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tk_env import (CCE_BEATS, IRQ_INPUT_ERROR, IRQ_OVERRUN, IRQ_REJECT, IRQ_STATUS,
-                    RECORD_BEATS, STATUS_REG, Candidate, Expected, Settings, TopEnv,
+                    RECORD_BEATS, STATUS_REG, Candidate, Expected, Settings, TopEnv, Trigger,
                     blocks_region, cce_beats, check_sent, describe, expect_list,
-                    input_error_count, overrun_count, reject_count, rejection, saturate)
+                    input_error_count, overrun_count, predict, reject_count, rejection,
+                    saturate)
+from tkmodel import timing
 from tkmodel.records import REASON, STATUS, STATUS_NAME
 
 CARRIER = 1
@@ -24,6 +26,18 @@ CANDIDATES = [Candidate(OVERRUN_CCE, 0, 0b0001), Candidate(BAD_TAG_CCE, 0, 0b000
               Candidate(REPEATED_CCE, 0, 0b0001), Candidate(REPEATED_CCE + 1, 0, 0b0001),
               Candidate(OVERRUN_CCE - 1, 1, 0b0001), Candidate(20, 0, 0b0001)]
 LOST = (0, 1, 2, 4)
+
+
+def stray_rejection(settings, region, trigger, stray, deadline, slot):
+    """Model record of the stray trigger rejected IN_FLIGHT behind the running list."""
+    check = timing.TRIGGER_CHECK
+    listed = Trigger(CARRIER, settings, region, trigger + check, "slot A list", deadline=deadline)
+    rejected = Trigger(CARRIER, settings, {0: region[0]}, stray + check, "slot A stray",
+                       deadline=deadline)
+    outcome = predict([listed, rejected])
+    assert [o.reason for o in outcome] == ["admitted", "IN_FLIGHT"], f"model: {outcome}"
+    want = rejection(CARRIER, "IN_FLIGHT", slot.count, settings.list_log, outcome[1].count)
+    return Expected(want, outcome[1].release, "slot A rejection")
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -71,7 +85,8 @@ async def lost_cces(dut):
     dut._log.info("slot A trigger on cycle %d, D = %d", trigger_a, deadline_a)
 
     # A one-CCE region into bank 1 is rejected in flight and hands bank 0 back
-    await env.write_region(CARRIER, {0: new[0]})
+    stray = await env.write_region(CARRIER, {0: new[0]})
+    assert env.timebase.latched_at(stray) is slot_a, "the stray trigger fell in another slot"
 
     # The new region's first CCE meets bank 0 in search and is dropped
     beats = cce_beats(CARRIER, OVERRUN_CCE, new[OVERRUN_CCE])
@@ -92,8 +107,7 @@ async def lost_cces(dut):
     # Check slot A's records and the rejection, then wait for a fresh slot
     expected = [Expected(r, deadline_a + RECORD_BEATS * j, f"slot A record {j}")
                 for j, r in enumerate(records_a)]
-    expected.append(Expected(rejection(CARRIER, "IN_FLIGHT", slot_a.count, settings.list_log),
-                             deadline_a + RECORD_BEATS * len(records_a), "slot A rejection"))
+    expected.append(stray_rejection(settings, old, trigger_a, stray, deadline_a, slot_a))
     await env.check_stream(start, expected, deadline_a - env.cycle + 600, "slot A")
     slot_b = await env.wait_slot()
 
@@ -165,7 +179,8 @@ async def cce_split_by_overrun(dut):
     trigger_a = await env.write_region(CARRIER, old)
     deadline_a = slot_a.cycle + settings.deadline
     dut._log.info("slot A trigger on cycle %d, D = %d", trigger_a, deadline_a)
-    await env.write_region(CARRIER, {0: new[0]})
+    stray = await env.write_region(CARRIER, {0: new[0]})
+    assert env.timebase.latched_at(stray) is slot_a, "the stray trigger fell in another slot"
 
     # The split CCE's first beats meet bank 0 in search and are dropped
     beats = cce_beats(CARRIER, split, new[split])
@@ -181,8 +196,7 @@ async def cce_split_by_overrun(dut):
     # Check slot A, then write the split CCE's last beats and the rest in slot B
     expected = [Expected(r, deadline_a + RECORD_BEATS * j, f"slot A record {j}")
                 for j, r in enumerate(records_a)]
-    expected.append(Expected(rejection(CARRIER, "IN_FLIGHT", slot_a.count, settings.list_log),
-                             deadline_a + RECORD_BEATS * len(records_a), "slot A rejection"))
+    expected.append(stray_rejection(settings, old, trigger_a, stray, deadline_a, slot_a))
     await env.check_stream(start, expected, deadline_a - env.cycle + 600, "slot A")
     slot_b = await env.wait_slot()
     records_b = expect_list(settings, new_view, CARRIER, slot_b.count, "slot B",
