@@ -69,7 +69,8 @@ module tk_sched_check
   input logic [CARRIERS-1:0]                    window_near,
   input logic [CARRIERS-1:0]                    handover,
   input logic                                   list_present,
-  input logic                                   sched_out_release_list_reject
+  input logic                                   sched_out_release_list_reject,
+  input logic [CARRIERS-1:0]                    list_note_pending
 );
 
   localparam logic [CYCLE_W-1:0] RecordCycles = RECORD_BEATS;
@@ -324,9 +325,38 @@ module tk_sched_check
   logic [CARRIERS-1:0] entry_due;
   logic [CARRIERS-1:0] handover_expected;
   logic handover_free;
+  logic [CARRIERS-1:0] records_left_q;
+  logic records_late;
 
-  assign handover_free = !handover_list_hit && !handover_reject_hit && out_sched_release_ready
-                         && !list_present;
+  // Lists with a record not yet queued, and whether one of them is late for a hand-over
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_left_q <= '0;
+    end else if (flush) begin
+      records_left_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (take_valid && take_carrier == CARRIER_W'(c)) begin
+          records_left_q[c] <= 1'b1;
+        end else if (release_fire && !sched_out_release_reject && sched_out_release_last
+                     && sched_out_release_carrier == CARRIER_W'(c)) begin
+          records_left_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    records_late = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (records_left_q[c] && is_before(window_start[c], handover_start + RecordCycles)) begin
+        records_late = 1'b1;
+      end
+    end
+  end
+
+  assign handover_free = !handover_list_hit && !handover_reject_hit && !records_late
+                         && out_sched_release_ready && !list_present;
 
   always_comb begin
     logic found;
@@ -389,6 +419,25 @@ module tk_sched_check
     |-> !sched_out_release_reject && cut_open_q[sched_out_release_carrier]
         && sched_out_release_cycle == list_deadline_q[sched_out_release_carrier]
         && sched_out_release_last && sched_out_release_attempt == '0);
+
+  // A list rejection's note leaves for tk_out well within REJECT_LATENCY
+  logic [CARRIERS-1:0][5:0] note_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        note_wait_q[c] <= list_note_pending[c] ? note_wait_q[c] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_note_wait
+    a_list_note_wait :
+    assert property (@(posedge clk) disable iff (reset_active)
+      note_wait_q[c] < 6'(REJECT_LATENCY / 2));
+  end
 
   a_list_reject_in_flight :
   assert property (@(posedge clk) disable iff (reset_active)
@@ -668,5 +717,6 @@ bind tk_sched tk_sched_check u_sched_check (
   .window_near                 (u_release.near_q),
   .handover                    (release_reject_handover),
   .list_present                (u_release.present),
-  .sched_out_release_list_reject(sched_out_release_list_reject)
+  .sched_out_release_list_reject(sched_out_release_list_reject),
+  .list_note_pending           (u_reject.pending_q)
 );

@@ -311,8 +311,8 @@ module tk_out
     end
   end
 
-  // A check rejection decided in the cycle of its entry's hand-over arrives with the command in
-  // s1, after the entry was read for the record, so it opens a new entry.
+  // A check rejection decided in the cycle of its entry's hand-over arrives while the command is
+  // in s1 and the record reads the entry, so it opens a new entry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_entries <= '0;

@@ -110,7 +110,7 @@ module tk_sched_reject
 
   assign reject_release_due = due_q;
 
-  // Check rejection notices, one per cycle because checks are
+  // Check rejection notices, in the cycle after the check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_out_reject_valid <= 1'b0;

@@ -158,6 +158,25 @@ module tk_sched_release
     end
   end
 
+  // Mark each window that starts before the end of the next hand-over's window. While such a
+  // window still has a record to release, a hand-over would overtake it after a stall, so it
+  // waits. Without a stall the window overlaps the hand-over's window anyway.
+  logic [CARRIERS-1:0] started_q;
+  logic [CARRIERS-1:0] issue_open_q;
+  logic handover_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+    end else begin
+      for (int i = 0; i < CARRIERS; i++) begin
+        started_q[i] <= is_before(start_q[i], handover_high_q) && !take_here[i];
+      end
+    end
+  end
+
+  assign handover_late = (issue_open_q & started_q) != '0;
+
   // Prepared commands, head first
   command_t fifo_q[Depth];
   logic [CountW-1:0] fifo_count_q;
@@ -178,7 +197,8 @@ module tk_sched_release
   logic handover_any;
   logic [CARRIER_W-1:0] handover_carrier;
 
-  assign handover_open = !handover_hit_q && gap_q == '0 && !present && out_sched_release_ready;
+  assign handover_open = !handover_hit_q && !handover_late && gap_q == '0 && !present
+                         && out_sched_release_ready;
 
   always_comb begin
     logic found;
@@ -399,17 +419,23 @@ module tk_sched_release
       held_q <= '0;
       open_q <= '0;
       prep_open_q <= '0;
+      issue_open_q <= '0;
     end else if (flush) begin
       held_q <= '0;
       open_q <= '0;
       prep_open_q <= '0;
+      issue_open_q <= '0;
     end else begin
       for (int i = 0; i < CARRIERS; i++) begin
         if (take_here[i]) begin
           held_q[i] <= 1'b1;
           open_q[i] <= 1'b1;
           prep_open_q[i] <= 1'b1;
+          issue_open_q[i] <= 1'b1;
         end else begin
+          if (pop && head.last && head.carrier == CARRIER_W'(i)) begin
+            issue_open_q[i] <= 1'b0;
+          end
           if (end_q[i] == now) begin
             held_q[i] <= 1'b0;
           end
