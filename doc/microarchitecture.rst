@@ -277,7 +277,7 @@ Window table
 
 Rejection records need no entries in the table. Their windows lie within ``OUT_PREP + 5`` cycles of their hand-over, and a list window starts at least ``ADMIT_LEAD`` cycles after its check, so the two kinds meet only at a hand-over. A hand-over in cycle ``c`` wants ``[c + OUT_PREP, c + OUT_PREP + 5)``, which is compared with the list windows in the cycle before, using a registered ``c + OUT_PREP``. A window taken, cut or ended in that cycle cannot reach the hand-over's window, so the registered result is exact. A hand-over blocks the next four cycles through a down-counter, which stands for the rejection windows themselves.
 
-``tk_sched_reject`` keeps each carrier's entry flag and its earliest release cycle, and registers a due flag a cycle ahead (``c + OUT_PREP`` at or after the earliest cycle). In each cycle the lowest carrier with a due flag is handed over when the window is free, the port carries no list command and ``tk_out`` is ready. The hand-over drives the release port directly with release cycle ``c + OUT_PREP``.
+``tk_sched_reject`` keeps each carrier's entry flag and its earliest release cycle, and registers a due flag a cycle ahead (``c + OUT_PREP`` at or after the earliest cycle). In each cycle the lowest carrier with a due flag is handed over when the window is free, the port carries no list command and ``tk_out`` is ready. The hand-over drives the release port directly with release cycle ``c + OUT_PREP``. It also waits while a list window that starts before the end of its window still has a record that ``tk_out`` has not taken. That happens only after a stall of the sink, because without one such a window overlaps the hand-over's window, and it keeps the commands in release order.
 
 Release commands
 ~~~~~~~~~~~~~~~~
