@@ -445,24 +445,24 @@ def main(argv=None):
         rules = load_exclusions()
     except Exception as exc:
         print(f"ERROR: {exc}")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
     wanted = [n for n in re.split(r"[\s,]+", args.tests) if n]
     if wanted:
         unknown = sorted(set(wanted) - {e["name"] for e in entries})
         if unknown:
             print(f"ERROR: COV_TESTS names no manifest entry: {', '.join(unknown)}")
-            print("0 passed, 1 failed")
+            print("0 passed, 1 failed, 0 known")
             return 1
         entries = [e for e in entries if e["name"] in wanted]
     if not entries:
         print("ERROR: no cocotb entry to run")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
     refused = [e["name"] for e in entries if e.get("sim_args")]
     if refused:
         print(f"ERROR: simulator arguments of {', '.join(refused)} are for the other simulator")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
 
     # Group the entries by toplevel, file lists, defines and parameters
@@ -515,8 +515,8 @@ def main(argv=None):
 
 def judge(results, known, seconds):
     """Count every test case, target and cover point as the test runner does; the exit code."""
-    passed = failed = skipped = 0
-    failures, known_hits, known_passing = [], [], []
+    passed = failed = known_failed = skipped = 0
+    failures, known_hits, known_passing, skips = [], [], [], []
     for name, job, log in results:
         cases = list(job.cases)
         if job.error:
@@ -530,13 +530,18 @@ def judge(results, known, seconds):
                     known_passing.append(full)
             elif state == "skip":
                 skipped += 1
+                skips.append((full, message))
             elif key and case != "<run>":
-                skipped += 1
+                known_failed += 1
                 known_hits.append((full, message, known[key]))
             else:
                 failed += 1
                 failures.append((full, message, log))
 
+    if skips:
+        print("\nskipped (not run, so neither passed nor failed):")
+        for full, message in skips:
+            print(f"  {full}: {message or 'no reason given'}")
     if known_hits:
         print("\nknown issues (listed in dv/known_issues.txt):")
         for full, message, reason in known_hits:
@@ -550,7 +555,7 @@ def judge(results, known, seconds):
         for full, message, log in failures:
             where = f" (see {log.relative_to(ROOT)})" if log.is_file() else ""
             print(f"  {full}: {message}{where}")
-    line = f"{passed} passed, {failed} failed"
+    line = f"{passed} passed, {failed} failed, {known_failed} known"
     if skipped:
         line += f", {skipped} skipped"
     print(f"\ncoverage run took {seconds:.0f} s")

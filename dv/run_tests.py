@@ -12,12 +12,12 @@ failure, never a pass; a module that runs no test case is a failure too.
 
 Test names are ENTRY::CASE (ENTRY is the pytest module's stem or the manifest
 entry's name). dv/known_issues.txt lists names (ENTRY or ENTRY::CASE) with a
-one-line reason each: a listed failure is reported as a known issue and
-counted as skipped; a listed test that passes is flagged so the list can be
-trimmed. Any other failure makes the run exit 1.
+one-line reason each: a listed failure is reported and counted as known; a
+listed test that passes is flagged so the list can be trimmed. Any other
+failure makes the run exit 1.
 
-The last line printed is 'N passed, N failed' (', N skipped' follows when
-anything was skipped or known).
+The last line printed is 'N passed, N failed, N known', followed by
+', N skipped' when a test case was skipped.
 """
 
 import argparse
@@ -235,7 +235,7 @@ def main(argv=None):
         known = load_known()
     except Exception as exc:  # a broken manifest or list is a failed run
         print(f"ERROR: {exc}")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
 
     python = args.python
@@ -274,7 +274,7 @@ def main(argv=None):
                 print(f"[{done}/{len(jobs)}] {state:4s} {j.kind} {j.name}: {np} passed, "
                       f"{nf} failed{extra} ({j.seconds:.1f} s)", flush=True)
 
-    passed = failed = skipped = 0
+    passed = failed = known_failed = skipped = 0
     failures, known_hits, known_passing, skips = [], [], [], []
     seen_names = set()
 
@@ -302,7 +302,7 @@ def main(argv=None):
                 skips.append((full, msg))
             else:
                 if key:
-                    skipped += 1
+                    known_failed += 1
                     known_hits.append((full, known[key]))
                 else:
                     failed += 1
@@ -313,9 +313,9 @@ def main(argv=None):
         failures.append((name, "imports cocotb but is not in dv/tests/manifest.py", ""))
 
     if skips:
-        print("\nskipped:")
+        print("\nskipped (not run, so neither passed nor failed):")
         for full, msg in skips:
-            print(f"  {full}: {msg}")
+            print(f"  {full}: {msg or 'no reason given'}")
     if known_hits:
         print("\nknown issues (listed in dv/known_issues.txt):")
         for full, reason in known_hits:
@@ -335,11 +335,11 @@ def main(argv=None):
         for full, msg, log in failures:
             where = f" (log: {shown(log)})" if log else ""
             print(f"  {full}: {msg}{where}")
-    if passed + failed + skipped == 0:
+    if passed + failed + known_failed + skipped == 0:
         print("\nERROR: no test ran")
         failed += 1
 
-    line = f"{passed} passed, {failed} failed"
+    line = f"{passed} passed, {failed} failed, {known_failed} known"
     if skipped:
         line += f", {skipped} skipped"
     print()
