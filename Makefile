@@ -54,18 +54,20 @@ coverage: coverage-tools-check
 
 # Formal proofs of the small build and the equivalence proofs of the planted
 # faults that no test can catch, run together (work folders and logs in
-# build/formal/). Ends with a line 'N passed, N failed'. The three proofs of
+# FORMAL_BUILD). Ends with a line 'N passed, N failed'. The three proofs of
 # the full frozen-set walk take 20 minutes or more each, so they run only in
-# make mutant-proofs.
+# make mutant-proofs. The mutated sources stay in build/formal/mutants/,
+# where the proof files read them.
 FORMAL_PROOFS := $(wildcard formal/*.sby)
 MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
 MUTANT_PROOFS_SLOW := $(addprefix formal/mutants/,M14.sby M15.sby M16.sby)
+FORMAL_BUILD ?= build/formal
 formal: formal-tools-check
-	@$(FORMAL) build/formal $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
+	@$(FORMAL) $(FORMAL_BUILD) $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
 
 # Every planted-fault proof alone
 mutant-proofs: formal-tools-check
-	@$(FORMAL) build/formal $(MUTANT_PROOFS)
+	@$(FORMAL) $(FORMAL_BUILD) $(MUTANT_PROOFS)
 
 tables:
 	$(PYTHON) rtl/pkg/gen_tables.py

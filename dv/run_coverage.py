@@ -17,7 +17,7 @@ from collections import defaultdict
 import run_tests
 
 ROOT = run_tests.ROOT
-OUT = ROOT / "build" / "coverage"
+OUT = pathlib.Path(os.environ.get("TK_COVERAGE_BUILD", ROOT / "build" / "coverage")).resolve()
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "cover_points.txt"
 SCRIPT = "dv/sim_verilator.sh"
@@ -107,7 +107,7 @@ def build_model(model, jobs):
     if rc is None:
         model.error = f"build timed out after {BUILD_TIMEOUT} s"
     elif rc != 0:
-        model.error = f"build failed, see {(model.folder / 'build.log').relative_to(ROOT)}"
+        model.error = f"build failed, see {run_tests.shown(model.folder / 'build.log')}"
     return model
 
 
@@ -169,7 +169,7 @@ def parse_points(path):
             fields["count"] = int(m.group(2))
             points.append(fields)
     if not points:
-        raise ReportError(f"{path.relative_to(ROOT)} holds no coverage point")
+        raise ReportError(f"{run_tests.shown(path)} holds no coverage point")
     return points
 
 
@@ -508,8 +508,8 @@ def main(argv=None):
         (OUT / "missed.txt").write_text("\n".join(missed) + ("\n" if missed else ""))
         print()
         print("\n".join(text))
-        print(f"\nannotated sources in {(OUT / 'annotated').relative_to(ROOT)}, "
-              f"lines and branches not hit in {(OUT / 'missed.txt').relative_to(ROOT)}")
+        print(f"\nannotated sources in {run_tests.shown(OUT / 'annotated')}, "
+              f"lines and branches not hit in {run_tests.shown(OUT / 'missed.txt')}")
     return judge(results, known, time.monotonic() - start)
 
 
@@ -553,7 +553,7 @@ def judge(results, known, seconds):
     if failures:
         print("\nFAILED:")
         for full, message, log in failures:
-            where = f" (see {log.relative_to(ROOT)})" if log.is_file() else ""
+            where = f" (see {run_tests.shown(log)})" if log.is_file() else ""
             print(f"  {full}: {message}{where}")
     line = f"{passed} passed, {failed} failed, {known_failed} known"
     if skipped:

@@ -14,10 +14,11 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
-WORK = ROOT / "build" / "mutants"
+WORK = pathlib.Path(os.environ.get("TK_MUTANT_BUILD", ROOT / "build" / "mutants")).resolve()
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Judge a run as the test runner does, simulator log included
@@ -73,7 +74,10 @@ def run_one(row, python):
     (copy / "dv" / "known_issues.txt").write_text("")
 
     # Run its test
+    # The copy's runner must write to the copy's own build folder, where the
+    # results are read below, whatever folder the caller gave the test runner.
     env = dict(os.environ, PYTHON=python)
+    env.pop("TK_TEST_BUILD", None)
     log = copy / "mutant.log"
     with log.open("w") as handle:
         subprocess.run([python, "dv/run_tests.py", "-j", "1", "--entry", row["test"]],
@@ -83,7 +87,7 @@ def run_one(row, python):
     job.folder = folder
     run_tests.parse_junit(job)
     if job.error is not None:
-        return row, "no-result", f"{job.error}, see {log.relative_to(ROOT)}"
+        return row, "no-result", f"{job.error}, see {run_tests.shown(log)}"
     run_tests.check_sim_log(job)
     failed = sum(status == "fail" for _, status, _ in job.cases)
     if failed or job.error is not None:
@@ -116,15 +120,20 @@ def main():
               f"({equivalent[row['id']]})", flush=True)
     simulated = [r for r in rows if r["id"] not in equivalent]
 
+    def timed(row):
+        start = time.monotonic()
+        return *run_one(row, python), time.monotonic() - start
+
     bad = 0
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, python), simulated):
+        for future in cf.as_completed([pool.submit(timed, r) for r in simulated]):
+            row, verdict, detail, seconds = future.result()
             if verdict == "survived" and row["id"] in waived:
                 verdict = "waived"
             ok = verdict in ("killed", "waived")
             bad += not ok
             print(f"{'PASS' if ok else 'FAIL'} {row['id']} {row['file']}:{row['line']} "
-                  f"{verdict} ({detail})", flush=True)
+                  f"{verdict} ({detail}, {seconds:.0f} s)", flush=True)
     print(f"mutants: {len(rows) - bad} killed, proved equivalent or waived, {bad} not killed")
     return 1 if bad else 0
 
