@@ -62,8 +62,13 @@ FORMAL_PROOFS := $(wildcard formal/*.sby)
 MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
 MUTANT_PROOFS_SLOW := $(addprefix formal/mutants/,M14.sby M15.sby M16.sby)
 FORMAL_BUILD ?= build/formal
+FORMAL_RUN := $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
+# Start the longest files first (tk_ptr holds the longest task, then M34 and
+# the scheduler's dispatch), so that no slot of FORMAL_JOBS ends on one of them.
+FORMAL_FIRST := formal/tk_ptr.sby formal/mutants/M34.eqy formal/tk_sched_conserve.sby
 formal: formal-tools-check
-	@$(FORMAL) $(FORMAL_BUILD) $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
+	@$(FORMAL) $(FORMAL_BUILD) $(filter $(FORMAL_RUN),$(FORMAL_FIRST)) \
+	  $(filter-out $(FORMAL_FIRST),$(FORMAL_RUN))
 
 # Every planted-fault proof alone
 mutant-proofs: formal-tools-check
