@@ -23,6 +23,7 @@ The last line printed is 'N passed, N failed, N known', followed by
 import argparse
 import concurrent.futures as cf
 import importlib.util
+import math
 import os
 import pathlib
 import shutil
@@ -42,6 +43,26 @@ PYTEST_TIMEOUT = 900
 ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
               "timeout", "seed", "random_state", "sim_args"}
 REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
+
+# Last known run time of each entry in seconds, from make test beside the other
+# CI steps on a loaded machine. The longest start first, so that none of them
+# is left to run alone at the end. An entry not listed is taken as the longest.
+LAST_SECONDS = {
+    "core": 469, "top": 321, "top_idle": 320, "top_margin": 306, "top_errors": 290,
+    "top_reset": 265, "top_banks": 261, "top_window_move": 237, "top_review_dup": 194,
+    "top_random_state": 164, "fset": 158, "top_review_reject": 138, "top_slot_edge": 136,
+    "top_lost_cce": 127, "top_review_swap": 127, "top_modes": 114, "top_review_carriers": 110,
+    "top_held_swap": 94, "top_review": 88, "test_accuracy_smoke": 62, "test_model_scl": 52,
+    "test_model_construction": 14, "test_model_list_cases": 7, "ram_sp_256x128": 6,
+    "ram_sp_256x256": 5, "test_model_encoder": 5, "ram_sp_256x64": 5, "ram_1r1w": 4,
+    "rst_sync": 4, "test_tables": 3, "test_model_timing": 3, "ram_sp_flops": 3,
+    "test_regs_header": 2, "test_model_records": 2,
+}
+
+
+def longest_first(items, name):
+    """items in the order to start them, by the last known run time of name(item)."""
+    return sorted(items, key=lambda item: -LAST_SECONDS.get(name(item), math.inf))
 
 
 class ConfigError(Exception):
@@ -262,7 +283,7 @@ def main(argv=None):
     lock = threading.Lock()
     done = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_job, j) for j in jobs]
+        futures = [pool.submit(run_job, j) for j in longest_first(jobs, lambda j: j.name)]
         for fut in cf.as_completed(futures):
             j = fut.result()
             with lock:

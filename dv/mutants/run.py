@@ -118,7 +118,9 @@ def main():
     for row in [r for r in rows if r["id"] in equivalent]:
         print(f"PASS {row['id']} {row['file']}:{row['line']} equivalent "
               f"({equivalent[row['id']]})", flush=True)
-    simulated = [r for r in rows if r["id"] not in equivalent]
+    # Start the mutants of the longest tests first
+    simulated = run_tests.longest_first([r for r in rows if r["id"] not in equivalent],
+                                        lambda r: r["test"])
 
     def timed(row):
         start = time.monotonic()
