@@ -48,9 +48,11 @@ mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 # Line and branch coverage on Verilator with the test plan's cover points
-# (report in build/coverage/). COV_TESTS=... runs only those manifest entries.
+# (report in build/coverage/). COV_TESTS=... runs only those manifest entries,
+# COV_BUILD_JOBS=N compiles each model on N jobs instead of JOBS.
 coverage: coverage-tools-check
-	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_TESTS),--tests "$(COV_TESTS)")
+	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_BUILD_JOBS),--build-jobs $(COV_BUILD_JOBS)) \
+	  $(if $(COV_TESTS),--tests "$(COV_TESTS)")
 
 # Formal proofs of the small build and the equivalence proofs of the planted
 # faults that no test can catch, run together (work folders and logs in

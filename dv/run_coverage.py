@@ -376,7 +376,7 @@ def report(points, rules, listed):
     return out, missed, results
 
 
-def build_and_run(models, runs, jobs):
+def build_and_run(models, runs, jobs, build_jobs):
     # Build two models at a time, tk_top first, and run each entry once its model is built
     # The small models take a minute and tk_top several, so it must not start last.
     order = sorted(models.values(), key=lambda m: m.entry["toplevel"] != CRITICAL_TOP)
@@ -399,12 +399,13 @@ def build_and_run(models, runs, jobs):
     with cf.ThreadPoolExecutor(max_workers=jobs) as run_pool, \
             cf.ThreadPoolExecutor(max_workers=min(len(models), 2)) as build_pool:
         pending = []
-        builds = [build_pool.submit(build_model, m, jobs) for m in order]
+        builds = [build_pool.submit(build_model, m, build_jobs) for m in order]
         for model in (fut.result() for fut in cf.as_completed(builds)):
             with lock:
                 state = f"FAIL {model.error}" if model.error else "ok"
                 print(f"  model {model.folder.name}: {state} ({model.seconds:.0f} s)", flush=True)
-            for run in (r for r in runs if r.model is model):
+            for run in run_tests.longest_first([r for r in runs if r.model is model],
+                                               lambda r: r.name):
                 if model.error:
                     run.job.error = f"model {model.folder.name}: {model.error}"
                     finished(run)
@@ -425,6 +426,8 @@ def verilator_coverage(*args):
 def main(argv=None):
     ap = argparse.ArgumentParser(description="Line and branch coverage on Verilator.")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    ap.add_argument("--build-jobs", type=int, default=None,
+                    help="compile jobs of each model build (default: -j)")
     ap.add_argument("--tests", default=os.environ.get("COV_TESTS", ""),
                     help="manifest entries to run, separated by spaces or commas "
                          "(default: $COV_TESTS, else all)")
@@ -481,7 +484,7 @@ def main(argv=None):
     else:
         shutil.rmtree(OUT, ignore_errors=True)
         OUT.mkdir(parents=True)
-        build_and_run(models, runs, jobs)
+        build_and_run(models, runs, jobs, max(1, args.build_jobs or jobs))
     # Merge and report
     results = [(r.name, r.job, r.folder / "run.log") for r in runs]
     try:
