@@ -66,7 +66,7 @@ MUTANT_PROOFS_SLOW := $(addprefix formal/mutants/,M14.sby M15.sby M16.sby)
 FORMAL_BUILD ?= build/formal
 FORMAL_RUN := $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
 # Start the longest files first (tk_ptr holds the longest task, then M34 and
-# the scheduler's dispatch), so that no slot of FORMAL_JOBS ends on one of them.
+# the scheduler's dispatch), so that none of them starts last and runs alone.
 FORMAL_FIRST := formal/tk_ptr.sby formal/mutants/M34.eqy formal/tk_sched_conserve.sby
 formal: formal-tools-check
 	@$(FORMAL) $(FORMAL_BUILD) $(filter $(FORMAL_RUN),$(FORMAL_FIRST)) \
