@@ -48,24 +48,33 @@ mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 # Line and branch coverage on Verilator with the test plan's cover points
-# (report in build/coverage/). COV_TESTS=... runs only those manifest entries.
+# (report in build/coverage/). COV_TESTS=... runs only those manifest entries,
+# COV_BUILD_JOBS=N compiles each model on N jobs instead of JOBS.
 coverage: coverage-tools-check
-	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_TESTS),--tests "$(COV_TESTS)")
+	$(PYTHON) dv/run_coverage.py -j $(JOBS) $(if $(COV_BUILD_JOBS),--build-jobs $(COV_BUILD_JOBS)) \
+	  $(if $(COV_TESTS),--tests "$(COV_TESTS)")
 
 # Formal proofs of the small build and the equivalence proofs of the planted
 # faults that no test can catch, run together (work folders and logs in
-# build/formal/). Ends with a line 'N passed, N failed'. The three proofs of
+# FORMAL_BUILD). Ends with a line 'N passed, N failed'. The three proofs of
 # the full frozen-set walk take 20 minutes or more each, so they run only in
-# make mutant-proofs.
+# make mutant-proofs. The mutated sources stay in build/formal/mutants/,
+# where the proof files read them.
 FORMAL_PROOFS := $(wildcard formal/*.sby)
 MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
 MUTANT_PROOFS_SLOW := $(addprefix formal/mutants/,M14.sby M15.sby M16.sby)
+FORMAL_BUILD ?= build/formal
+FORMAL_RUN := $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
+# Start the longest files first (tk_ptr holds the longest task, then M34 and
+# the scheduler's dispatch), so that none of them starts last and runs alone.
+FORMAL_FIRST := formal/tk_ptr.sby formal/mutants/M34.eqy formal/tk_sched_conserve.sby
 formal: formal-tools-check
-	@$(FORMAL) build/formal $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
+	@$(FORMAL) $(FORMAL_BUILD) $(filter $(FORMAL_RUN),$(FORMAL_FIRST)) \
+	  $(filter-out $(FORMAL_FIRST),$(FORMAL_RUN))
 
 # Every planted-fault proof alone
 mutant-proofs: formal-tools-check
-	@$(FORMAL) build/formal $(MUTANT_PROOFS)
+	@$(FORMAL) $(FORMAL_BUILD) $(MUTANT_PROOFS)
 
 tables:
 	$(PYTHON) rtl/pkg/gen_tables.py

@@ -12,17 +12,18 @@ failure, never a pass; a module that runs no test case is a failure too.
 
 Test names are ENTRY::CASE (ENTRY is the pytest module's stem or the manifest
 entry's name). dv/known_issues.txt lists names (ENTRY or ENTRY::CASE) with a
-one-line reason each: a listed failure is reported as a known issue and
-counted as skipped; a listed test that passes is flagged so the list can be
-trimmed. Any other failure makes the run exit 1.
+one-line reason each: a listed failure is reported and counted as known; a
+listed test that passes is flagged so the list can be trimmed. Any other
+failure makes the run exit 1.
 
-The last line printed is 'N passed, N failed' (', N skipped' follows when
-anything was skipped or known).
+The last line printed is 'N passed, N failed, N known', followed by
+', N skipped' when a test case was skipped.
 """
 
 import argparse
 import concurrent.futures as cf
 import importlib.util
+import math
 import os
 import pathlib
 import shutil
@@ -42,6 +43,26 @@ PYTEST_TIMEOUT = 900
 ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
               "timeout", "seed", "random_state", "sim_args"}
 REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
+
+# Last known run time of each entry in seconds, from make test beside the other
+# CI steps on a loaded machine. The longest start first, so that none of them
+# is left to run alone at the end. An entry not listed is taken as the longest.
+LAST_SECONDS = {
+    "core": 469, "top": 321, "top_idle": 320, "top_margin": 306, "top_errors": 290,
+    "top_reset": 265, "top_banks": 261, "top_window_move": 237, "top_review_dup": 194,
+    "top_random_state": 164, "fset": 158, "top_review_reject": 138, "top_slot_edge": 136,
+    "top_lost_cce": 127, "top_review_swap": 127, "top_modes": 114, "top_review_carriers": 110,
+    "top_held_swap": 94, "top_review": 88, "test_accuracy_smoke": 62, "test_model_scl": 52,
+    "test_model_construction": 14, "test_model_list_cases": 7, "ram_sp_256x128": 6,
+    "ram_sp_256x256": 5, "test_model_encoder": 5, "ram_sp_256x64": 5, "ram_1r1w": 4,
+    "rst_sync": 4, "test_tables": 3, "test_model_timing": 3, "ram_sp_flops": 3,
+    "test_regs_header": 2, "test_model_records": 2,
+}
+
+
+def longest_first(items, name):
+    """items in the order to start them, by the last known run time of name(item)."""
+    return sorted(items, key=lambda item: -LAST_SECONDS.get(name(item), math.inf))
 
 
 class ConfigError(Exception):
@@ -235,7 +256,7 @@ def main(argv=None):
         known = load_known()
     except Exception as exc:  # a broken manifest or list is a failed run
         print(f"ERROR: {exc}")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
 
     python = args.python
@@ -262,7 +283,7 @@ def main(argv=None):
     lock = threading.Lock()
     done = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_job, j) for j in jobs]
+        futures = [pool.submit(run_job, j) for j in longest_first(jobs, lambda j: j.name)]
         for fut in cf.as_completed(futures):
             j = fut.result()
             with lock:
@@ -274,7 +295,7 @@ def main(argv=None):
                 print(f"[{done}/{len(jobs)}] {state:4s} {j.kind} {j.name}: {np} passed, "
                       f"{nf} failed{extra} ({j.seconds:.1f} s)", flush=True)
 
-    passed = failed = skipped = 0
+    passed = failed = known_failed = skipped = 0
     failures, known_hits, known_passing, skips = [], [], [], []
     seen_names = set()
 
@@ -302,7 +323,7 @@ def main(argv=None):
                 skips.append((full, msg))
             else:
                 if key:
-                    skipped += 1
+                    known_failed += 1
                     known_hits.append((full, known[key]))
                 else:
                     failed += 1
@@ -313,9 +334,9 @@ def main(argv=None):
         failures.append((name, "imports cocotb but is not in dv/tests/manifest.py", ""))
 
     if skips:
-        print("\nskipped:")
+        print("\nskipped (not run, so neither passed nor failed):")
         for full, msg in skips:
-            print(f"  {full}: {msg}")
+            print(f"  {full}: {msg or 'no reason given'}")
     if known_hits:
         print("\nknown issues (listed in dv/known_issues.txt):")
         for full, reason in known_hits:
@@ -335,11 +356,11 @@ def main(argv=None):
         for full, msg, log in failures:
             where = f" (log: {shown(log)})" if log else ""
             print(f"  {full}: {msg}{where}")
-    if passed + failed + skipped == 0:
+    if passed + failed + known_failed + skipped == 0:
         print("\nERROR: no test ran")
         failed += 1
 
-    line = f"{passed} passed, {failed} failed"
+    line = f"{passed} passed, {failed} failed, {known_failed} known"
     if skipped:
         line += f", {skipped} skipped"
     print()
