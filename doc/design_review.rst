@@ -194,22 +194,22 @@ A review of the release windows, after the admission rework, added rows WO-1 to 
      - A carrier's list is still being expanded or planned when a stray region of the same carrier ends. Its trigger is rejected ``IN_FLIGHT`` and, with windows given in decision order, its record takes the first free gap at ``D``. The running list then finds its own window taken when it is planned and is rejected ``WINDOW``, so a valid list is lost to a stray trigger.
      - High
      - A list that passes its trigger check takes ``[D, D + 5n)`` in that cycle, and the plan decides only the deadline. A check rejection takes no window while its record waits in the carrier's rejection entry. It takes the first free gap at or after ``max(D, t + REJECT_LATENCY)`` when it is handed to the output queue, ``OUT_PREP`` cycles before its release.
-     - ``top_window_own`` (``stray_in_flight``, strays while the list expands, plans, dispatches and waits for its release) and ``top_lost_cce`` (``lost_cces``, ``cce_split_by_overrun``).
+     - ``top_window_own_stray_in_flight`` (``stray_in_flight``, strays while the list expands, plans, dispatches and waits for its release) and ``top_lost_cce`` (``lost_cces``, ``cce_split_by_overrun``).
    * - WO-2
      - A list with ``D`` = 10,000 is checked at 9,999, inside the admission lead. It passes its trigger check, and nothing it does after that can leave its records on time.
      - High
      - The trigger check waits for no prediction. A check at or after ``D - ADMIT_LEAD`` is rejected ``LATE_TRIGGER``. A list that passes and is undecided at ``D - ADMIT_LEAD`` is rejected ``UNDECIDED`` in that cycle. A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) keeps ``[D, D + 5)`` for its record, which leaves on ``D``, and gives the rest of its window back.
-     - ``top_window_own`` (``checks_at_the_lead``, checks at ``D - 145``, ``D - 144`` and ``D - 1`` with ``D`` = 10,000 for the last, and ``rejected_after_check``) and ``top_admission`` (``boundaries``).
+     - ``top_window_own_checks_at_the_lead`` (``checks_at_the_lead``, checks at ``D - 145``, ``D - 144`` and ``D - 1`` with ``D`` = 10,000 for the last), ``top_window_own_rejected_after_check`` (``rejected_after_check``) and ``top_admission`` (``boundaries``).
    * - WO-3
-     - Deadlines are packed back to back (``D1 = D0 + 240``, ``D2 = D1 + 240``) and carrier 0's 48-attempt list owns ``[D0, D0 + 240)``. A stray of carrier 0, a late trigger or a window conflict rejected before carrier 1's check takes the first free gap at ``D0 + 240``, which is ``D1``, and carrier 1's list is rejected ``WINDOW`` at its own check.
+     - Deadlines are packed back to back (``D1 = D0 + 240``, ``D2 = D1 + 240``) and carrier 0's 48-attempt list owns ``[D0, D0 + 240)``. A stray of carrier 0, a late trigger or a window conflict rejected before carrier 1's check takes the first free gap at ``D0 + 240``, which is ``D1``, and carrier 1's list is then rejected ``WINDOW``.
      - High
      - As for WO-1. A waiting check rejection only takes its window at its hand-over, which comes after every check whose list it could meet, because a list is checked at least ``ADMIT_LEAD`` cycles before its ``D``. Checks in consecutive cycles each see the windows taken by the checks before them.
-     - ``top_window_own`` (``packed_deadlines`` with a stray, a late trigger and a ``WINDOW`` rejection, and ``consecutive_checks``).
+     - ``top_window_own_packed_deadlines`` (``packed_deadlines``, with a stray, a late trigger and a ``WINDOW`` rejection) and ``top_window_own_consecutive_checks`` (``consecutive_checks``).
    * - WO-4
      - A one-attempt known-candidate list with its set cached plans its end on ``D``. It was admitted although its result reaches the result store ``RESULT_LATENCY`` cycles after the end, so its record could not leave on ``D``.
      - Medium
      - A list is admitted only when its last planned end plus ``RESULT_LATENCY`` (16) is not after ``D``. Otherwise it is rejected ``DEADLINE``, and its record leaves on ``D``.
-     - ``top_window_own`` (``result_latency``, the end plus ``RESULT_LATENCY`` exactly on ``D`` is admitted and detects on ``D``, one cycle later is rejected ``DEADLINE``).
+     - ``top_window_own_result_latency`` (``result_latency``, the end plus ``RESULT_LATENCY`` exactly on ``D`` is admitted and detects on ``D``, one cycle later is rejected ``DEADLINE``).
 
 Readings not taken
 ------------------
