@@ -123,4 +123,6 @@ COCOTB_TESTS = [
          module="test_top_window_own", seed=145, timeout=900),
     dict(name="top_window_own_consecutive_checks", toplevel="tk_top", filelist=SIM,
          module="test_top_window_own", seed=146, timeout=900),
+    dict(name="top_window_own_meeting_cases", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=147, timeout=900),
 ]

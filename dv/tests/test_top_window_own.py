@@ -392,3 +392,72 @@ async def consecutive_checks(dut):
     dut._log.info("INPUT_ERROR_COUNT of carriers 0 to 2: %s (carrier 1's beat is cut by "
                   "carrier 2's)", errors)
     env.assert_clean()
+
+
+@case
+async def meeting_cases(dut):
+    """A trigger checked in the cycle in which its carrier's list is rejected UNDECIDED or
+    DEADLINE is rejected IN_FLIGHT, and a check rejection in the cycle of another list's
+    commit leaves that commit on its cycle."""
+    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=147)
+    rng = random.Random(147)
+    noise = np.random.default_rng(147)
+    await env.reset()
+    env.timebase.start()
+    env.start_watchdog(40000, "meeting cases")
+    probe = Probe(env)
+    rntis = rng.sample(range(1, 1 << 16), 8)
+
+    # Carrier 0 left undecided at its lead, and its stray checked in that cycle
+    undecided = one_attempt(rntis, 0)
+    undecided.candidates = [Candidate(0, 0, 0b0001), Candidate(0, 1, 0b0001)]
+    undecided.deadline = 1000
+    triggers = [Trigger(0, undecided, env.noise_region(range(2)), 1000 - LEAD - 1,
+                        "carrier 0 checked at D - 145", plan="UNDECIDED"),
+                Trigger(0, undecided, env.noise_region(range(1)), 1000 - LEAD,
+                        "stray of carrier 0 at its lead", beats=1)]
+    _, outcome = await run_round(env, triggers, "stray at the lead rejection")
+    env.check([(o.reason, o.release) for o in outcome] == [("UNDECIDED", 1000),
+                                                           ("IN_FLIGHT", 1000 + RECORD_BEATS)],
+              f"model outcome {outcome}")
+
+    # Warm the set cache with carrier 2's known-candidate list
+    carrier = 2
+    settings = known_list(rntis, carrier)
+    check = REGION_AT + CCE_BEATS - 1 + timing.TRIGGER_CHECK
+    settings.deadline = worst_end(settings, check + PLAN_LEAD) + 200
+    region, sent = block_region(rng, noise, settings)
+    await run_round(env, [Trigger(carrier, settings, region, check, "warm-up list", sent=sent)],
+                    "cache warm-up")
+    commit = cached_commit(settings, check)
+    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, 1 << 20, cached_work(settings), 1)
+    exact = plan.last_end + timing.RESULT_LATENCY
+
+    # Carrier 2 rejected DEADLINE in its commit cycle, and its stray checked in that cycle
+    settings.deadline = exact - 1
+    region, sent = block_region(rng, noise, settings)
+    triggers = [Trigger(carrier, settings, region, check, "carrier 2 one cycle short",
+                        plan="DEADLINE", decided=(commit, commit)),
+                Trigger(carrier, settings, env.noise_region(range(1)), commit,
+                        "stray of carrier 2 at its DEADLINE decision")]
+    _, outcome = await run_round(env, triggers, "stray at the plan rejection")
+    env.check([(o.reason, o.release) for o in outcome] == [
+        ("DEADLINE", exact - 1), ("IN_FLIGHT", exact - 1 + RECORD_BEATS)],
+        f"model outcome {outcome}")
+
+    # Carrier 2 admitted, and carrier 3 rejected EMPTY in carrier 2's commit cycle
+    settings.deadline = exact
+    region, sent = block_region(rng, noise, settings)
+    empty = invalid_list(rntis, 3, 0)
+    empty.deadline = exact + 100
+    triggers = [Trigger(carrier, settings, region, check, "carrier 2 exact", decided=(commit,
+                                                                                        commit),
+                        sent=sent),
+                Trigger(3, empty, env.noise_region(range(1)), commit,
+                        "carrier 3 empty at carrier 2's commit")]
+    commits = len(probe.commits)
+    slot, outcome = await run_round(env, triggers, "check rejection at a commit")
+    env.check([o.reason for o in outcome] == ["admitted", "EMPTY"], f"model outcome {outcome}")
+    seen = commits_of(probe, slot, carrier, commits)
+    env.check(seen == [commit], f"carrier 2 committed at {seen}, model {commit}")
+    env.assert_clean()
