@@ -125,4 +125,6 @@ COCOTB_TESTS = [
          module="test_top_window_own", seed=146, timeout=900),
     dict(name="top_window_own_meeting_cases", toplevel="tk_top", filelist=SIM,
          module="test_top_window_own", seed=147, timeout=900),
+    dict(name="top_window_own_rejections_in_one_cycle", toplevel="tk_top", filelist=SIM,
+         module="test_top_window_own", seed=148, timeout=900),
 ]

@@ -9,9 +9,9 @@ import numpy as np
 import cocotb
 
 from tk_env import (CCE_BEATS, MODE_BCAST, MODE_BLIND, MODE_KNOWN, PLAN_LEAD, RECORD_BEATS,
-                    Candidate, Planner, Probe, Settings, TopEnv, Trigger, blocks_region, expand,
-                    expect_list, input_error_count, list_work, plan_span, run_round, saturate,
-                    small_slot)
+                    Candidate, Expected, Planner, Probe, Settings, TopEnv, Trigger, blocks_region,
+                    expand, expect_list, input_error_count, list_work, plan_span, predict,
+                    reject_count, rejection, run_round, saturate, small_slot)
 from tkmodel import timing
 from tkmodel.records import STATUS
 
@@ -460,4 +460,82 @@ async def meeting_cases(dut):
     env.check([o.reason for o in outcome] == ["admitted", "EMPTY"], f"model outcome {outcome}")
     seen = commits_of(probe, slot, carrier, commits)
     env.check(seen == [commit], f"carrier 2 committed at {seen}, model {commit}")
+    env.assert_clean()
+
+
+@case
+async def rejections_in_one_cycle(dut):
+    """A list rejection and a check rejection of one carrier in one cycle, with the carrier's
+    waiting entry handed over in the next cycle: the list's record leaves on its D with no
+    count, and the check rejection counts into the waiting entry."""
+    env = TopEnv(dut, symbol_cycles=30, seed=148)
+    rng = random.Random(148)
+    noise = np.random.default_rng(148)
+    await env.reset()
+    env.timebase.start()
+    env.start_watchdog(40000, "rejections in one cycle")
+    rntis = rng.sample(range(1, 1 << 16), 8)
+    carrier = 0
+    settings = known_list(rntis, carrier)
+    check = REGION_AT + CCE_BEATS - 1 + timing.TRIGGER_CHECK
+    settings.deadline = worst_end(settings, check + PLAN_LEAD) + 200
+    region, sent = block_region(rng, noise, settings)
+    await run_round(env, [Trigger(carrier, settings, region, check, "warm-up list", sent=sent)],
+                    "cache warm-up")
+
+    # From a check at 0, the cached list commits on 19 and misses D by one cycle
+    commit = cached_commit(settings, 0)
+    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, 1 << 20, cached_work(settings), 1)
+    span = plan.last_end + timing.RESULT_LATENCY - 1
+
+    # Region A starts late in slot n and is checked LATE_TRIGGER in slot n + 1, where list L
+    # is checked and rejected DEADLINE in cycle r, in which the stray C is checked. A's entry
+    # becomes ready in cycle r + 1.
+    settings.deadline = 356
+    await env.commit(carrier, settings)
+    first = await env.wait_slot()
+    period = first.cycle - env.timebase.slots[-2].cycle
+    slot_n = first.cycle + period
+    slot_next = slot_n + period
+    deadline_l = slot_next + settings.deadline
+    check_l = deadline_l - span
+    decided = check_l + commit
+    check_a = decided - 55
+    beats = CCE_BEATS
+    starts = {"A": check_a - timing.TRIGGER_CHECK - beats + 1,
+              "L": check_l - timing.TRIGGER_CHECK - beats + 1,
+              "C": decided - timing.TRIGGER_CHECK - beats + 1}
+    assert slot_n < starts["A"] and starts["A"] + beats <= slot_next < starts["L"], (
+        f"regions {starts} do not straddle the slot start {slot_next}")
+    items = [Trigger(carrier, settings, env.noise_region(range(1)), check_a, "region A",
+                     deadline=slot_n + settings.deadline),
+             Trigger(carrier, settings, env.noise_region(range(1)), check_l, "list L",
+                     plan="DEADLINE", decided=(decided, decided), deadline=deadline_l),
+             Trigger(carrier, settings, env.noise_region(range(1)), decided, "stray C",
+                     deadline=deadline_l)]
+    outcome = predict(items)
+    dut._log.info("slots at %d and %d; A checked at %d, L at %d, L rejected and C checked at "
+                  "%d; model %s", slot_n, slot_next, check_a, check_l, decided, outcome)
+    env.check([(o.reason, o.release, o.count) for o in outcome] == [
+        ("LATE_TRIGGER", decided + 1 + timing.OUT_PREP, 1), ("DEADLINE", deadline_l, 0),
+        ("IN_FLIGHT", None, 0)], f"model outcome {outcome}")
+
+    start = len(env.records)
+    for name, item in zip("ALC", items):
+        await env.send_at(item.frame(env), starts[name])
+    slots = [env.timebase.latched_at(starts[name] + 1) for name in "ALC"]
+    assert [s.cycle for s in slots] == [slot_n, slot_next, slot_next], (
+        f"regions latched slots {[s.cycle for s in slots]}")
+    lasts = [cycle for cycle, _ in env.llr_lasts[-3:]]
+    env.check(lasts == [t.check - timing.TRIGGER_CHECK for t in items],
+              f"last beats on {lasts}")
+    expected = []
+    for item, result, slot in zip(items, outcome, slots):
+        if result.release is not None:
+            want = rejection(carrier, result.reason, slot.count, settings.list_log, result.count)
+            expected.append(Expected(want, result.release, f"{item.label} {result.reason}"))
+    await env.check_stream(start, expected, deadline_l - env.cycle + 300,
+                           "rejections in one cycle")
+    value = await env.read_ok(reject_count(carrier))
+    env.check(value == 3, f"REJECT_COUNT[{carrier}] {value}, want 3")
     env.assert_clean()
