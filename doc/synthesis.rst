@@ -66,7 +66,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_sched`` and ``tk_fset`` rows come from each unit's final RTL before the two were put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
+``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_sched`` row was measured after lists took their release window at the trigger check, and the rows of ``tk_top`` and ``tk_subsys`` before that change. The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
 
 .. list-table::
    :header-rows: 1
@@ -106,12 +106,12 @@ Results
      - −13
    * - ``tk_sched``
      - ``make synth SYNTH_TOP=tk_sched``
-     - 37,111
-     - 8,175
-     - 6,515
-     - 0.3
-     - 0
-     - 23
+     - 30,441
+     - 7,335
+     - 5,557
+     - −16.1
+     - −28.6
+     - 13
    * - ``tk_fset``
      - ``make synth SYNTH_TOP=tk_fset``
      - 35,669
@@ -165,7 +165,7 @@ The subsystem misses the layout estimate by 13 ps and the timing report by 134.3
 * the dispatch head (``u_sched.u_plan.state_q`` to ``u_sched.u_dispatch.head_map_q``), −81.1 ps,
 * the planner's free-cycle recurrence (``core_free_q`` to ``rrec_base_q``), −68.2 ps.
 
-The same scheduler RTL loses 100 ps or more on these paths inside the larger top, where its cells are sized against a larger netlist. The frozen-set generator was retimed (its mark step, its pin count and the unpin path now register their inputs), and none of its endpoints is among the 100 worst of ``tk_subsys``. Synthesis figures vary by tens of picoseconds between runs on small RTL changes, and only placement and routing settle the paths that miss in the timing report (section "Layout").
+These paths were measured before lists took their window at the trigger check, which removed the gap search. The scheduler synthesized alone after that change misses the timing report by 16.1 ps and meets the layout estimate by 13 ps. Its worst paths run from the dispatch head (``u_dispatch.head_map_q``) into the address of the attempt memory, and the window table and the hand-over are not among its 100 worst endpoints. The same scheduler RTL loses 100 ps or more on these paths inside the larger top, where its cells are sized against a larger netlist. The frozen-set generator was retimed (its mark step, its pin count and the unpin path now register their inputs), and none of its endpoints is among the 100 worst of ``tk_subsys``. Synthesis figures vary by tens of picoseconds between runs on small RTL changes, and only placement and routing settle the paths that miss in the timing report (section "Layout").
 
 Layout
 ------
