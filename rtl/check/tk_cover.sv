@@ -20,6 +20,16 @@ module tk_cover
   input logic [CARRIERS-1:0][1:0]        llrbuf_regs_input_error,
   input logic                            sched_out_reject_valid,
   input tk_reason_e                      sched_out_reject_reason,
+  input logic                            sched_out_list_reject_valid,
+  input logic                            out_sched_list_reject_ready,
+  input tk_reason_e                      sched_out_list_reject_reason,
+  input logic                            check_valid,
+  input logic                            check_reject,
+  input logic [CARRIER_W-1:0]            check_carrier,
+  input logic [CARRIERS-1:0]             list_reject,
+  input logic [CARRIERS-1:0]             entry_waiting,
+  input logic [CARRIERS-1:0]             handover,
+  input logic                            plan_outcome,
   input logic                            sched_out_release_valid,
   input logic                            out_sched_release_ready,
   input logic                            out_regs_late,
@@ -79,7 +89,8 @@ module tk_cover
       sched_out_reject_valid && sched_out_reject_reason == REJECT_LATE_TRIGGER);
   reject_deadline_c :
   cover property (@(posedge clk) disable iff (!covers_on)
-      sched_out_reject_valid && sched_out_reject_reason == REJECT_DEADLINE);
+      sched_out_list_reject_valid && out_sched_list_reject_ready
+      && sched_out_list_reject_reason == REJECT_DEADLINE);
   reject_in_flight_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       sched_out_reject_valid && sched_out_reject_reason == REJECT_IN_FLIGHT);
@@ -112,6 +123,38 @@ module tk_cover
   record_rejected_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       head_accept && head.status == STATUS_REJECTED);
+  // Corner cases of the window rules
+  logic [CARRIERS-1:0] check_here;
+  logic [CARRIERS-1:0] both_rejected;
+  logic [CARRIERS-1:0] both_rejected_q;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      check_here[c] = check_reject && check_carrier == CARRIER_W'(c);
+      both_rejected[c] = list_reject[c] && check_here[c] && entry_waiting[c] && !handover[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      both_rejected_q <= '0;
+    end else begin
+      both_rejected_q <= both_rejected;
+    end
+  end
+
+  release_two_rejections_c :
+  cover property (@(posedge clk) disable iff (!covers_on)
+      (both_rejected_q & handover) != '0);
+
+  release_reject_at_plan_done_c :
+  cover property (@(posedge clk) disable iff (!covers_on)
+      plan_outcome && (check_reject || list_reject != '0));
+
+  release_check_at_list_reject_c :
+  cover property (@(posedge clk) disable iff (!covers_on)
+      check_valid && list_reject[check_carrier]);
+
   record_rejections_counted_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       head_accept && head.status == STATUS_REJECTED && head.reject_count != '0);
@@ -444,6 +487,16 @@ bind tk_subsys tk_cover u_subsys_cover (
   .llrbuf_regs_input_error   (llrbuf_regs_input_error),
   .sched_out_reject_valid    (sched_out_reject_valid),
   .sched_out_reject_reason   (sched_out_reject_reason),
+  .sched_out_list_reject_valid(sched_out_list_reject_valid),
+  .out_sched_list_reject_ready(out_sched_list_reject_ready),
+  .sched_out_list_reject_reason(sched_out_list_reject_reason),
+  .check_valid               (u_sched.u_list.check_valid),
+  .check_reject              (u_sched.list_check_reject_valid),
+  .check_carrier             (u_sched.list_check_reject_carrier),
+  .list_reject               (u_sched.list_reject_valid),
+  .entry_waiting             (u_sched.u_reject.waiting_q),
+  .handover                  (u_sched.release_reject_handover),
+  .plan_outcome              (u_sched.u_list.plan_outcome),
   .sched_out_release_valid   (sched_out_release_valid),
   .out_sched_release_ready   (out_sched_release_ready),
   .out_regs_late             (out_regs_late),
