@@ -96,7 +96,7 @@ COCOTB_TESTS = [
          seed=102, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
-         module="test_tk_sched", seed=23, timeout=900),
+         module="test_tk_sched", seed=23, timeout=1800),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
     dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=111,
          timeout=1500),

@@ -12,8 +12,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from tkmodel.construction import RM_CODES, construct
 from tkmodel.timing import (ADMIT_LEAD, MASK32, RECORD_BEATS, SET_GEN, SET_LOAD,
-                            TRIGGER_CHECK, TURNAROUND, Plan, attempt_count, before, lead_cycle,
-                            rrec_cycles, trigger_check)
+                            TRIGGER_CHECK, TURNAROUND, Plan, Release, attempt_count, before,
+                            cached_commit, lead_cycle, rrec_cycles)
 
 CLOCK_NS = 10
 CARRIERS = 4
@@ -36,10 +36,11 @@ FLAG_LAG = 2
 # A trigger reaches the scheduler two cycles after its llr_tlast beat
 CHECK_DELAY = TRIGGER_CHECK - 2
 
-# Rejection notices leave one per cycle from the cycle after the decision, so with every
-# carrier rejected in one cycle the last leaves four cycles after it
-REJECT_LAG = CARRIERS
-PLAN_REJECT_LAG = CARRIERS
+# Reasons decided at the check, whose records wait in the carrier's rejection entry
+CHECK_REASONS = ("NO_SLOT", "IN_FLIGHT", "LATE_TRIGGER", "EMPTY", "TOO_MANY", "WINDOW")
+
+# A list rejection note waits behind the notes of the other carriers and its own check notice
+LIST_REJECT_LAG = CARRIERS + 1
 
 # Only for diagnosis: lets later checks run past a start that is late by a few cycles
 START_SLACK = int(os.environ.get("TK_START_SLACK", 0))
@@ -225,6 +226,9 @@ class List:
         self.lead = None             # D - ADMIT_LEAD
         self.lead_missed = False
         self.held_request = False
+        self.count = 0               # attempt count of the trigger check
+        self.shrunk = False          # window cut to the first record in the model
+        self.flag_low = []           # cycles before the check with the in-flight flag low
 
     def name(self):
         return f"list {self.ident} (carrier {self.carrier}, trigger at {self.cycle})"
@@ -268,6 +272,7 @@ class Bench:
         self.load_latency = lambda pinned: SET_LOAD if pinned else SET_GEN + SET_LOAD
         self.rrec_latency = lambda attempt: rrec_cycles(attempt["al"], attempt["n_code"])
         self.release_ready_p = 1.0
+        self.list_reject_ready_p = 1.0
         self.hold_ready = False
         self.sink_hold = False
         self.next_bank = [0] * CARRIERS
@@ -314,12 +319,14 @@ class Bench:
 
     def reset_state(self):
         self.plan = Plan(keep_core_started=True)
+        self.release = Release(CARRIERS)
+        self.handovers_seen = 0
+        self.out_entries = [None] * CARRIERS
         self.lists = []
         self.slot_seen = False
         self.slot_cycle = 0
         self.slot_count = 0
         self.closed_at = [None] * CARRIERS
-        self.waiting_reject = [None] * CARRIERS
         self.items = []
         self.rrec_ptr = 0
         self.load_ptr = 0
@@ -337,10 +344,7 @@ class Bench:
         self.decode_pulses = [0, 0]
         self.starts = [0, 0]
         self.hold_first_low = {}
-        self.table_seen = [None] * (2 * CARRIERS)
-        self.table_read = True
-        self.table_held = 0
-        self.table_starts = self.table_ends = 0
+        self.table_seen = [None] * CARRIERS
         self.merge_meets = 0
         self.reset_neighbours()
 
@@ -435,7 +439,7 @@ class Bench:
                      "fset_sched_load_ready", "fset_sched_load_done", "rrec_sched_ready",
                      "rrec_sched_done", "core_sched_start_ready", "core_sched_busy",
                      "out_sched_release_ready", "out_sched_list_done_valid",
-                     "out_sched_list_done_carrier"]:
+                     "out_sched_list_done_carrier", "out_sched_list_reject_ready"]:
             self.put(name, 0)
         self.put("llrbuf_sched_complete", self.complete_word())
         self.put("cfg_flat", sum(cfg_word(self.cfg[c]) << (CFG_W * c) for c in range(CARRIERS)))
@@ -531,17 +535,21 @@ class Bench:
             return True
         if self.releases or self.out_queue:
             return True
+        if any(entry is not None for entry in self.release.entries):
+            return True
         return any(self.open_list(c) is not None for c in range(CARRIERS))
 
     def open_list(self, carrier, before_list=None):
-        # An admitted list is in flight until its last record has left, a rejected one
-        # only until its rejection
+        # A list that passed its check is in flight until its last record has left, its
+        # rejection record included. A trigger rejected at its check never is.
         for lst in self.lists:
             if lst is before_list:
                 return None
             if lst.carrier != carrier or lst.flushed or lst.left is not None:
                 continue
-            if lst.resolved in (None, "admitted"):
+            if lst.checked and lst.outcome is not None:
+                continue
+            if lst.resolved in (None, "admitted", "DEADLINE", "UNDECIDED"):
                 return lst
         return None
 
@@ -664,6 +672,8 @@ class Bench:
         self.release_ready = out_ready
         self.ready_history[cur] = out_ready
         self.put("out_sched_release_ready", out_ready)
+        self.list_reject_ready = int(not hold and rng.random() < self.list_reject_ready_p)
+        self.put("out_sched_list_reject_ready", self.list_reject_ready)
         done = self.out_done_at.pop(cur, None)
         self.put("out_sched_list_done_valid", done is not None)
         self.put("out_sched_list_done_carrier", done[0] if done else 0)
@@ -681,6 +691,8 @@ class Bench:
             self.region_slot[self.region_now] = (self.slot_seen, self.slot_cycle, self.slot_count)
         if self.trigger_now is not None:
             self.on_trigger(now, *self.trigger_now)
+        self.hand_over(now)
+        self.shrink_at_lead(now)
         self.run_checks(now)
         self.watch_lead(now)
         self.watch_expanding(now)
@@ -760,8 +772,12 @@ class Bench:
                 self.error(f"check of carrier {carrier} at {now}: test too close to the end of "
                            f"the carrier's previous list at {closed}")
             count = table_count(lst.cfg, lst.table)
-            lst.outcome = trigger_check(now, lst.deadline, lst.slot_seen, running is not None,
-                                        count)
+            lst.outcome = self.release.check(carrier, now, lst.deadline, count, lst.slot_seen,
+                                             running is not None)
+            lst.count = count
+            if lst.outcome is None and lst.flag_low:
+                self.error(f"sched_regs_in_flight[{carrier}] low at {lst.flag_low[:4]} after the "
+                           f"trigger of {lst.name()}, which passed its check")
             if lst.outcome is None:
                 _, lst.attempts = expand(lst.cfg, lst.table, lst.window,
                                          self.complete[lst.bank], self.lengths)
@@ -770,13 +786,31 @@ class Bench:
             self.log(f"check carrier {carrier} bank {lst.bank}: D={lst.deadline}, "
                      f"{count} attempts, {len(lst.valid)} valid, expect {lst.outcome or 'plan'}")
 
+    def hand_over(self, now):
+        # A hand-over needs the output unit ready and no list command on the port
+        due = any(r["kind"] != "entry" and not before(now, (min(r["cycles"]) - OUT_PREP) & MASK32)
+                  for r in self.releases)
+        self.release.step(now, port_free=bool(self.release_ready) and not due)
+        self.expect_handovers()
+
+    def shrink_at_lead(self, now):
+        # A list neither admitted nor rejected by the end of its lead cycle was rejected in
+        # it, so its window is cut before the checks of the next cycle, whatever its note's lag
+        for lst in self.lists:
+            if lst.flushed or not lst.checked or lst.outcome is not None \
+                    or lst.resolved is not None or lst.shrunk \
+                    or lst.lead != (now - 1) & MASK32:
+                continue
+            self.release.reject_after_check(lst.carrier, lst.lead)
+            lst.shrunk = True
+
     def watch_lead(self, now):
         # A list that passed its check and is undecided after the lead was missed
         for lst in self.lists:
             if lst.flushed or not lst.checked or lst.outcome is not None \
                     or lst.resolved is not None or lst.lead_missed:
                 continue
-            if before((lst.lead + REJECT_LAG) & MASK32, now):
+            if before((lst.lead + LIST_REJECT_LAG) & MASK32, now):
                 lst.lead_missed = True
                 self.error(f"{lst.name()} still undecided at {now}, past D - ADMIT_LEAD "
                            f"= {lst.lead}")
@@ -916,20 +950,28 @@ class Bench:
                 continue
             want = lst.valid[len(lst.predictions)]
             if want["key"] != key:
+                held = self.held_prediction(key)
+                if held[0] is not None:
+                    return held
                 self.error(f"prediction key {key:#x} for {lst.name()} attempt {want['number']}, "
                            f"expected {want['key']:#x}")
             return lst, want
+        held = self.held_prediction(key)
+        if held[0] is None:
+            self.error(f"prediction request {key:#x} with no list waiting for one")
+        return held
 
+    def held_prediction(self, key):
         # A request presented before its list's lead rejection is held until taken
         for lst in self.lists:
-            if lst.flushed or lst.resolved != "UNDECIDED" or lst.held_request:
+            if lst.flushed or lst.held_request \
+                    or (lst.resolved != "UNDECIDED" and not lst.shrunk):
                 continue
             if len(lst.predictions) < len(lst.valid) \
                     and lst.valid[len(lst.predictions)]["key"] == key:
                 lst.held_request = True
                 self.log(f"prediction request {key:#x} of {lst.name()} taken after its lead")
                 return lst, lst.valid[len(lst.predictions)]
-        self.error(f"prediction request {key:#x} with no list waiting for one")
         return None, None
 
     # -- rate recovery
@@ -1041,7 +1083,12 @@ class Bench:
             self.on_reject(now, self.get("sched_out_reject_carrier"),
                            self.get("sched_out_reject_reason"),
                            self.get("sched_out_reject_timestamp"),
-                           self.get("sched_out_reject_list_log"))
+                           self.get("sched_out_reject_list_log"), at_check=True)
+        if self.get("sched_out_list_reject_valid") and self.list_reject_ready:
+            self.on_reject(now, self.get("sched_out_list_reject_carrier"),
+                           self.get("sched_out_list_reject_reason"),
+                           self.get("sched_out_list_reject_timestamp"),
+                           self.get("sched_out_list_reject_list_log"), at_check=False)
         if self.get("sched_llrbuf_done_valid"):
             self.on_done(now, self.get("sched_llrbuf_done_carrier"),
                          self.get("sched_llrbuf_done_bank"))
@@ -1074,7 +1121,6 @@ class Bench:
         for when in (lst.cycle, now):
             plan_at = (when + DISPATCH_LEAD) & MASK32
             plan = copy.deepcopy(self.plan)
-            plan.retire(plan_at)
             verdicts.append((plan, plan.admit(plan_at, lst.deadline, self.plan_inputs(lst),
                                               len(lst.attempts))))
         early, late = verdicts[0][1], verdicts[1][1]
@@ -1087,7 +1133,6 @@ class Bench:
         plain = copy.deepcopy(self.plan)
         plain.keep_core_started = False
         plan_at = (now + DISPATCH_LEAD) & MASK32
-        plain.retire(plan_at)
         other = plain.admit(plan_at, lst.deadline, self.plan_inputs(lst), len(lst.attempts))
         if [p.start for p in other.attempts] != [p.start for p in late.attempts]:
             self.started_plans += 1
@@ -1142,19 +1187,27 @@ class Bench:
             self.items.append(item)
             self.core_queue[planned.core].append(item)
         for j, attempt in enumerate(lst.attempts):
+            last = int(j == len(lst.attempts) - 1)
             self.releases.append(dict(list=lst, carrier=carrier, attempt=j, reject=0,
-                                      last=int(j == len(lst.attempts) - 1),
-                                      cycles={(lst.deadline + RECORD_BEATS * j) & MASK32},
-                                      fields=attempt))
+                                      last=last, cycles={(lst.deadline + RECORD_BEATS * j) & MASK32},
+                                      fields=attempt, kind="attempt", ends_list=bool(last)))
 
-    def on_reject(self, now, carrier, reason, timestamp, list_log):
+    def on_reject(self, now, carrier, reason, timestamp, list_log, at_check):
         self.reject_events[carrier] += 1
         name = REASON_NAMES.get(reason, str(reason))
+        port = "check rejection notice" if at_check else "list rejection note"
+        if (name in CHECK_REASONS) != at_check:
+            self.error(f"{name} of carrier {carrier} as a {port}")
 
         # A check rejection can come while an earlier list of the carrier is still open
-        lst = next((other for other in self.lists
-                    if other.carrier == carrier and not other.flushed and other.checked
-                    and other.resolved is None and other.outcome == name), None)
+        if at_check:
+            lst = next((other for other in self.lists
+                        if other.carrier == carrier and not other.flushed and other.checked
+                        and other.resolved is None and other.outcome == name), None)
+        else:
+            lst = next((other for other in self.lists
+                        if other.carrier == carrier and not other.flushed and other.checked
+                        and other.resolved is None and other.outcome is None), None)
         if lst is None:
             lst = self.oldest(carrier, planned_only=False)
         if lst is None:
@@ -1163,24 +1216,24 @@ class Bench:
         lst.event = now
         lst.resolved = name
         expected = lst.outcome
-        lead_window = not before(now, lst.lead) and not before((lst.lead + REJECT_LAG) & MASK32, now)
+        lag = LIST_REJECT_LAG if self.list_reject_ready_p == 1.0 else 1 << 20
+        lead_window = not before(now, lst.lead) and not before((lst.lead + lag) & MASK32, now)
+        decided = None
         if not lst.checked:
             self.error(f"{lst.name()} rejected at {now}, before its check at {lst.check}")
-            decided = [now]
         elif expected is not None:
-            # Rejected at the check
-            decided = [lst.check]
-            if (now - lst.check) & MASK32 > REJECT_LAG:
-                self.error(f"{lst.name()} rejected at {now}, checked at {lst.check}")
+            # Rejected at the check, noticed in the cycle after it
+            if now != (lst.check + 1) & MASK32:
+                self.error(f"{lst.name()}: {port} at {now}, checked at {lst.check}")
         elif name == "UNDECIDED" and lead_window:
             expected = name
-            decided = [lst.lead]
+            decided = lst.lead
         else:
-            decided = [(now - lag) & MASK32 for lag in range(PLAN_REJECT_LAG + 1)]
+            decided = (now - 1) & MASK32
             verdict = self.model_admission(lst, now)
             if verdict is not None:
                 expected = verdict[1].reason or "admitted"
-            if before(lst.lead, decided[-1]):
+            if before(lst.lead, (now - lag) & MASK32):
                 self.error(f"{lst.name()} rejected at {now} by its plan, after D - ADMIT_LEAD "
                            f"= {lst.lead}")
         if name != expected:
@@ -1192,37 +1245,47 @@ class Bench:
             self.error(f"rejection of {lst.name()}: list size code {list_log}, "
                        f"expected {lst.cfg['list_log']}")
         self.log(f"{lst.name()} rejected at {now} with {name}")
-        self.closed_at[carrier] = now
-
-        # Window of the rejection record, or only a count when one waits
-        waiting = self.waiting_reject[carrier]
-        if waiting is not None and self.handing_over(carrier):
-            self.error(f"{lst.name()} rejected in the cycle in which the waiting rejection "
-                       f"record is handed over: test too close to the boundary")
-        if waiting is not None:
-            if self.verbose:
-                self.log(f"rejection of carrier {carrier} counted on the waiting record")
-            waiting["count"] += 1
+        if lst.outcome is not None or not lst.checked:
+            self.closed_at[carrier] = now
+            self.count_into_entry(lst, now)
             return
-        choices = set()
-        first = lst.cycle
-        deadline = None if lst.outcome == "NO_SLOT" else lst.deadline
-        for when in decided:
-            plan = Plan(windows=[w for w in self.plan.windows if before(when, w[1])])
-            choices.add(plan.reject_window(when, deadline)[0])
-        # Keep the latest choice in the model until the command shows the real one
-        latest = max(choices, key=lambda c: (c - first) & MASK32)
-        window = (latest, (latest + RECORD_BEATS) & MASK32)
-        self.plan.windows.append(window)
-        release = dict(list=lst, carrier=carrier, attempt=0, reject=1, last=1,
-                       cycles=choices, fields=None, window=window, count=0)
-        self.releases.append(release)
-        self.waiting_reject[carrier] = release
 
-    def handing_over(self, carrier):
-        return bool(self.get("sched_out_release_valid") and self.release_ready
-                    and self.get("sched_out_release_reject")
-                    and self.get("sched_out_release_carrier") == carrier)
+        # A list rejected after its check keeps its first record's window and stays in flight
+        # until that record has left
+        if not lst.shrunk:
+            if self.release.lists[carrier] != (lst.deadline, (lst.deadline + RECORD_BEATS
+                                                               * lst.count) & MASK32):
+                self.error(f"{lst.name()}: the model holds no window of the list to cut")
+                return
+            self.release.reject_after_check(carrier, decided)
+            lst.shrunk = True
+        release = lst.deadline
+        self.releases.append(dict(list=lst, carrier=carrier, attempt=0, reject=0, list_reject=1,
+                                  last=1, cycles={release}, fields=None, kind="list",
+                                  ends_list=True, count=0))
+
+    def count_into_entry(self, lst, now):
+        # The output unit counts a notice into the waiting entry, or opens one
+        entry = self.out_entries[lst.carrier]
+        if entry is None:
+            self.out_entries[lst.carrier] = dict(first=lst, opened=now, count=0)
+        else:
+            entry["count"] = min(entry["count"] + 1, 255)
+
+    def expect_handovers(self):
+        for handover in self.release.handovers[self.handovers_seen:]:
+            entry = handover.entry
+            lst = next((other for other in self.lists
+                        if other.carrier == entry.carrier and other.check == entry.check
+                        and other.outcome is not None and not other.flushed), None)
+            self.releases.append(dict(list=lst, carrier=entry.carrier, attempt=0, reject=1,
+                                      last=1, cycles={handover.release}, fields=None,
+                                      kind="entry", ends_list=False, count=entry.count,
+                                      handover=handover))
+            if self.verbose:
+                self.log(f"model hands carrier {entry.carrier}'s rejection entry over at "
+                         f"{handover.cycle} for {handover.release}, count {entry.count}")
+        self.handovers_seen = len(self.release.handovers)
 
     def on_done(self, now, carrier, bank):
         for lst in self.lists:
@@ -1259,6 +1322,7 @@ class Bench:
         cycle = self.get("sched_out_release_cycle")
         carrier = self.get("sched_out_release_carrier")
         reject = self.get("sched_out_release_reject")
+        list_reject = self.get("sched_out_release_list_reject")
         if before(now, (cycle - OUT_PREP) & MASK32):
             self.error(f"release command for cycle {cycle} (carrier {carrier}) offered at {now}, "
                        f"before {(cycle - OUT_PREP) & MASK32}")
@@ -1270,10 +1334,14 @@ class Bench:
         match = None
         for want in self.releases:
             if want["carrier"] == carrier and want["reject"] == reject \
-                    and (reject or want["attempt"] == attempt):
+                    and want.get("list_reject", 0) == list_reject \
+                    and (want["kind"] != "attempt" or want["attempt"] == attempt) \
+                    and (match is None or cycle in want["cycles"]):
                 match = want
-                break
-        label = f"release command carrier {carrier} attempt {attempt} reject {reject}"
+                if cycle in want["cycles"]:
+                    break
+        label = (f"release command carrier {carrier} attempt {attempt} reject {reject} "
+                 f"list_reject {list_reject}")
         if match is None:
             self.error(f"{label} for cycle {cycle} with none expected")
             self.out_accept(now, cycle, carrier, last, reject, None)
@@ -1284,14 +1352,12 @@ class Bench:
             self.error(f"{label} for cycle {cycle} out of release order, "
                        f"{head['carrier']}/{head['attempt']} for {sorted(head['cycles'])} is due first")
         self.releases.remove(match)
+        owner = match["list"].name() if match["list"] is not None else "a rejection entry"
         if cycle not in match["cycles"]:
-            self.error(f"{label} of {match['list'].name()}: release cycle {cycle}, expected "
+            self.error(f"{label} of {owner}: release cycle {cycle}, expected "
                        f"{sorted(match['cycles'])[:4]}")
-        if reject and match["window"] in self.plan.windows:
-            self.plan.windows.remove(match["window"])
-            self.plan.windows.append((cycle, (cycle + RECORD_BEATS) & MASK32))
-        if reject and self.waiting_reject[carrier] is match:
-            self.waiting_reject[carrier] = None
+        if match["kind"] == "entry":
+            self.hand_over_entry(match, now)
         if last != match["last"]:
             self.error(f"{label}: last {last}, expected {match['last']}")
         if match["fields"] is not None:
@@ -1320,15 +1386,26 @@ class Bench:
                            f"was ready at {(lower + waited[0]) & MASK32}")
         self.release_last_handshake = now
         self.release_log.append(dict(at=now, carrier=carrier, attempt=attempt, reject=reject,
-                                     cycle=cycle, list=match["list"],
+                                     cycle=cycle, list=match["list"], kind=match["kind"],
                                      count=match.get("count", 0)))
         if self.verbose:
             self.log(f"{label} for cycle {cycle} taken")
-        self.out_accept(now, cycle, carrier, last, reject, match["list"])
+        self.out_accept(now, cycle, carrier, last, reject, match["list"], match["ends_list"])
 
-    def out_accept(self, now, cycle, carrier, last, reject, lst):
+    def hand_over_entry(self, match, now):
+        # The count of the output unit's entry must be the model's
+        carrier = match["carrier"]
+        entry = self.out_entries[carrier]
+        self.out_entries[carrier] = None
+        count = entry["count"] if entry is not None else None
+        if count != match["count"]:
+            self.error(f"rejection entry of carrier {carrier} handed over at {now} with "
+                       f"{count} rejection notices counted into it, the model counts "
+                       f"{match['count']}")
+
+    def out_accept(self, now, cycle, carrier, last, reject, lst, ends_list=False):
         self.out_queue.append(dict(cycle=cycle, carrier=carrier, last=last, reject=reject,
-                                   list=lst))
+                                   list=lst, ends_list=ends_list))
 
     def watch_output(self, now):
         # Records leave from their release cycle once the stream is free
@@ -1341,8 +1418,8 @@ class Bench:
             if start is not None and ((now - start) & MASK32) == RECORD_BEATS - 1:
                 self.out_queue.pop(0)
                 self.out_free = (now + 1) & MASK32
-                # Only an admitted list's last record ends the list
-                if head["last"] and not head["reject"]:
+                # A list's last record ends the list, its own rejection record included
+                if head["ends_list"]:
                     self.out_done_at[(now + 1) & MASK32] = (head["carrier"], head["list"])
         if self.out_done_now is not None:
             carrier, lst = self.out_done_now
@@ -1359,13 +1436,16 @@ class Bench:
             flag = flags >> c & 1
             closed = self.closed_at[c]
             settled = closed is None or (now - closed) & MASK32 > FLAG_LAG
-            # The flag drops at a rejection, whose notice may follow a few cycles later
-            deciding = lst is not None and lst.checked \
-                and (lst.outcome is not None or not before(now, lst.lead))
-            if lst is not None and (now - lst.cycle) & MASK32 > FLAG_LAG and not flag \
-                    and not deciding:
+            # Before its check a trigger is judged at the check, since only a list that passes
+            # is in flight from its trigger
+            unchecked = lst is not None and not lst.checked
+            if unchecked and (now - lst.cycle) & MASK32 > FLAG_LAG and not flag:
+                lst.flag_low.append(now)
+            if unchecked:
+                wrong = None
+            elif lst is not None and (now - lst.cycle) & MASK32 > FLAG_LAG and not flag:
                 wrong = f"low while {lst.name()} is in flight"
-            elif lst is None and settled and flag:
+            elif lst is None and settled and flag and not self.rejecting(c):
                 wrong = f"high with no list in flight since {closed}"
             else:
                 wrong = None
@@ -1379,32 +1459,35 @@ class Bench:
                 self.error(f"sched_regs_in_flight[{c}] {stretch[1]}, from {stretch[0]} for "
                            f"{(now - stretch[0]) & MASK32} cycles")
 
+    def rejecting(self, carrier):
+        # A trigger rejected at its check whose notice has not come yet
+        return any(lst.carrier == carrier and lst.checked and lst.outcome is not None
+                   and lst.resolved is None and not lst.flushed for lst in self.lists)
+
     # -- window table and list-done merge, seen inside the scheduler
 
     def watch_table(self, now):
-        # A window stays in the table, unchanged, until its end. The bounds are read only
-        # after an insertion, the only step that writes them.
+        # A list window stays in its carrier's entry until its end, cut to its first record
+        # when the list is rejected after its check, and it is the one the model took
         release = self.dut.dut.u_release
         held = int(release.held_q.value)
-        if self.table_read or held != self.table_held:
-            self.table_starts = int(release.start_q.value)
-            self.table_ends = int(release.end_q.value)
-        self.table_read = bool(int(release.insert.value))
-        self.table_held = held
-        for slot in range(2 * CARRIERS):
-            window = (self.table_starts >> (32 * slot) & MASK32,
-                      self.table_ends >> (32 * slot) & MASK32)
+        starts = int(release.start_q.value)
+        ends = int(release.end_q.value)
+        for slot in range(CARRIERS):
+            window = (starts >> (32 * slot) & MASK32, ends >> (32 * slot) & MASK32)
             seen = self.table_seen[slot]
-            if seen is not None and before(now, seen[1]):
-                # A rejection window may leave once its record's release command is taken
-                handed = any(r["reject"] and r["cycle"] == seen[0] and not before(now, r["at"])
-                             for r in self.release_log)
-                if not held >> slot & 1 and not handed:
-                    self.error(f"window {seen} of table slot {slot} left before its end")
-                elif window != seen:
-                    self.error(f"window {seen} of table slot {slot} replaced by {window} "
-                               f"before its end")
-            self.table_seen[slot] = window if held >> slot & 1 else None
+            if not held >> slot & 1:
+                if seen is not None and before(now, seen[1]):
+                    self.error(f"window {seen} of carrier {slot} left the table before its end")
+                self.table_seen[slot] = None
+                continue
+            if seen is None:
+                model = self.release.lists[slot]
+                if window != model:
+                    self.error(f"window {window} taken for carrier {slot}, the model took {model}")
+            elif window != seen and window != (seen[0], (seen[0] + RECORD_BEATS) & MASK32):
+                self.error(f"window {seen} of carrier {slot} replaced by {window} before its end")
+            self.table_seen[slot] = window
 
         # Count list-done requests that wait for a dispatch done
         base = self.dut.dut.u_base
@@ -1883,9 +1966,12 @@ async def test_reject_waiting(dut):
 
     # Plan the short list of carrier 2 first, so that it meets its deadline
     await bench.trigger(2)
+
+    # The rejected list is in flight until its record has left on D
     bench.log("deadline rejection, then a trigger of the same carrier that fits")
     missed = await bench.trigger(3)
     await bench.run_until(lambda: missed.resolved, 2000, "the deadline rejection")
+    await bench.run_until(lambda: missed.left is not None, 4000, "the deadline record")
     await bench.run(2 * FLAG_LAG)
     bench.set_cfg(3, deadline_offset=30000)
     await bench.run(2)
@@ -2152,32 +2238,207 @@ async def test_done_merge(dut):
 
 
 @cocotb.test()
-async def test_lead_allocation(dut):
-    """Four lists undecided at one lead cycle get windows in carrier order from D"""
+async def test_lead_rejections(dut):
+    """Four lists undecided at their leads keep their first record's window and leave on D"""
     bench = await start(dut, "lead", 117, 80000)
     long_table = [cand(first_cce=(4 * i) % 32, al_code=2 + i % 2, size_mask=0b0111)
                   for i in range(10)]
     bench.load_table(0, long_table)
     for c in range(1, CARRIERS):
         bench.load_table(c, [cand(first_cce=0, al_code=c, size_mask=0b0001)])
+    offsets = [600, 750, 760, 770]
     for c in range(CARRIERS):
-        bench.set_cfg(c, deadline_offset=600)
+        bench.set_cfg(c, deadline_offset=offsets[c])
     await bench.settle_tables()
 
     # Slow predictions hold carrier 0's expansion, and the others wait behind it
     bench.pred_latency = lambda hit: 60
     await slot(bench, 0x1000)
-    deadline = (bench.slot_cycle + 600) & MASK32
+    deadlines = [(bench.slot_cycle + offset) & MASK32 for offset in offsets]
     lists = [await bench.trigger(c) for c in range(CARRIERS)]
     await bench.drain(20000)
     for lst in lists:
         if lst.resolved != "UNDECIDED" or lst.event is None \
-                or (lst.event - lst.lead) & MASK32 > REJECT_LAG:
+                or (lst.event - lst.lead) & MASK32 > LIST_REJECT_LAG:
             bench.error(f"{lst.name()} resolved {lst.resolved} at {lst.event}, expected "
                         f"UNDECIDED from {lst.lead}")
-    cycles = [r["cycle"] for r in bench.release_log if r["reject"]]
-    want = [(deadline + RECORD_BEATS * c) & MASK32 for c in range(CARRIERS)]
+    cycles = [r["cycle"] for r in bench.release_log if r["kind"] == "list"]
     bench.log(f"rejection records for cycles {cycles}")
-    if cycles != want:
-        bench.error(f"rejection records for cycles {cycles}, expected {want}")
+    if cycles != deadlines:
+        bench.error(f"rejection records for cycles {cycles}, expected {deadlines}")
+    bench.finish()
+
+
+def commands(bench, carrier, kind):
+    return [r for r in bench.release_log if r["carrier"] == carrier and r["kind"] == kind]
+
+
+@cocotb.test()
+async def test_consecutive_checks(dut):
+    """A check sees the window that the check in the cycle before took"""
+    bench = await start(dut, "consecutive", 118, 60000)
+    small = [cand(first_cce=0, al_code=2, size_mask=0b0011)]
+    offsets = [9000, 9005, 9010]
+    for c, offset in enumerate(offsets):
+        bench.load_table(c, small)
+        bench.set_cfg(c, deadline_offset=offset)
+    await bench.settle_tables()
+    await slot(bench, 0x1100)
+    deadline = (bench.slot_cycle + offsets[0]) & MASK32
+    for c in range(3):
+        await bench.region(c)
+    lists = [await bench.trigger(c) for c in range(3)]
+    if [lst.check for lst in lists] != [(lists[0].check + c) & MASK32 for c in range(3)]:
+        bench.error(f"scenario needs checks in consecutive cycles, got "
+                    f"{[lst.check for lst in lists]}")
+    await bench.drain(40000)
+
+    # The record of the rejected list goes after both windows, [D, D + 10) and [D + 10, D + 20)
+    outcomes = [lst.resolved for lst in lists]
+    if outcomes != ["admitted", "WINDOW", "admitted"]:
+        bench.error(f"outcomes {outcomes}, expected admitted, WINDOW and admitted")
+    records = [r["cycle"] for r in commands(bench, 1, "entry")]
+    if records != [(deadline + 20) & MASK32]:
+        bench.error(f"carrier 1's rejection record for {records}, expected {deadline + 20}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_shrunk_window_reused(dut):
+    """A list rejected at its lead gives back all but its first record's window, from the
+    next cycle on, and a trigger of its carrier checked in that cycle is IN_FLIGHT"""
+    bench = await start(dut, "shrink", 119, 80000)
+    small = [cand(first_cce=0, al_code=2, size_mask=0b0001)]
+    bench.load_table(0, [cand(first_cce=i, al_code=0, size_mask=0b1111) for i in range(12)])
+    bench.set_cfg(0, deadline_offset=600, sizes=[40, 60, 100, 0])
+    bench.load_table(1, [cand(first_cce=0, al_code=0, size_mask=0b0001)])
+    bench.set_cfg(1, mode=MODE_KNOWN, list_log=0, deadline_offset=800)
+    bench.load_table(2, small)
+    bench.set_cfg(2, deadline_offset=800)
+    bench.load_table(3, small)
+    bench.set_cfg(3, deadline_offset=604)
+    await bench.settle_tables()
+
+    # Slow predictions keep the long list undecided until its lead
+    bench.pred_latency = lambda hit: 40
+    await slot(bench, 0x1200)
+    start_cycle = bench.slot_cycle
+    long_list = await bench.trigger(0)
+    lead = long_list.lead
+    early = await bench.trigger(2, at=(start_cycle + 300) & MASK32)
+    await bench.region(1)
+    await bench.region(3)
+
+    # Fast answers from here, so that the list checked after the lead is admitted
+    await bench.run_until(lambda: not before(bench.now, (lead - 45) & MASK32), 1000,
+                          "45 cycles before the lead")
+    bench.pred_latency = lambda hit: 2
+    same = await bench.trigger(0, at=(lead - CHECK_DELAY) & MASK32)
+    reused = await bench.trigger(1, at=(lead + 1 - CHECK_DELAY) & MASK32)
+    kept = await bench.trigger(3, at=(lead + 2 - CHECK_DELAY) & MASK32)
+    await bench.drain(40000)
+
+    if long_list.count != 48:
+        bench.error(f"scenario needs 48 attempts, got {long_list.count}")
+    want = [(long_list, "UNDECIDED"), (early, "WINDOW"), (same, "IN_FLIGHT"),
+            (reused, "admitted"), (kept, "WINDOW")]
+    for lst, outcome in want:
+        if lst.resolved != outcome:
+            bench.error(f"{lst.name()} resolved {lst.resolved}, expected {outcome}")
+    if [lst.check for lst in (same, reused, kept)] != [lead, (lead + 1) & MASK32,
+                                                        (lead + 2) & MASK32]:
+        bench.error(f"scenario needs checks at {lead} to {lead + 2}")
+    deadline = long_list.deadline
+    records = [r["cycle"] for r in commands(bench, 0, "list")]
+    if records != [deadline]:
+        bench.error(f"record of {long_list.name()} for {records}, expected {deadline}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_entry_after_list_rejection(dut):
+    """A list rejection and a check rejection of one carrier in one cycle, with the carrier's
+    waiting entry handed over in the next cycle carrying that check rejection's count"""
+    bench = await start(dut, "meet", 120, 80000)
+    bench.load_table(0, [cand(first_cce=0, al_code=0, size_mask=0b0001)])
+    bench.set_cfg(0, mode=MODE_KNOWN, deadline_offset=600)
+    await bench.settle_tables()
+
+    # The only prediction is answered after the lead
+    bench.pred_latency = lambda hit: 1000
+    await slot(bench, 0x1300)
+    start_cycle = bench.slot_cycle
+    running = await bench.trigger(0)
+    lead = running.lead
+    await bench.run(40)
+
+    # A table swap after the walk moves D of the next regions to lead + 9
+    bench.set_cfg(0, deadline_offset=(lead + 9 - start_cycle) & MASK32)
+    await bench.run(4)
+    first = await bench.trigger(0, bank=1)
+    await bench.run_until(lambda: first.done, 400, "list-done of the first rejected trigger")
+    counted = await bench.trigger(0, bank=1, at=(lead - CHECK_DELAY) & MASK32)
+    await bench.run_until(lambda: counted.done, 400, "list-done of the second rejected trigger")
+    await bench.run(4)
+    later_one = await bench.trigger(0, bank=1)
+
+    # The held prediction is answered and unpinned after the lead
+    await bench.run_until(lambda: bench.pred_pending is None, 2000, "the prediction answer")
+    await bench.drain(40000)
+
+    for lst, outcome in ((running, "UNDECIDED"), (first, "IN_FLIGHT"), (counted, "IN_FLIGHT"),
+                         (later_one, "IN_FLIGHT")):
+        if lst.resolved != outcome:
+            bench.error(f"{lst.name()} resolved {lst.resolved}, expected {outcome}")
+    if counted.check != lead:
+        bench.error(f"scenario needs a check at the lead {lead}, got {counted.check}")
+    entries = [(r["at"], r["cycle"], r["count"]) for r in commands(bench, 0, "entry")]
+    want = [((lead + 1) & MASK32, (lead + 9) & MASK32, 1),
+            ((later_one.check + 64 - OUT_PREP) & MASK32, (later_one.check + 64) & MASK32, 0)]
+    bench.log(f"rejection entries handed over (at, cycle, count): {entries}")
+    if entries != want:
+        bench.error(f"rejection entries handed over {entries}, expected {want}")
+    records = [r["cycle"] for r in commands(bench, 0, "list")]
+    if records != [running.deadline]:
+        bench.error(f"record of {running.name()} for {records}, expected {running.deadline}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reject_in_plan_done_cycle(dut):
+    """A check rejection in the planner's done cycle leaves the commit where the list
+    sequence puts it"""
+    bench = await start(dut, "done", 121, 80000)
+    one = [cand(first_cce=0, al_code=0, size_mask=0b0001)]
+    for c, offset in ((0, 4000), (1, 4010), (3, 4020)):
+        bench.load_table(c, one)
+        bench.set_cfg(c, mode=MODE_KNOWN, list_log=0, deadline_offset=offset)
+    bench.load_table(2, [])
+    bench.set_cfg(2, deadline_offset=3000)
+    await bench.settle_tables()
+
+    # Cache hits are answered in two cycles
+    bench.pred_latency = lambda hit: 2
+    await slot(bench, 0x1400)
+    rounds = [(0, None), (1, "opens the entry"), (3, "counts into the entry")]
+    for carrier, rejection in rounds:
+        lst = await bench.trigger(carrier)
+        commit = cached_commit(lst.check, MODE_KNOWN, 1, 1)
+        other = None
+        if rejection is not None:
+            other = await bench.trigger(2, at=(commit - 1 - CHECK_DELAY) & MASK32)
+        await bench.run_until(lambda: lst.resolved, 400, "the decision")
+        if lst.resolved != "admitted" or lst.event != commit:
+            bench.error(f"{lst.name()} {lst.resolved} at {lst.event}, expected a commit at "
+                        f"{commit}" + (f" with a rejection that {rejection} in the cycle "
+                                       f"before" if rejection else " with nothing else to do"))
+        if other is not None and (other.check != (commit - 1) & MASK32
+                                  or other.outcome != "EMPTY"):
+            bench.error(f"scenario needs an EMPTY check at {commit - 1}, got {other.outcome} "
+                        f"at {other.check}")
+        await bench.run(1000)
+    await bench.drain(40000)
+    counts = [r["count"] for r in commands(bench, 2, "entry")]
+    if counts != [1]:
+        bench.error(f"carrier 2's rejection entries with counts {counts}, expected one with 1")
     bench.finish()

@@ -79,6 +79,12 @@ module tk_sched_tb
   output logic [3:0] sched_out_reject_reason,
   output logic [31:0] sched_out_reject_timestamp,
   output logic [1:0] sched_out_reject_list_log,
+  output logic sched_out_list_reject_valid,
+  input  logic out_sched_list_reject_ready,
+  output logic [CARRIER_W-1:0] sched_out_list_reject_carrier,
+  output logic [3:0] sched_out_list_reject_reason,
+  output logic [31:0] sched_out_list_reject_timestamp,
+  output logic [1:0] sched_out_list_reject_list_log,
   output logic sched_out_release_valid,
   input  logic out_sched_release_ready,
   output logic [CARRIER_W-1:0] sched_out_release_carrier,
@@ -86,6 +92,7 @@ module tk_sched_tb
   output logic [$bits(tk_attempt_t)-1:0] sched_out_release_fields,
   output logic sched_out_release_last,
   output logic sched_out_release_reject,
+  output logic sched_out_release_list_reject,
   output logic [31:0] sched_out_release_cycle,
   input  logic out_sched_list_done_valid,
   input  logic [CARRIER_W-1:0] out_sched_list_done_carrier,
@@ -100,7 +107,7 @@ module tk_sched_tb
   logic [2*$bits(tk_core_job_t)-1:0] core_jobs;
   tk_list_ctx_t out_ctx;
   tk_attempt_t release_fields;
-  tk_reason_e reject_reason;
+  tk_reason_e reject_reason, list_reject_reason;
   tk_rm_e pred_rm;
 
   assign regs_all_cfg = cfg_flat;
@@ -116,7 +123,8 @@ module tk_sched_tb
   // Count event pulses for checks across idle gaps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tb_pulses <= '0;
-    else if (sched_out_ctx_valid || sched_out_reject_valid || sched_llrbuf_done_valid
+    else if (sched_out_ctx_valid || sched_out_reject_valid || sched_out_list_reject_valid
+             || sched_llrbuf_done_valid
              || sched_fset_unpin_valid || |sched_regs_reject || |sched_regs_decode
              || sched_regs_slot_start || |sched_regs_expanding)
       tb_pulses <= tb_pulses + 1'b1;
@@ -129,6 +137,7 @@ module tk_sched_tb
   assign sched_out_ctx = out_ctx;
   assign sched_out_release_fields = release_fields;
   assign sched_out_reject_reason = reject_reason;
+  assign sched_out_list_reject_reason = list_reject_reason;
 
   // Report the core job layout to the test
   // A scheduler with one shared job bus drives only the lower half of core_jobs.
@@ -159,9 +168,13 @@ module tk_sched_tb
     .sched_out_reject_valid, .sched_out_reject_carrier,
     .sched_out_reject_reason(reject_reason), .sched_out_reject_timestamp,
     .sched_out_reject_list_log,
+    .sched_out_list_reject_valid, .out_sched_list_reject_ready, .sched_out_list_reject_carrier,
+    .sched_out_list_reject_reason(list_reject_reason), .sched_out_list_reject_timestamp,
+    .sched_out_list_reject_list_log,
     .sched_out_release_valid, .out_sched_release_ready, .sched_out_release_carrier,
     .sched_out_release_attempt, .sched_out_release_fields(release_fields),
-    .sched_out_release_last, .sched_out_release_reject, .sched_out_release_cycle,
+    .sched_out_release_last, .sched_out_release_reject, .sched_out_release_list_reject,
+    .sched_out_release_cycle,
     .out_sched_list_done_valid, .out_sched_list_done_carrier
   );
 
