@@ -97,6 +97,9 @@ COCOTB_TESTS = [
     # Scheduler with behavioural neighbours against the planning model.
     dict(name="sched", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched", seed=23, timeout=1800),
+    # Scheduler window rules under random triggers, on fixed seeds.
+    dict(name="sched_random", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
+         module="test_tk_sched_random", seed=24, timeout=1800),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
     dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=111,
          timeout=1500),
