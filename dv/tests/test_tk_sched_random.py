@@ -419,6 +419,19 @@ class Stress:
         seen["entry with a count"] += sum(1 for r in log if r["kind"] == "entry" and r["count"])
         seen["entry moved past its earliest cycle"] += sum(
             1 for h in self.bench.release.handovers if h.release != h.entry.earliest)
+        handovers = self.bench.release.handovers
+        seen["entry behind a lower carrier"] += sum(
+            1 for h in handovers if any(other.carrier > h.carrier and other.cycle > h.cycle
+                                        and not before(h.release, other.entry.earliest)
+                                        for other in handovers))
+        passed = [lst for lst in lists if lst.checked and lst.outcome is None]
+        seen["window given back and taken"] += sum(
+            1 for index, lst in enumerate(passed) for earlier in passed[:index]
+            if self.cut_cycle(earlier) is not None and before(self.cut_cycle(earlier), lst.check)
+            and before(lst.check, (earlier.deadline + RECORD_BEATS * earlier.count) & MASK32)
+            and overlap((lst.deadline, (lst.deadline + RECORD_BEATS * lst.count) & MASK32),
+                        (earlier.deadline, (earlier.deadline + RECORD_BEATS * earlier.count)
+                         & MASK32)))
         seen["command taken late"] += sum(1 for r in log
                                           if before((r["cycle"] - OUT_PREP) & MASK32, r["at"]))
 
@@ -456,7 +469,8 @@ async def run_seeds(dut, name, seeds, stalls):
     # A case that the seeds never reached is a failure, not a pass
     wanted = ["consecutive checks", "check at the lead", "check a cycle before the lead",
               "stray IN_FLIGHT", "list rejection record", "entry with a count",
-              "entry moved past its earliest cycle", "lone list timed",
+              "entry moved past its earliest cycle", "entry behind a lower carrier",
+              "window given back and taken", "lone list timed",
               "commit in the lead cycle"] + (["command taken late"] if stalls else [])
     for name in wanted:
         if not stress.seen[name]:
