@@ -232,32 +232,73 @@ module tk_sched_check
 
   // Every list window stays unchanged until its end, apart from a cut to its first record before
   // any of its commands is prepared, and leaves the table exactly at its end
+  logic [CARRIERS-1:0] take_here;
+  logic [CARRIERS-1:0] taken_q;
+  logic [CARRIERS-1:0] kept_q;
+  logic [CARRIERS-1:0] ending_q;
+  logic [CARRIERS-1:0] cut_q;
+  logic [CYCLE_W-1:0] take_start_q;
+  logic [CYCLE_W-1:0] take_end_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] kept_start_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] kept_end_q;
+
+  always_comb begin
+    for (int i = 0; i < CARRIERS; i++) begin
+      take_here[i] = take_valid && take_carrier == CARRIER_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+      kept_q <= '0;
+      ending_q <= '0;
+      cut_q <= '0;
+      take_start_q <= '0;
+      take_end_q <= '0;
+      kept_start_q <= '0;
+      kept_end_q <= '0;
+    end else if (flush) begin
+      taken_q <= '0;
+      kept_q <= '0;
+      ending_q <= '0;
+      cut_q <= '0;
+    end else begin
+      take_start_q <= take_start;
+      take_end_q <= take_end;
+      kept_start_q <= window_start;
+      kept_end_q <= window_end;
+      for (int i = 0; i < CARRIERS; i++) begin
+        taken_q[i] <= take_here[i];
+        kept_q[i] <= window_held[i] && !take_here[i] && window_end[i] != now && !cut[i];
+        ending_q[i] <= window_held[i] && window_end[i] == now && !take_here[i];
+        cut_q[i] <= cut[i];
+      end
+    end
+  end
+
   for (genvar i = 0; i < CARRIERS; i++) begin : g_window
-    logic take_here;
-
-    assign take_here = take_valid && take_carrier == CARRIER_W'(i);
-
     a_window_kept :
     assert property (@(posedge clk) disable iff (reset_active)
-      window_held[i] && !take_here && window_end[i] != now && !cut[i]
-      |=> window_held[i] && $stable(window_start[i]) && $stable(window_end[i]));
+      kept_q[i] |-> window_held[i] && window_start[i] == kept_start_q[i]
+                    && window_end[i] == kept_end_q[i]);
 
     a_window_freed :
     assert property (@(posedge clk) disable iff (reset_active)
-      window_held[i] && window_end[i] == now && !take_here |=> !window_held[i]);
+      ending_q[i] |-> !window_held[i]);
 
     a_window_cut :
     assert property (@(posedge clk) disable iff (reset_active)
-      cut[i] |-> window_held[i] && list_busy[i] && !window_near[i] && !take_here);
+      cut[i] |-> window_held[i] && list_busy[i] && !window_near[i] && !take_here[i]);
 
     a_window_cut_end :
     assert property (@(posedge clk) disable iff (reset_active)
-      cut[i] |=> window_held[i] && window_end[i] == window_start[i] + RecordCycles);
+      cut_q[i] |-> window_held[i] && window_end[i] == window_start[i] + RecordCycles);
 
     a_window_taken :
     assert property (@(posedge clk) disable iff (reset_active)
-      take_here |=> window_held[i] && window_start[i] == $past(take_start)
-                    && window_end[i] == $past(take_end));
+      taken_q[i] |-> window_held[i] && window_start[i] == take_start_q
+                     && window_end[i] == take_end_q);
   end
 
   // No two windows of the table overlap
