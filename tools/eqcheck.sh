@@ -9,8 +9,9 @@
 # Only eqcheck's exit 0 is a pass; no answer (2) and every other exit fail.
 #
 # Environment: EQCHECK_CMD (eqcheck), EQCHECK_BUDGET_S (3600),
-# EQCHECK_THREADS (3), EQCHECK_IGNORED (cell name patterns to drop, such as
-# the routed netlist's tap and fill cells), EQCHECK_CONTROL_RULE_OFF (tops
+# EQCHECK_THREADS (3), EQCHECK_MEM_GB (budget_rss_gb; none when empty),
+# EQCHECK_IGNORED (cell name patterns to drop, such as the routed netlist's
+# tap and fill cells), EQCHECK_CONTROL_RULE_OFF (tops
 # whose job drops the check for pulses on clocks and clears; the pass line
 # then says so).
 set -uo pipefail
@@ -24,6 +25,7 @@ EQCHECK_CMD=${EQCHECK_CMD:-eqcheck}
 REF_CMD=${REF_CMD:-gatesyn ref}
 budget=${EQCHECK_BUDGET_S:-3600}
 threads=${EQCHECK_THREADS:-3}
+mem_gb=${EQCHECK_MEM_GB:-}
 ignored=${EQCHECK_IGNORED:-}
 control_rule=
 for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && control_rule=off; done
@@ -120,13 +122,14 @@ libs_yaml=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
   [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
   [[ -n $control_rule ]] && echo "control_rule: $control_rule"
   echo "budget_wall_s: $budget"
+  [[ -n $mem_gb ]] && echo "budget_rss_gb: $mem_gb"
   echo "threads: $threads"
   echo "report_json: report.json"
   echo "log_file: eqcheck.log"
 } >"$work/job.yaml"
 
 # Run the proof
-echo "eqcheck $name: $top against $netlist, budget $budget s, log in $work/eqcheck.log"
+echo "eqcheck $name: $top against $netlist, budget $budget s${mem_gb:+, $mem_gb GB}, $threads threads, log in $work/eqcheck.log"
 start=$(date +%s)
 (cd "$work" && $EQCHECK_CMD --config job.yaml) >"$work/run.log" 2>&1
 rc=$?
@@ -140,6 +143,11 @@ case $rc in
   *) verdict="checker could not run (exit $rc)" ;;
 esac
 grep -h 'Verdict:' "$work/run.log" | sed 's/^.*Verdict: /  /'
+# Tell a run that was killed from a real budget: the kernel ends the largest
+# process when the shared machine runs out of memory.
+if grep -q 'ended by signal 9' "$work/run.log"; then
+  echo "  the checker was killed (signal 9), as the kernel does when memory runs out; set EQCHECK_MEM_GB"
+fi
 if ((rc == 0)); then
   echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
 else

@@ -32,6 +32,17 @@ PNR         := bash tools/pnr.sh
 EQCHECK     := bash tools/eqcheck.sh
 EQCHECK_BUDGET_S ?= 3600
 
+# Cap the checker's memory on a shared machine. Without a cap the kernel kills
+# the largest process when memory runs out, which is usually the checker.
+EQCHECK_MEM_GB ?=
+
+# A routed netlist is proved with the ASAP7 tap, fill and decap cells dropped.
+# They have no logic pins and no Liberty view, so they cannot change a value.
+# The router's final netlist usually leaves them out already; the list keeps
+# the job from depending on that, and the pass line names the cells ignored.
+EQCHECK_ROUTED_IGNORED ?= 'TAPCELL*', 'FILLER*', 'DECAP*'
+EQCHECK_ROUTED := EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" bash tools/eqcheck.sh
+
 # tk_subsys clears its registers from its own reset synchronizer, whose flop
 # the control rule wants paired one to one and leaves the proof without an
 # answer. The rule is off for that top, so pulses on clears go unchecked.
@@ -42,7 +53,7 @@ EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 GLS         := bash tools/gls.sh
 
 export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD EQCHECK_CMD EQCHECK_BUDGET_S \
-       EQCHECK_CONTROL_RULE_OFF
+       EQCHECK_MEM_GB EQCHECK_CONTROL_RULE_OFF
 
 # Fails unless every tool above is on PATH; prints their versions.
 .PHONY: tools-check
