@@ -119,20 +119,28 @@ eqcheck:
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# Equivalence of the routed netlists of make pnr, outside CI. Name each one,
-# e.g. ROUTED_CORE=.../6_final.v; a missing netlist fails.
+# Equivalence of the routed netlists of make pnr, outside CI. Name one or both,
+# e.g. ROUTED_CORE=.../6_final.v. A block whose netlist is not named is listed
+# as not run and counted as skipped, a named netlist that is missing fails,
+# and naming none fails.
 ROUTED_CORE   ?=
 ROUTED_SUBSYS ?=
 eqcheck-routed:
-	@passed=0; failed=0; \
-	for job in tk_core:$(or $(ROUTED_CORE),none) tk_subsys:$(or $(ROUTED_SUBSYS),none); do \
-	  t=$${job%%:*}; net=$${job#*:}; \
-	  if [ "$$net" = none ]; then echo "FAIL eqcheck $$t routed: no netlist named"; failed=$$((failed + 1)); continue; fi; \
+	@passed=0; failed=0; skipped=0; \
+	for job in tk_core:ROUTED_CORE:$(or $(ROUTED_CORE),none) tk_subsys:ROUTED_SUBSYS:$(or $(ROUTED_SUBSYS),none); do \
+	  t=$${job%%:*}; var=$${job#*:}; var=$${var%%:*}; net=$${job#*:*:}; \
+	  if [ "$$net" = none ]; then \
+	    echo "SKIP eqcheck $${t}_routed: not run, no netlist named in $$var"; \
+	    skipped=$$((skipped + 1)); continue; \
+	  fi; \
 	  hints=; [ -d build/synth/$$t/stages ] && hints=build/synth/$$t/stages; \
-	  if $(EQCHECK) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
+	  if $(EQCHECK_ROUTED) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	if [ $$((passed + failed)) -eq 0 ]; then \
+	  echo "FAIL eqcheck-routed: no routed netlist named (ROUTED_CORE, ROUTED_SUBSYS)"; failed=1; \
+	fi; \
+	echo "$$passed passed, $$failed failed, $$skipped skipped"; [ $$failed -eq 0 ]
 
 # Gate-level simulation of the synthesized tk_top, outside CI: a short search
 # against the model, and the outputs from an unknown state through reset.
