@@ -146,7 +146,7 @@ grep -h 'Verdict:' "$work/run.log" | sed 's/^.*Verdict: /  /'
 # Tell a run that was killed from a real budget: the kernel ends the largest
 # process when the shared machine runs out of memory.
 if grep -q 'ended by signal 9' "$work/run.log"; then
-  echo "  the checker was killed (signal 9), as the kernel does when memory runs out; set EQCHECK_MEM_GB"
+  echo "  the checker was killed from outside (signal 9), as the kernel does when the machine runs out of memory"
 fi
 if ((rc == 0)); then
   echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
