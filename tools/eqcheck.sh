@@ -11,7 +11,9 @@
 # Environment: EQCHECK_CMD (eqcheck), EQCHECK_BUDGET_S (3600),
 # EQCHECK_THREADS (3), EQCHECK_MEM_GB (budget_rss_gb; none when empty),
 # EQCHECK_IGNORED (cell name patterns to drop, such as the routed netlist's
-# tap and fill cells), EQCHECK_CONTROL_RULE_OFF (tops
+# tap and fill cells), EQCHECK_GOLDEN_NETLIST (a netlist, such as the one the
+# layout started from, proved against in place of the RTL, register by
+# register and without hints), EQCHECK_CONTROL_RULE_OFF (tops
 # whose job drops the check for pulses on clocks and clears; the pass line
 # then says so).
 set -uo pipefail
@@ -27,6 +29,7 @@ budget=${EQCHECK_BUDGET_S:-3600}
 threads=${EQCHECK_THREADS:-3}
 mem_gb=${EQCHECK_MEM_GB:-}
 ignored=${EQCHECK_IGNORED:-}
+golden_net=${EQCHECK_GOLDEN_NETLIST:-}
 control_rule=
 for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && control_rule=off; done
 
@@ -36,6 +39,7 @@ fail() { echo "FAIL eqcheck $name: $*"; exit 1; }
 [[ -f $flist ]] || fail "no file list $flist"
 [[ -s $netlist ]] || fail "no netlist $netlist"
 [[ -z $hints || -d $hints ]] || fail "no hints folder $hints"
+[[ -z $golden_net || -s $golden_net ]] || fail "no golden netlist $golden_net"
 [[ -n ${FLOW_HOME:-} && -d $FLOW_HOME/platforms/asap7/lib/NLDM ]] \
   || fail "no ASAP7 platform under FLOW_HOME"
 libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -82,51 +86,74 @@ work=$root/build/eqcheck/$name
 rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v" || fail "cannot copy $netlist"
-if [[ -n $hints ]]; then
+if [[ -n $hints && -z $golden_net ]]; then
   cp -r "$hints" "$work/in/hints" || fail "cannot copy $hints"
 fi
-
-# Write the reference
-echo "eqcheck $name: reference of $top from $flist"
-lib_args=()
-for lib in "${macros[@]}"; do lib_args+=(--lib "$lib"); done
-$REF_CMD --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
-  "${files[@]}" >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; fail "no reference (see $work/ref.log)"; }
-[[ -s $work/in/ref.v ]] || fail "empty reference"
-grep -q '^stop' "$work/in/ref.findings" && fail "reference stopped: $(grep '^stop' "$work/in/ref.findings")"
-
-# Choose how an x of the reference is judged
-# Reads past the end of an array give x in the RTL and any value in the
-# netlist, so such findings need golden_x: dont_care, and the pass says so.
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; then
-  golden_x=dont_care
-  echo "eqcheck $name: the reference holds x, judged as don't care:"
-  grep -E '^(warning|x|undriven|full_case|parallel_case) ' "$work/in/ref.findings" | sed 's/^/  /'
-fi
-
-# Write the job
 libs_yaml=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  echo "liberty_files: [${libs_yaml%, }]"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  [[ -n $hints ]] && echo "hints: ['in/hints']"
-  [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
-  [[ -n $control_rule ]] && echo "control_rule: $control_rule"
-  echo "budget_wall_s: $budget"
-  [[ -n $mem_gb ]] && echo "budget_rss_gb: $mem_gb"
-  echo "threads: $threads"
-  echo "report_json: report.json"
-  echo "log_file: eqcheck.log"
-} >"$work/job.yaml"
+
+# Prove against another netlist when one is named
+# Both sides are library cells with the same register names, so the job pairs
+# registers one to one and needs neither a reference nor hints.
+if [[ -n $golden_net ]]; then
+  cp "$golden_net" "$work/in/golden.v" || fail "cannot copy $golden_net"
+  echo "eqcheck $name: golden is the netlist $golden_net, not the RTL; registers paired"
+  {
+    echo "input_paths: ['in/golden.v', 'in/net.v']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${libs_yaml%, }]"
+    echo "registers: paired"
+    echo "clock: ['clk']"
+    [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
+    [[ -n $control_rule ]] && echo "control_rule: $control_rule"
+    echo "budget_wall_s: $budget"
+    [[ -n $mem_gb ]] && echo "budget_rss_gb: $mem_gb"
+    echo "threads: $threads"
+    echo "report_json: report.json"
+    echo "log_file: eqcheck.log"
+  } >"$work/job.yaml"
+else
+  # Write the reference
+  echo "eqcheck $name: reference of $top from $flist"
+  lib_args=()
+  for lib in "${macros[@]}"; do lib_args+=(--lib "$lib"); done
+  $REF_CMD --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
+    "${files[@]}" >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; fail "no reference (see $work/ref.log)"; }
+  [[ -s $work/in/ref.v ]] || fail "empty reference"
+  grep -q '^stop' "$work/in/ref.findings" && fail "reference stopped: $(grep '^stop' "$work/in/ref.findings")"
+
+  # Choose how an x of the reference is judged
+  # Reads past the end of an array give x in the RTL and any value in the
+  # netlist, so such findings need golden_x: dont_care, and the pass says so.
+  golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.findings"; then
+    golden_x=dont_care
+    echo "eqcheck $name: the reference holds x, judged as don't care:"
+    grep -E '^(warning|x|undriven|full_case|parallel_case) ' "$work/in/ref.findings" | sed 's/^/  /'
+  fi
+
+  # Write the job
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${libs_yaml%, }]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+    echo "clock: ['clk']"
+    [[ -n $hints ]] && echo "hints: ['in/hints']"
+    [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
+    [[ -n $control_rule ]] && echo "control_rule: $control_rule"
+    echo "budget_wall_s: $budget"
+    [[ -n $mem_gb ]] && echo "budget_rss_gb: $mem_gb"
+    echo "threads: $threads"
+    echo "report_json: report.json"
+    echo "log_file: eqcheck.log"
+  } >"$work/job.yaml"
+fi
 
 # Run the proof
 echo "eqcheck $name: $top against $netlist, budget $budget s${mem_gb:+, $mem_gb GB}, $threads threads, log in $work/eqcheck.log"
@@ -149,7 +176,11 @@ if grep -q 'ended by signal 9' "$work/run.log"; then
   echo "  the checker was killed from outside (signal 9), as the kernel does when the machine runs out of memory"
 fi
 if ((rc == 0)); then
-  echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
+  if [[ -n $golden_net ]]; then
+    echo "PASS eqcheck $name: $verdict to $golden_net, registers paired, $seconds s"
+  else
+    echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
+  fi
 else
   echo "FAIL eqcheck $name: $verdict, $seconds s (see $work/run.log)"
   exit 1
