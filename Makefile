@@ -122,9 +122,12 @@ eqcheck:
 # Equivalence of the routed netlists of make pnr, outside CI. Name one or both,
 # e.g. ROUTED_CORE=.../6_final.v. A block whose netlist is not named is listed
 # as not run and counted as skipped, a named netlist that is missing fails,
-# and naming none fails.
-ROUTED_CORE   ?=
-ROUTED_SUBSYS ?=
+# and naming none fails. ROUTED_AGAINST=synth proves each one against the
+# synthesis netlist build/synth/TOP/TOP.v that the layout started from, in
+# place of the RTL, register by register.
+ROUTED_CORE    ?=
+ROUTED_SUBSYS  ?=
+ROUTED_AGAINST ?= rtl
 eqcheck-routed:
 	@passed=0; failed=0; skipped=0; \
 	for job in tk_core:ROUTED_CORE:$(or $(ROUTED_CORE),none) tk_subsys:ROUTED_SUBSYS:$(or $(ROUTED_SUBSYS),none); do \
@@ -134,8 +137,11 @@ eqcheck-routed:
 	    skipped=$$((skipped + 1)); continue; \
 	  fi; \
 	  hints=; [ -d build/synth/$$t/stages ] && hints=build/synth/$$t/stages; \
-	  if $(EQCHECK_ROUTED) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  if [ "$(ROUTED_AGAINST)" = synth ]; then \
+	    EQCHECK_GOLDEN_NETLIST=build/synth/$$t/$$t.v $(EQCHECK_ROUTED) $${t}_routed_synth $$t $$net; \
+	  else \
+	    $(EQCHECK_ROUTED) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
+	  fi && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; \
 	if [ $$((passed + failed)) -eq 0 ]; then \
 	  echo "FAIL eqcheck-routed: no routed netlist named (ROUTED_CORE, ROUTED_SUBSYS)"; failed=1; \
