@@ -310,8 +310,11 @@ You run the proofs from the repository root::
   make eqcheck                                  # tk_core and tk_subsys
   make eqcheck EQ_TOPS="tk_regs tk_out"         # chosen tops
   make eqcheck-routed ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
+  make eqcheck-routed ROUTED_CORE=PATH           # one block
 
-``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL. A netlist that is not named fails. The work folder of each proof is ``build/eqcheck/<name>/``, and each target ends with a line ``N passed, N failed``.
+``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL, with the same stages as hints. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. ``make eqcheck`` ends with a line ``N passed, N failed`` and ``make eqcheck-routed`` with ``N passed, N failed, N skipped``.
+
+A routed netlist holds more cells than the synthesized one. Tie cells, clock-tree buffers, hold buffers and resized gates are library cells with a function, so they stay in the proof like any other gate. Tap, fill and decap cells have no logic pins and no Liberty view and cannot change a value. The flow writes ``6_final.v`` without them, and the job drops them by name in case a netlist still holds some. The result line names the cells dropped and counts the instances.
 
 A proof passes only when the checker finds the two designs equal. A difference, no answer within the budget (``EQCHECK_BUDGET_S``, 3,600 s by default), or a refused input fails it. What a pass states:
 
@@ -331,7 +334,11 @@ The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` 
      - Measured by
      - Result
      - Run time
-   * - ``tk_core``, synthesized
+   * - ``tk_core``, synthesized, final RTL
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - not proved, no answer (killed when the machine ran out of memory)
+     - killed after 792 s and 1,339 s
+   * - ``tk_core``, synthesized, earlier RTL
      - ``make eqcheck``
      - equal, x as don't care
      - 2,569 s
@@ -363,12 +370,24 @@ The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` 
      - ``make eqcheck EQ_TOPS=tk_out``
      - equal, x as don't care
      - 34 s
-   * - ``tk_core`` and ``tk_subsys``, routed
+   * - ``tk_core``, routed, against its synthesis netlist
+     - ``make eqcheck-routed ROUTED_CORE=PATH ROUTED_AGAINST=synth``
+     - equal, register by register
+     - 56 s
+   * - ``tk_core``, routed, against the final RTL
+     - ``make eqcheck-routed ROUTED_CORE=PATH``
+     - not run
+     - 
+   * - ``tk_subsys``, routed
      - ``make eqcheck-routed``
      - not run
      - 
 
-The run times were measured with three checker threads on a shared machine. The first proof of ``tk_subsys`` stopped on that check after 1,192 s. The second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation, so ``tk_subsys`` rests on the proofs of its units. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port). It is part of ``tk_subsys``.
+The run times were measured with three checker threads on a shared machine. On the final RTL (commit ``f1b8ad4``) the proof of ``tk_core`` gave no answer in two runs, and in neither did the checker run out of its own budget. Each time the kernel killed it when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s with 13.5 GB in use. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s on the loaded machine, and the run without the stages was killed at 1,339 s with 8.4 GB in use. Neither run reached a comparison. The netlist was synthesized from the same commit and is the one that the layout of ``tk_core`` started from. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
+
+The routed netlist of ``tk_core`` is the flow's ``6_final.v`` from that synthesis netlist (``make pnr PNR_BLOCK=tk_core``). It holds 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair. The flow wrote it without tap, fill and decap cells, so the job dropped nothing. It was proved equal to the synthesis netlist in 56 s, with every register paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. The routed netlist is therefore equal to the synthesis netlist, but, as long as that netlist has no proof on the final RTL, it is not proved equal to the final RTL. The direct proof against the RTL (``make eqcheck-routed ROUTED_CORE=PATH``) was not run, because the routed netlist was ready too late for a run as long as the synthesized proof.
+
+The first proof of ``tk_subsys`` stopped on that check after 1,192 s. The second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation, so ``tk_subsys`` rests on the proofs of its units. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port). It is part of ``tk_subsys``.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -412,4 +431,4 @@ The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory
 What has not been run
 ---------------------
 
-``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it.
+``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been proved equal to the RTL, although the routed ``tk_core`` is proved equal to its synthesis netlist. No DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it. The proof of the synthesized ``tk_core`` was run twice on the final RTL and gave no answer, because the checker was killed when the machine ran out of memory.
