@@ -17,6 +17,7 @@ FORMAL_TOPS ?= tk_rst_sync tk_ram_1r1w
 MACRO_LIBS  := $(addprefix -l ,$(wildcard rtl/macros/*.sv))
 
 .PHONY: all lint elab test tables header-test accuracy timing-study mutants formal mutant-proofs coverage clean
+.PHONY: formal-induct
 .PHONY: eqcheck eqcheck-routed gls gls-reset
 .DEFAULT_GOAL := all
 all: lint elab test
@@ -57,7 +58,8 @@ coverage: coverage-tools-check
 # build/formal/). Ends with a line 'N passed, N failed'. The three proofs of
 # the full frozen-set walk take 20 minutes or more each, so they run only in
 # make mutant-proofs.
-FORMAL_PROOFS := $(wildcard formal/*.sby)
+FORMAL_INDUCT := formal/tk_sched_induct.sby
+FORMAL_PROOFS := $(filter-out $(FORMAL_INDUCT),$(wildcard formal/*.sby))
 MUTANT_PROOFS := $(wildcard formal/mutants/*.sby formal/mutants/*.eqy)
 MUTANT_PROOFS_SLOW := $(addprefix formal/mutants/,M14.sby M15.sby M16.sby)
 formal: formal-tools-check
@@ -66,6 +68,11 @@ formal: formal-tools-check
 # Every planted-fault proof alone
 mutant-proofs: formal-tools-check
 	@$(FORMAL) build/formal $(MUTANT_PROOFS)
+
+# Unbounded attempt at the scheduler's conservation rules by k-induction with
+# helper invariants, outside make formal until it closes (build/formal-induct/)
+formal-induct: formal-tools-check
+	@$(FORMAL) build/formal-induct $(FORMAL_INDUCT)
 
 tables:
 	$(PYTHON) rtl/pkg/gen_tables.py

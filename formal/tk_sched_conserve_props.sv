@@ -36,6 +36,13 @@ module tk_sched_conserve_props
   input logic                            dispatch_top_done_valid,
   input logic [CARRIER_W-1:0]            dispatch_top_done_carrier,
   input logic                            dispatch_top_done_bank
+`ifdef TK_CUT_RELEASE
+  ,
+  input logic [CARRIERS-1:0]             cut_release_list_busy,
+  input logic                            cut_release_list_overlap,
+  input logic                            cut_release_list_table_busy,
+  input logic                            cut_reject_list_alloc_busy
+`endif
 );
 
   localparam int SLOTS = 2 * CARRIERS;
@@ -128,14 +135,29 @@ module tk_sched_conserve_props
 
   tk_sched_list u_list (.*);
 
+`ifdef TK_CUT_RELEASE
+
+  // Leave the rejection unit and the window table out, with their answers to the list
+  // controller free
+  assign release_list_busy = cut_release_list_busy;
+  assign release_list_overlap = cut_release_list_overlap;
+  assign release_list_table_busy = cut_release_list_table_busy;
+  assign reject_list_alloc_busy = cut_reject_list_alloc_busy;
+
+`else
+
   tk_sched_reject u_reject (.*);
 
   tk_sched_release u_release (.*);
+
+`endif
 
   // Start from reset
   logic init_q = 1'b1;
 
   always_ff @(posedge clk) init_q <= 1'b0;
+
+`ifndef TK_CUT_RELEASE
 
   // Check the release rules
   tk_sched_release_rules u_rules (
@@ -164,6 +186,8 @@ module tk_sched_conserve_props
     .window_start(u_release.start_q),
     .window_end(u_release.end_q)
   );
+
+`endif
 
 `ifdef FORMAL
 
@@ -253,6 +277,107 @@ module tk_sched_conserve_props
       assert ((list_top_done_mask & u_base.pending_q) == '0);
       if (list_release_insert_list) begin
         assert (!is_before(list_release_query_deadline, now + CYCLE_W'(ADMIT_LEAD)));
+      end
+    end
+  end
+
+`endif
+
+`ifdef TK_INDUCT
+
+  // Helper invariants of the induction. Each holds in every state reachable from reset, so the
+  // step may assume it in the states before the one it checks.
+  localparam logic [CYCLE_W-1:0] LEAD = ADMIT_LEAD;
+  localparam int STAGES = TRIGGER_CHECK - 2;
+
+  // Bound the age of a region's slot at its trigger, which is at most a slot in the product
+  always_comb begin
+    if (rst_n && llrbuf_sched_trigger_valid && region_seen[llrbuf_sched_trigger_carrier]) begin
+      assume (now - region_cycle[llrbuf_sched_trigger_carrier] < RANGE);
+    end
+  end
+
+  // Count where each open trigger is held: on its way to the check, as a checked list, with
+  // dispatch, waiting for the merge, or as the merged list-done
+  logic [CARRIERS-1:0][1:0][3:0] held_count;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        held_count[c][b] = 4'(u_list.slot_valid_q[c] && u_list.slot_q[c].bank == 1'(b))
+                           + 4'(dispatch_open_q[c][b])
+                           + 4'(u_base.pending_q[2 * c + b])
+                           + 4'(u_base.sched_llrbuf_done_valid
+                                && u_base.sched_llrbuf_done_carrier == CARRIER_W'(c)
+                                && u_base.sched_llrbuf_done_bank == 1'(b));
+        for (int i = 0; i < STAGES; i++) begin
+          held_count[c][b] += 4'(u_list.stage_valid_q[i] && u_list.stage_q[i].carrier == CARRIER_W'(c)
+                                 && u_list.stage_q[i].bank == 1'(b));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        for (int b = 0; b < 2; b++) begin
+          assert (held_count[c][b] == 4'(trigger_open_q[c][b]));
+        end
+      end
+    end
+  end
+
+  // Check the fields formed on the way to the check against the trigger's own inputs
+  always_comb begin
+    if (rst_n) begin
+      for (int i = 0; i < STAGES; i++) begin
+        if (u_list.stage_valid_q[i]) begin
+          assert (u_list.stage_q[i].check == now + CYCLE_W'(STAGES - 1 - i));
+          assert (u_list.stage_q[i].offset < RANGE);
+          if (u_list.stage_q[i].seen) begin
+            assert (now - u_list.stage_q[i].cycle < RANGE + CYCLE_W'(i + 1));
+          end
+          if (i == 1) begin
+            assert ({u_list.stage_q[i].deadline_carry, u_list.stage_q[i].deadline[CYCLE_W/2-1:0]}
+                    == {1'b0, u_list.stage_q[i].cycle[CYCLE_W/2-1:0]}
+                       + {1'b0, u_list.stage_q[i].offset[CYCLE_W/2-1:0]});
+          end
+          if (i >= 2) begin
+            assert (u_list.stage_q[i].deadline == u_list.stage_q[i].cycle + u_list.stage_q[i].offset);
+          end
+          if (i >= 3) assert (u_list.stage_q[i].lead == u_list.stage_q[i].deadline - LEAD);
+          if (i >= 4) assert (u_list.stage_q[i].lead_last == u_list.stage_q[i].lead - 1'b1);
+          if (i == 5) begin
+            assert (u_list.stage_q[i].late == !is_before(u_list.stage_q[i].check, u_list.stage_q[i].lead));
+            assert (u_list.stage_q[i].lead_next
+                    == !is_before(u_list.stage_q[i].check, u_list.stage_q[i].lead_last));
+          end
+        end
+      end
+    end
+  end
+
+  // Keep each checked list's deadline between the admission lead and the offset range ahead,
+  // with its lead flag set exactly in the last cycle of that lead
+  logic [CARRIERS-1:0][CYCLE_W-1:0] slot_ahead;
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) slot_ahead[c] = u_list.slot_q[c].deadline - now;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (u_list.slot_valid_q[c]) begin
+          assert (slot_ahead[c] >= LEAD && slot_ahead[c] < RANGE);
+          assert (u_list.slot_q[c].lead_last == u_list.slot_q[c].deadline - LEAD - 1'b1);
+          assert (u_list.slot_lead_q[c] == (slot_ahead[c] == LEAD));
+        end
+      end
+      // LIST_LOAD to LIST_RESULT
+      if (u_list.state_q >= 3'd1 && u_list.state_q <= 3'd5) begin
+        assert (u_list.slot_valid_q[u_list.cur_q]);
       end
     end
   end
