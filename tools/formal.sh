@@ -44,10 +44,33 @@ kind_of() {
   [[ -f $config ]] || return 0
   mode=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="mode"{print $2}' "$config")
   depth=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="depth"{print $2}' "$config")
-  if [[ $mode == prove ]]; then
+  if [[ $mode == prove ]] && grep -q '^smtbmc' <(sed -n '/^\[engines\]/,/^\[/p' "$config"); then
+    echo "prove, unbounded, k-induction depth ${depth:-20}"
+  elif [[ $mode == prove ]]; then
     echo "prove, unbounded"
   else
     echo "$mode, depth ${depth:-20}"
+  fi
+}
+
+# What a k-induction task that did not close reached: the base case and the step
+reached_of() {
+  local log=$1 work=$2 base step
+  grep -q "\[$work\] engine_0.induction" "$log" || return 0
+  base=$(grep -h "\[$work\] engine_0.basecase: .*Checking assertions in step" "$log" | tail -n 1 \
+         | sed 's/.*step \([0-9]*\).*/\1/')
+  if grep -q "\[$work\] summary: .* returned pass for basecase" "$log"; then
+    echo "  REACHED $work: base case passed to step ${base:-?}"
+  else
+    echo "  REACHED $work: base case not done, last step checked ${base:-none}"
+  fi
+  step=$(grep -h "\[$work\] engine_0.induction: .*Trying induction in step" "$log" | tail -n 1 \
+         | sed 's/.*step \([0-9]*\).*/\1/')
+  if grep -q "\[$work\] summary: .* returned FAIL for induction" "$log"; then
+    echo "  REACHED $work: induction step failed, counterexample to induction in $work/engine_0"
+    grep -h "\[$work\] summary: *failed assertion" "$log" | sed 's/.*failed assertion/  UNPROVED/'
+  else
+    echo "  REACHED $work: induction step not decided, last step tried ${step:-none}"
   fi
 }
 
@@ -108,11 +131,13 @@ run_proof() {
     status=$(awk '{print $1}' "$work/status" 2>/dev/null)
     if ((rc == 124)); then
       echo "FAIL formal $label (timed out after $FORMAL_TIMEOUT s; see $log)" | tee -a "$results"
+      reached_of "$log" "$work"
     elif [[ $status == PASS ]]; then
       echo "PASS formal $label ($kind, $(seconds_of "$log" "$work") s)" | tee -a "$results"
     else
       echo "FAIL formal $label (${status:-no status}${kind:+, $kind}; see $log)" | tee -a "$results"
       grep -h "\[$work\] summary:" "$log" | tail -n 5
+      reached_of "$log" "$work"
     fi
   done
 }
