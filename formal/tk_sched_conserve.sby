@@ -7,8 +7,8 @@ dispatch
 release: mode bmc
 list: mode bmc
 dispatch: mode bmc
-release: depth 13
-list: depth 16
+release: depth 6
+list: depth 11
 dispatch: depth 20
 
 [engines]

@@ -31,18 +31,12 @@ module tk_sched_conserve_props
   input logic                            mem_release_grant,
   input tk_attempt_t                     mem_release_attempt,
   input logic                            out_sched_release_ready,
+  input logic                            out_sched_list_reject_ready,
   input logic                            out_sched_list_done_valid,
   input logic [CARRIER_W-1:0]            out_sched_list_done_carrier,
   input logic                            dispatch_top_done_valid,
   input logic [CARRIER_W-1:0]            dispatch_top_done_carrier,
   input logic                            dispatch_top_done_bank
-`ifdef TK_CUT_RELEASE
-  ,
-  input logic [CARRIERS-1:0]             cut_release_list_busy,
-  input logic                            cut_release_list_overlap,
-  input logic                            cut_release_list_table_busy,
-  input logic                            cut_reject_list_alloc_busy
-`endif
 );
 
   localparam int SLOTS = 2 * CARRIERS;
@@ -65,14 +59,6 @@ module tk_sched_conserve_props
   logic [CARRIERS-1:0] sched_regs_reject;
   logic list_expand_abort;
   logic list_plan_abort;
-  logic release_list_table_busy;
-  logic release_reject_gap_busy;
-  logic [CARRIERS-1:0] release_reject_passed;
-  logic [CARRIERS-1:0] release_reject_next;
-  logic reject_release_gap_valid;
-  logic [CARRIER_W-1:0] reject_release_gap_carrier;
-  logic [CYCLE_W-1:0] reject_release_gap_base;
-  logic reject_list_alloc_busy;
   logic list_check_reject_valid;
   logic [CARRIER_W-1:0] list_check_reject_carrier;
   tk_reason_e list_check_reject_reason;
@@ -81,7 +67,6 @@ module tk_sched_conserve_props
   logic [1:0] list_check_reject_list_log;
   logic [CARRIERS-1:0] list_reject_valid;
   tk_reason_e [CARRIERS-1:0] list_reject_reason;
-  logic [CARRIERS-1:0][CYCLE_W-1:0] list_reject_base;
   logic [CARRIERS-1:0][31:0] list_reject_timestamp;
   logic [CARRIERS-1:0][1:0] list_reject_list_log;
   logic sched_out_ctx_valid;
@@ -101,12 +86,25 @@ module tk_sched_conserve_props
   logic [1:0] list_expand_window_base;
   logic [2:0] list_expand_window_count;
   logic [CARRIERS-1:0] release_list_busy;
-  logic release_list_overlap;
-  logic list_release_query_valid;
-  logic [CYCLE_W-1:0] list_release_query_deadline;
-  logic [ATTEMPT_W:0] list_release_query_count;
-  logic list_release_insert_list;
-  logic [CARRIER_W-1:0] list_release_carrier;
+  logic release_list_window_hit;
+  logic list_release_probe_valid;
+  logic [CYCLE_W-1:0] list_release_probe_start;
+  logic [CYCLE_W-1:0] list_release_probe_end;
+  logic list_release_take_valid;
+  logic [CARRIER_W-1:0] list_release_take_carrier;
+  logic [CYCLE_W-1:0] list_release_take_start;
+  logic [CYCLE_W-1:0] list_release_take_end;
+  logic [CYCLE_W-1:0] list_release_take_first_end;
+  logic [ATTEMPT_W:0] list_release_take_count;
+  logic [CARRIERS-1:0] list_release_cut;
+  logic [CARRIERS-1:0] reject_release_due;
+  logic [CARRIERS-1:0] release_reject_handover;
+  logic sched_out_list_reject_valid;
+  logic [CARRIER_W-1:0] sched_out_list_reject_carrier;
+  tk_reason_e sched_out_list_reject_reason;
+  logic [31:0] sched_out_list_reject_timestamp;
+  logic [1:0] sched_out_list_reject_list_log;
+  logic sched_out_release_list_reject;
   logic list_plan_start;
   logic [ATTEMPT_W:0] list_plan_count;
   logic [ATTEMPT_MAX-1:0] list_plan_valid_map;
@@ -135,29 +133,15 @@ module tk_sched_conserve_props
 
   tk_sched_list u_list (.*);
 
-`ifdef TK_CUT_RELEASE
-
-  // Leave the rejection unit and the window table out, with their answers to the list
-  // controller free
-  assign release_list_busy = cut_release_list_busy;
-  assign release_list_overlap = cut_release_list_overlap;
-  assign release_list_table_busy = cut_release_list_table_busy;
-  assign reject_list_alloc_busy = cut_reject_list_alloc_busy;
-
-`else
 
   tk_sched_reject u_reject (.*);
 
   tk_sched_release u_release (.*);
 
-`endif
-
   // Start from reset
   logic init_q = 1'b1;
 
   always_ff @(posedge clk) init_q <= 1'b0;
-
-`ifndef TK_CUT_RELEASE
 
   // Check the release rules
   tk_sched_release_rules u_rules (
@@ -166,19 +150,22 @@ module tk_sched_conserve_props
     .flush(flush),
     .init(init_q),
     .now(now),
-    .list_release_query_valid(list_release_query_valid),
-    .list_release_query_deadline(list_release_query_deadline),
-    .list_release_query_count(list_release_query_count),
-    .list_release_insert_list(list_release_insert_list),
-    .list_release_carrier(list_release_carrier),
-    .window_insert_reject(u_release.insert_reject),
-    .window_insert_carrier(u_release.gap_carrier_q),
+    .take_valid(list_release_take_valid),
+    .take_carrier(list_release_take_carrier),
+    .take_start(list_release_take_start),
+    .take_end(list_release_take_end),
+    .take_count(list_release_take_count),
+    .cut(list_release_cut),
+    .admit_valid(list_plan_commit),
+    .admit_carrier(list_plan_carrier),
+    .handover(release_reject_handover),
     .sched_out_release_valid(sched_out_release_valid),
     .out_sched_release_ready(out_sched_release_ready),
     .sched_out_release_carrier(sched_out_release_carrier),
     .sched_out_release_attempt(sched_out_release_attempt),
     .sched_out_release_last(sched_out_release_last),
     .sched_out_release_reject(sched_out_release_reject),
+    .sched_out_release_list_reject(sched_out_release_list_reject),
     .sched_out_release_cycle(sched_out_release_cycle),
     .out_sched_list_done_valid(out_sched_list_done_valid),
     .out_sched_list_done_carrier(out_sched_list_done_carrier),
@@ -186,8 +173,6 @@ module tk_sched_conserve_props
     .window_start(u_release.start_q),
     .window_end(u_release.end_q)
   );
-
-`endif
 
 `ifdef FORMAL
 
@@ -275,8 +260,8 @@ module tk_sched_conserve_props
         assert (trigger_open_q[sched_llrbuf_done_carrier][sched_llrbuf_done_bank]);
       end
       assert ((list_top_done_mask & u_base.pending_q) == '0);
-      if (list_release_insert_list) begin
-        assert (!is_before(list_release_query_deadline, now + CYCLE_W'(ADMIT_LEAD)));
+      if (list_plan_commit) begin
+        assert (!is_before(list_plan_deadline, now + CYCLE_W'(ADMIT_LEAD)));
       end
     end
   end
@@ -289,11 +274,24 @@ module tk_sched_conserve_props
   // step may assume it in the states before the one it checks.
   localparam logic [CYCLE_W-1:0] LEAD = ADMIT_LEAD;
   localparam int STAGES = TRIGGER_CHECK - 2;
+  localparam logic [CYCLE_W-1:0] REJECT_MIN = REJECT_LATENCY;
+  localparam logic [CYCLE_W-1:0] RECORD = RECORD_BEATS;
 
   // Bound the age of a region's slot at its trigger, which is at most a slot in the product
   always_comb begin
     if (rst_n && llrbuf_sched_trigger_valid && region_seen[llrbuf_sched_trigger_carrier]) begin
       assume (now - region_cycle[llrbuf_sched_trigger_carrier] < RANGE);
+    end
+  end
+
+  // Let the output unit take every record less than 2^28 cycles after its release cycle, so
+  // that the cycles of the records still to be released stay comparable with the counter
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (u_rules.open_q[c]) assume (now - u_release.start_q[c] < CYCLE_W'(1) << 28
+                                       || u_release.start_q[c] - now < CYCLE_W'(1) << 28);
+      end
     end
   end
 
@@ -347,6 +345,27 @@ module tk_sched_conserve_props
             assert (u_list.stage_q[i].deadline == u_list.stage_q[i].cycle + u_list.stage_q[i].offset);
           end
           if (i >= 3) assert (u_list.stage_q[i].lead == u_list.stage_q[i].deadline - LEAD);
+          if (i == 1 || i == 2) begin
+            assert (u_list.stage_q[i].reject_min == u_list.stage_q[i].check + REJECT_MIN);
+          end
+          if (i >= 3) begin
+            assert (u_list.stage_q[i].reject_min
+                    == (u_list.stage_q[i].seen
+                        && is_before(u_list.stage_q[i].check + REJECT_MIN, u_list.stage_q[i].deadline)
+                        ? u_list.stage_q[i].deadline : u_list.stage_q[i].check + REJECT_MIN));
+            assert (u_list.stage_q[i].window_end
+                    == u_list.stage_q[i].deadline + CYCLE_W'({u_list.stage_q[i].count, 2'b00})
+                       + CYCLE_W'(u_list.stage_q[i].count));
+          end
+          if (i >= 2) begin
+            assert (u_list.stage_q[i].length
+                    == 11'({u_list.stage_q[i].count, 2'b00}) + 11'(u_list.stage_q[i].count));
+          end
+          if (i >= 4) assert (u_list.stage_q[i].first_end == u_list.stage_q[i].deadline + RECORD);
+          if (i == 5) begin
+            assert (u_list.stage_q[i].empty == (u_list.stage_q[i].count == '0));
+            assert (u_list.stage_q[i].too_many == (u_list.stage_q[i].count > 8'(ATTEMPT_MAX)));
+          end
           if (i >= 4) assert (u_list.stage_q[i].lead_last == u_list.stage_q[i].lead - 1'b1);
           if (i == 5) begin
             assert (u_list.stage_q[i].late == !is_before(u_list.stage_q[i].check, u_list.stage_q[i].lead));
@@ -375,12 +394,35 @@ module tk_sched_conserve_props
           assert (u_list.slot_lead_q[c] == (slot_ahead[c] == LEAD));
         end
       end
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (u_rules.open_q[c] && !u_rules.admitted_q[c] && !u_rules.cut_q[c]) begin
+          assert (u_list.slot_valid_q[c]);
+        end
+        if (u_list.slot_valid_q[c]) begin
+          assert (u_release.open_q[c] && u_rules.open_q[c]);
+          assert (!u_rules.admitted_q[c] && !u_rules.cut_q[c] && u_rules.next_q[c] == '0);
+          assert (u_rules.start_q[c] == u_list.slot_q[c].deadline);
+        end
+      end
       // LIST_LOAD to LIST_RESULT
       if (u_list.state_q >= 3'd1 && u_list.state_q <= 3'd5) begin
         assert (u_list.slot_valid_q[u_list.cur_q]);
       end
     end
   end
+
+  // Keep a waiting rejection entry's earliest release well past the carrier's last hand-over
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (u_reject.waiting_q[c] && u_rules.handover_held_q[c]) begin
+          assert (u_reject.earliest_q[c] - u_rules.handover_start_q[c] - CYCLE_W'(48) < 2 * RANGE);
+        end
+      end
+    end
+  end
+
+`include "tk_sched_release_inv.svh"
 
 `endif
 

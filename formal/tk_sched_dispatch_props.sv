@@ -22,13 +22,15 @@ module tk_sched_dispatch_props
   input logic                            plan_list_done,
   input logic                            plan_list_miss,
   input logic [ATTEMPT_MAX-1:0]          plan_list_core_map,
-  input logic                            list_release_query_valid,
-  input logic [CYCLE_W-1:0]              list_release_query_deadline,
-  input logic [ATTEMPT_W:0]              list_release_query_count,
-  input logic                            list_release_insert_list,
-  input logic                            window_insert_reject,
-  input logic [CARRIER_W-1:0]            window_insert_carrier,
-  input logic [CARRIER_W-1:0]            list_release_carrier,
+  input logic                            list_release_take_valid,
+  input logic [CARRIER_W-1:0]            list_release_take_carrier,
+  input logic [CYCLE_W-1:0]              list_release_take_start,
+  input logic [CYCLE_W-1:0]              list_release_take_end,
+  input logic [ATTEMPT_W:0]              list_release_take_count,
+  input logic [CARRIERS-1:0]             list_release_cut,
+  input logic                            list_plan_commit,
+  input logic [CARRIER_W-1:0]            list_plan_carrier,
+  input logic [CARRIERS-1:0]             release_reject_handover,
   input logic                            list_dispatch_admit,
   input logic                            list_dispatch_bank,
   input logic                            sched_rrec_valid,
@@ -52,12 +54,13 @@ module tk_sched_dispatch_props
   input logic [ATTEMPT_W-1:0]            sched_out_release_attempt,
   input logic                            sched_out_release_last,
   input logic                            sched_out_release_reject,
+  input logic                            sched_out_release_list_reject,
   input logic [CYCLE_W-1:0]              sched_out_release_cycle,
   input logic                            out_sched_list_done_valid,
   input logic [CARRIER_W-1:0]            out_sched_list_done_carrier,
-  input logic [2*CARRIERS-1:0]           window_held,
-  input logic [2*CARRIERS-1:0][CYCLE_W-1:0] window_start,
-  input logic [2*CARRIERS-1:0][CYCLE_W-1:0] window_end
+  input logic [CARRIERS-1:0]             window_held,
+  input logic [CARRIERS-1:0][CYCLE_W-1:0] window_start,
+  input logic [CARRIERS-1:0][CYCLE_W-1:0] window_end
 );
 
   localparam logic [CYCLE_W-1:0] RANGE = CYCLE_W'(1) << 24;
@@ -75,19 +78,22 @@ module tk_sched_dispatch_props
     .flush(flush),
     .init(init_q),
     .now(now),
-    .list_release_query_valid(list_release_query_valid),
-    .list_release_query_deadline(list_release_query_deadline),
-    .list_release_query_count(list_release_query_count),
-    .list_release_insert_list(list_release_insert_list),
-    .list_release_carrier(list_release_carrier),
-    .window_insert_reject(window_insert_reject),
-    .window_insert_carrier(window_insert_carrier),
+    .take_valid(list_release_take_valid),
+    .take_carrier(list_release_take_carrier),
+    .take_start(list_release_take_start),
+    .take_end(list_release_take_end),
+    .take_count(list_release_take_count),
+    .cut(list_release_cut),
+    .admit_valid(list_plan_commit),
+    .admit_carrier(list_plan_carrier),
+    .handover(release_reject_handover),
     .sched_out_release_valid(sched_out_release_valid),
     .out_sched_release_ready(out_sched_release_ready),
     .sched_out_release_carrier(sched_out_release_carrier),
     .sched_out_release_attempt(sched_out_release_attempt),
     .sched_out_release_last(sched_out_release_last),
     .sched_out_release_reject(sched_out_release_reject),
+    .sched_out_release_list_reject(sched_out_release_list_reject),
     .sched_out_release_cycle(sched_out_release_cycle),
     .out_sched_list_done_valid(out_sched_list_done_valid),
     .out_sched_list_done_carrier(out_sched_list_done_carrier),
@@ -297,6 +303,7 @@ module tk_sched_dispatch_props
 
   // Follow the watched attempt from its admission to the end of its list
   logic list_live_q;
+  logic list_cut_q;
   logic member_q;
   logic valid_q;
   logic core_q;
@@ -317,7 +324,7 @@ module tk_sched_dispatch_props
   logic release_carrier_watch;
   logic done_watch;
 
-  assign admit_watch = list_release_insert_list && list_release_carrier == watch_carrier;
+  assign admit_watch = list_plan_commit && list_plan_carrier == watch_carrier;
   assign list_end_watch = out_sched_list_done_valid && out_sched_list_done_carrier == watch_carrier;
   for (genvar k = 0; k < 2; k++) begin : g_watch
     assign start_watch[k] = start_fire[k] && sched_core_job[k].carrier == watch_carrier
@@ -327,7 +334,7 @@ module tk_sched_dispatch_props
   end
   assign read_watch = rrec_sched_done && rrec_watch_q;
   assign release_carrier_watch = sched_out_release_valid && out_sched_release_ready
-                                 && !sched_out_release_reject
+                                 && !sched_out_release_reject && !sched_out_release_list_reject
                                  && sched_out_release_carrier == watch_carrier;
   assign release_watch = release_carrier_watch && sched_out_release_attempt == watch_attempt;
   assign done_watch = dispatch_top_done_valid && dispatch_top_done_carrier == watch_carrier;
@@ -335,6 +342,7 @@ module tk_sched_dispatch_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_live_q <= 1'b0;
+      list_cut_q <= 1'b0;
       member_q <= 1'b0;
       valid_q <= 1'b0;
       core_q <= 1'b0;
@@ -348,6 +356,7 @@ module tk_sched_dispatch_props
       rrec_watch_q <= 1'b0;
     end else if (flush) begin
       list_live_q <= 1'b0;
+      list_cut_q <= 1'b0;
       member_q <= 1'b0;
       valid_q <= 1'b0;
       rrec_watch_q <= 1'b0;
@@ -360,9 +369,11 @@ module tk_sched_dispatch_props
       if (done_watch) done_q <= 1'b1;
       if (list_end_watch) begin
         list_live_q <= 1'b0;
+        list_cut_q <= 1'b0;
         member_q <= 1'b0;
         valid_q <= 1'b0;
       end
+      if (list_release_cut[watch_carrier]) list_cut_q <= 1'b1;
       if (admit_watch) begin
         list_live_q <= 1'b1;
         member_q <= (ATTEMPT_W + 1)'(watch_attempt) < expand_list_attempt_count;
@@ -444,16 +455,40 @@ module tk_sched_dispatch_props
       if (release_carrier_watch) assert (list_live_q);
       if (release_watch) assert (member_q && !released_q);
       if (list_end_watch) begin
-        assert (list_live_q);
+        assert (list_live_q != list_cut_q);
         if (member_q) assert (released_q);
         if (any_valid_q) assert (done_q);
       end
-      if (admit_watch) assert (!list_live_q);
+      if (admit_watch) assert (!list_live_q && !list_cut_q);
+      if (list_release_cut[watch_carrier]) assert (!list_live_q && !list_cut_q);
       if (sched_llrbuf_done_valid) begin
         assert (trigger_open_q[sched_llrbuf_done_carrier][sched_llrbuf_done_bank]);
       end
     end
   end
+
+`ifdef TK_INDUCT
+
+  // Helper invariants of the induction: the core model against the turnaround of dispatch
+  localparam logic [CYCLE_W-1:0] TURN_AHEAD = CORE_TURNAROUND + 1;
+
+  always_comb begin
+    if (rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        if (run_q[k]) begin
+          assert (u_dispatch.turn_busy_q[k]);
+          assert (u_dispatch.turn_time_q[k] - now > CYCLE_W'(left_q[k]));
+          assert (u_dispatch.turn_time_q[k] - now <= CYCLE_W'(left_q[k]) + TURN_AHEAD);
+        end
+        if (sched_core_start_valid[k]) begin
+          assert (u_dispatch.turn_next_q[k]
+                  == now - 1'b1 + CYCLE_W'(u_dispatch.fill_q[k].predicted) + TURN_AHEAD);
+        end
+      end
+    end
+  end
+
+`endif
 
 `endif
 
@@ -479,13 +514,15 @@ bind tk_sched tk_sched_dispatch_props u_dispatch_props (
   .plan_list_done              (plan_list_done),
   .plan_list_miss              (plan_list_miss),
   .plan_list_core_map          (plan_list_core_map),
-  .list_release_query_valid    (list_release_query_valid),
-  .list_release_query_deadline (list_release_query_deadline),
-  .list_release_query_count    (list_release_query_count),
-  .list_release_insert_list    (list_release_insert_list),
-  .window_insert_reject        (u_release.insert_reject),
-  .window_insert_carrier       (u_release.gap_carrier_q),
-  .list_release_carrier        (list_release_carrier),
+  .list_release_take_valid     (list_release_take_valid),
+  .list_release_take_carrier   (list_release_take_carrier),
+  .list_release_take_start     (list_release_take_start),
+  .list_release_take_end       (list_release_take_end),
+  .list_release_take_count     (list_release_take_count),
+  .list_release_cut            (list_release_cut),
+  .list_plan_commit            (list_plan_commit),
+  .list_plan_carrier           (list_plan_carrier),
+  .release_reject_handover     (release_reject_handover),
   .list_dispatch_admit         (list_dispatch_admit),
   .list_dispatch_bank          (list_dispatch_bank),
   .sched_rrec_valid            (sched_rrec_valid),
@@ -512,6 +549,7 @@ bind tk_sched tk_sched_dispatch_props u_dispatch_props (
   .sched_out_release_attempt   (sched_out_release_attempt),
   .sched_out_release_last      (sched_out_release_last),
   .sched_out_release_reject    (sched_out_release_reject),
+  .sched_out_release_list_reject(sched_out_release_list_reject),
   .sched_out_release_cycle     (sched_out_release_cycle),
   .out_sched_list_done_valid   (out_sched_list_done_valid),
   .out_sched_list_done_carrier (out_sched_list_done_carrier),

@@ -1,13 +1,11 @@
 [tasks]
-list
 release
+list
 dispatch
 
 [options]
 mode prove
-list: depth 2
-release: depth 2
-dispatch: depth 2
+depth 2
 
 [engines]
 smtbmc bitwuzla
@@ -15,7 +13,7 @@ smtbmc bitwuzla
 [script]
 release: read_slang -D TK_LIST_MAX=4 -D TK_CODE_MAX=32 -D FORMAL -D TK_INDUCT tk_pkg.sv tk_sched_release.sv tk_sched_release_rules.sv tk_sched_release_props.sv --top tk_sched_release_props
 release: prep -top tk_sched_release_props
-list: read_slang -D TK_LIST_MAX=4 -D TK_CODE_MAX=32 -D FORMAL -D TK_INDUCT -D TK_CUT_RELEASE tk_pkg.sv tk_sched_base.sv tk_sched_list.sv tk_sched_conserve_props.sv --top tk_sched_conserve_props
+list: read_slang -D TK_LIST_MAX=4 -D TK_CODE_MAX=32 -D FORMAL -D TK_INDUCT tk_pkg.sv tk_sched_base.sv tk_sched_list.sv tk_sched_reject.sv tk_sched_release.sv tk_sched_release_rules.sv tk_sched_conserve_props.sv --top tk_sched_conserve_props
 list: prep -top tk_sched_conserve_props
 dispatch: read_slang -D TK_LIST_MAX=4 -D TK_CODE_MAX=32 -D FORMAL -D TK_INDUCT --blackboxed-module tk_sched_expand --blackboxed-module tk_sched_plan --blackboxed-module tk_ram_sp --blackboxed-module fakeram_256x64 --blackboxed-module tk_fakeram_model tk_pkg.sv tk_ram_sp.sv fakeram_256x64.sv tk_fakeram_model.sv tk_sched_base.sv tk_sched_list.sv tk_sched_reject.sv tk_sched_expand.sv tk_sched_plan.sv tk_sched_dispatch.sv tk_sched_release.sv tk_sched.sv tk_sched_release_rules.sv tk_sched_dispatch_props.sv --top tk_sched
 dispatch: hierarchy -top tk_sched
@@ -37,6 +35,7 @@ rtl/units/tk_sched_dispatch.sv
 rtl/units/tk_sched_release.sv
 rtl/units/tk_sched.sv
 formal/tk_sched_release_rules.sv
+formal/tk_sched_release_inv.svh
 formal/tk_sched_conserve_props.sv
 formal/tk_sched_release_props.sv
 formal/tk_sched_dispatch_props.sv
