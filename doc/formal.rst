@@ -14,6 +14,8 @@ The target runs every ``formal/*.sby`` file and the planted-fault proofs of ``fo
 
 ``make mutant-proofs`` runs the planted-fault proofs alone, and ``make formal FORMAL_PROOFS=formal/tk_ptr.sby MUTANT_PROOFS=`` runs a chosen file.
 
+``make formal-induct`` runs the unbounded attempt at the scheduler's conservation rules (section "Unbounded attempt") through the same runner, with its work folders and logs in ``build/formal-induct/``. It stays outside ``make formal`` and CI until its proofs close.
+
 Pointer invariant of the path memories
 --------------------------------------
 
@@ -44,7 +46,9 @@ The inputs are free except for these assumptions:
 Conservation in the scheduler
 -----------------------------
 
-``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in three tasks. The first two are described here and the task ``dispatch`` below. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_reject`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment issues queries, gap searches and insertions as the list controller and the rejection unit do but without its latency, so that the bound covers more windows and commands. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``. The first three properties below are checked in the task ``list`` only, and the others in ``list`` and ``release``.
+``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in three tasks. The first two are described here and the task ``dispatch`` below. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_reject`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment probes, takes, cuts and admits windows as the list controller does and raises the rejection entries' due flags freely. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``, which follows every carrier's list window from its check and the window of every hand-over until it has passed. The first three properties below are checked in the task ``list`` only, and the others in ``list`` and ``release``.
+
+Both tasks are bounded: ``release`` at 6 cycles and ``list`` at 11 cycles, with ``abc bmc3``. Since the window is taken at the check, the table and the release queue are busy within a few cycles of reset, and each further step took minutes. ``make formal-induct`` runs the same properties unbounded, by k-induction with the helper invariants below (section "Unbounded attempt").
 
 .. list-table::
    :header-rows: 1
@@ -57,15 +61,15 @@ Conservation in the scheduler
    * - List-done kept
      - A list-done request of a rejected or empty list never lands on a request of the same bank still waiting for the merge.
    * - Admission lead
-     - Every admitted list's deadline is at least ``ADMIT_LEAD`` cycles after its insertion.
-   * - Window insertion
-     - A window is inserted only into a slot with no release command left and whose window is no longer held, and never as a list and a rejection at once.
+     - Every admitted list's deadline is at least ``ADMIT_LEAD`` cycles after its commit.
+   * - Window taken
+     - A list takes its window ``[D, D + 5n)``, with ``n`` from 1 to 48, only for a carrier with no list in flight, at least ``ADMIT_LEAD`` cycles ahead, and never over a window still held in the table. Only a window of an undecided list is cut or admitted, once, at least ``ADMIT_LEAD`` cycles before its start and before its first command.
    * - One command per attempt
-     - The release commands of an admitted list of ``n`` attempts carry attempts 0 to ``n - 1`` in order, with ``last`` on attempt ``n - 1`` only. A rejection window gives one command, attempt 0 with ``last``. No command comes for a slot without a window.
+     - The release commands of an admitted list of ``n`` attempts carry attempts 0 to ``n - 1`` in order, with ``last`` on attempt ``n - 1`` only. A cut window gives one command, attempt 0 with ``last``, flagged as the list's rejection record. No command comes for a window that is neither admitted nor cut, so nothing is released that was not admitted. Every hand-over gives one command, attempt 0 with ``last``, in its own cycle, and a carrier is handed over again only after its last hand-over's window has passed.
    * - Release cycle
-     - Command ``j`` of a list is released for cycle ``D + 5j``, no command is presented more than ``OUT_PREP`` cycles before its cycle, and commands leave in increasing cycle order.
+     - Command ``j`` of a list is released for cycle ``D + 5j`` and the command of a hand-over in cycle ``c`` for ``c + OUT_PREP``. No command is presented more than ``OUT_PREP`` cycles before its cycle, and commands leave in increasing cycle order.
    * - Windows disjoint
-     - No two windows held in the table overlap. A list window is held until its end cycle passes, and a rejection window until its end or until its command is taken.
+     - No two list windows held in the table overlap, and the window ``[c + OUT_PREP, c + OUT_PREP + 5)`` of a hand-over overlaps no held list window and no other hand-over's window until it has passed.
 
 The inputs are free except for these assumptions:
 
@@ -74,12 +78,42 @@ The inputs are free except for these assumptions:
 * The planner answers once per start unless the list is aborted, no sooner than its fastest plan (four cycles).
 * Dispatch reports list-done once for each admitted list with a valid attempt, in any cycle.
 * The output unit ends a list only after its last release command, and no earlier than the cycle before the list's window ends.
-* In the task ``release``, a list is admitted at least four cycles after its query, without overlap, for a carrier whose list has ended, with a deadline at least ``ADMIT_LEAD`` cycles ahead, and neither while a gap search runs nor in the cycle after an insertion. A gap search starts only when none runs, for a carrier whose last rejection record has been taken, with a base at least ``REJECT_LATENCY / 2`` cycles ahead.
+* In the task ``release``, a list's window is probed in the cycle before its check, with 1 to 48 records, at least ``ADMIT_LEAD + 2`` cycles ahead and less than 2^24 cycles ahead, and taken only when the table reports no overlap and the carrier has no list in flight. A list is cut or admitted once, by the time its window is ``ADMIT_LEAD`` cycles ahead. A rejection entry is due only after its carrier's last hand-over window has passed. The attempt memory's grant and the output unit's ready are free.
+
+Unbounded attempt
+~~~~~~~~~~~~~~~~~
+
+``formal/tk_sched_induct.sby`` holds the unbounded form of the three tasks and is run by ``make formal-induct`` only, outside ``make formal``. Each task is a k-induction (``smtbmc`` with bitwuzla), of depth 3 for ``release`` and 2 for the others, of the same wrapper, built with ``TK_INDUCT``, which adds the helper invariants below and three assumptions that only an unbounded proof needs: a trigger comes less than 2^24 cycles after the slot start of its region, the output unit takes every record less than 2^28 cycles after its release cycle, and the order of two commands is checked only while the earlier one is less than 2^30 cycles old. Cycle numbers wrap at 2^32, so times further apart cannot be compared. In the task ``release`` a list is also decided by the time its window is ``ADMIT_LEAD`` cycles ahead, as the list controller's lead makes sure. The target prints for each task what it reached: the base case, and whether the induction step was proved, failed on a named assertion, or was not decided within ``FORMAL_TIMEOUT``. It fails unless every task is proved.
+
+Each helper invariant is asserted, so it is proved together with the properties, and the induction step may assume it in the states before the one it checks. ``formal/tk_sched_release_inv.svh`` holds those of the window table and is included in both wrappers, and the list controller's are in ``formal/tk_sched_conserve_props.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Statement
+   * - Open triggers
+     - Each bank with an open trigger is held in exactly one place: on its way to the check, as a checked list, with dispatch, waiting for the merge, or as the merged list-done. A bank without an open trigger is held nowhere.
+   * - Check stages
+     - The check cycle, deadline, lead, window end, first record end and earliest rejection release that each stage has formed equal their definitions from the trigger's own inputs.
+   * - Checked lists
+     - A checked list's deadline lies at least ``ADMIT_LEAD`` and less than 2^24 cycles ahead, its lead flag is set exactly in the last cycle of the lead, its carrier's window is open and undecided, and the list controller's current list is a checked one.
+   * - Window table
+     - A held or open window ends at ``D + 5n`` and its first record at ``D + 5``. A window held after its list has ended ends in this cycle. The table's windows, counts and cut flags match the followed windows, and the open flags match those with a command left or with their list not yet ended.
+   * - Command queue
+     - Each queued or prepared command is the next command of its window in attempt order, with its cycle, ``last`` and rejection flag, and the queue is in increasing cycle order after the last command given. The preparation cursor of each window equals its given commands plus its queued ones, the windows with a command left do not overlap, and the next command of each of them comes after the last command given. Nothing is prepared before a window is within ``ADMIT_LEAD - RESULT_LATENCY`` cycles of its start, and every such window has been marked, in start order.
+   * - Hand-over
+     - The registered overlap flag covers every held window that overlaps the next hand-over's window, the gap counter runs for the last hand-over's record, and a waiting rejection entry's earliest release lies at least 48 cycles after the window of its carrier's last hand-over.
+   * - Registered times
+     - ``now_prep_q``, the hand-over window bounds and the preparation edge equal the counter plus their constants.
+   * - Core turnaround (``dispatch`` only)
+     - A core that runs an attempt has its turnaround busy, ending after the attempt's remaining cycles and at most ``CORE_TURNAROUND + 1`` cycles later, and an offered start's precomputed turnaround end matches its fill slot.
 
 Attempts through dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The task ``dispatch`` of the same file takes the scheduler top ``tk_sched`` itself, so ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_dispatch``, ``tk_sched_release`` and the arbiter of the attempt memory are connected exactly as in the product. ``tk_sched_expand``, ``tk_sched_plan`` and the attempt memory are read as black boxes whose outputs are cut to free inputs. The checker ``formal/tk_sched_dispatch_props.sv`` is bound into ``tk_sched`` and follows one attempt of one carrier. The carrier and the attempt index are registers that keep an arbitrary power-up value, so a pass holds for every attempt. The release rules are assumed here and proved in the tasks ``list`` and ``release``, because the shared checker also carries the output unit's assumptions.
+The task ``dispatch`` of the same file takes the scheduler top ``tk_sched`` itself, so ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_dispatch``, ``tk_sched_release`` and the arbiter of the attempt memory are connected exactly as in the product. ``tk_sched_expand``, ``tk_sched_plan`` and the attempt memory are read as black boxes whose outputs are cut to free inputs. The checker ``formal/tk_sched_dispatch_props.sv`` is bound into ``tk_sched`` and follows one attempt of one carrier. The carrier and the attempt index are registers that keep an arbitrary power-up value, so a pass holds for every attempt. The release rules are assumed here and proved in the tasks ``list`` and ``release``, because the shared checker also carries the output unit's assumptions. A list counts as admitted at its commit (``list_plan_commit``). This task is bounded at 20 cycles with ``abc bmc3``.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +130,7 @@ The task ``dispatch`` of the same file takes the scheduler top ``tk_sched`` itse
    * - Read before list-done
      - The rate-recovery read of an attempt comes before its start and at most once. Dispatch sends one list-done per admitted list with a valid attempt, for that list's bank, no earlier than the cycle of the list's last read.
    * - Released once
-     - A release command names a carrier with an admitted list and an attempt below that list's attempt count, at most once per admission. When the output unit ends the list, the command of every attempt of it has been given and dispatch has sent the list-done if the list had a valid attempt. A list is admitted only for a carrier whose previous list has ended.
+     - A release command other than a rejection record names a carrier with an admitted list and an attempt below that list's attempt count, at most once per admission. The output unit ends only an admitted list or one whose window was cut. When it ends an admitted list, the command of every attempt of it has been given and dispatch has sent the list-done if the list had a valid attempt. A list is admitted, or its window cut, only for a carrier whose previous list has ended.
    * - List-done once
      - As in the task ``list``, every list-done names a bank with an open trigger.
 
@@ -113,7 +147,7 @@ The inputs are free except for these assumptions:
 Results
 -------
 
-A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. On the final RTL the task ``dispatch`` passed its 20 steps in about 6 minutes when run alone on a shared machine, and the whole ``make formal`` on the final RTL, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``.
+A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores: ``release`` in 80 s, ``list`` in 65 s and ``dispatch`` in 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -141,16 +175,41 @@ A bounded proof covers every trace of that many cycles from reset, and the reset
      - passed
    * - ``tk_sched_conserve`` ``release``
      - abc bmc3
-     - bounded, 13 cycles
+     - bounded, 6 cycles
      - passed
    * - ``tk_sched_conserve`` ``list``
      - abc bmc3
-     - bounded, 16 cycles
+     - bounded, 11 cycles
      - passed
    * - ``tk_sched_conserve`` ``dispatch``
      - abc bmc3
      - bounded, 20 cycles
      - passed
+
+The unbounded attempt of ``make formal-induct`` was run on the same RTL with each task under a limit of 30 minutes. The base case passed in every task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 22 32
+
+   * - Proof
+     - Engine
+     - Kind
+     - Result
+   * - ``tk_sched_induct`` ``release``
+     - smtbmc bitwuzla
+     - k-induction, depth 3
+     - not decided, the step still running after 30 minutes
+   * - ``tk_sched_induct`` ``list``
+     - smtbmc bitwuzla
+     - k-induction, depth 2
+     - not decided, the step still running after 30 minutes
+   * - ``tk_sched_induct`` ``dispatch``
+     - smtbmc bitwuzla
+     - k-induction, depth 2
+     - step fails on "Released once"
+
+Each earlier counterexample to the induction of ``release`` and ``list`` named a missing invariant, which was added, and the last ones before the step stopped returning were about the order of the prepared commands of two windows. The step of ``dispatch`` fails because the watched attempt's flags are not yet tied to the windows that the release rules follow, nor to the entries of dispatch's list queue, fetch stage, staging queue and fill slots. Only the core turnaround is tied to the core model so far.
 
 What is not proved
 ------------------
@@ -159,7 +218,8 @@ What is not proved
 * With the planner free, the proof does not show that an attempt starts by its planned start or that its result is written before its record is released. The output unit's assumption above stands in for that, and simulation checks it with ``a_start_in_time`` in ``tk_sched_check`` and ``a_list_end_complete`` in ``tk_sched_dispatch_check``.
 * The end of an attempt is the end of the core model. That each core runs exactly the predicted length is checked in simulation by ``a_core_busy`` and ``a_core_done`` in ``tk_sched_check``.
 * Only the safety halves are proved. That every trigger ends and every admitted attempt is started and released in the end is not, because a safety proof cannot state it. The property "Held until started" is the part of it that a safety proof can state.
-* The private views and the scheduler rules are bounded. In 16 cycles the task ``list`` reaches the first release commands of one list, and in 13 cycles the task ``release`` reaches a few windows. Longer counterexamples are not excluded.
+* The private views and the scheduler rules are bounded. A list's first release command is prepared ``ADMIT_LEAD - RESULT_LATENCY`` (128) cycles before its window starts, which is at least ``ADMIT_LEAD + 1`` cycles after its check, so no bounded task reaches a list's release command. In 6 cycles the task ``release`` reaches windows taken, cut and admitted and the first hand-overs, and in 11 cycles the task ``list`` reaches the first checks and their windows. The rules on list commands ("One command per attempt" for lists, "Release cycle" for lists, and "Released once") and every longer counterexample are checked in simulation only, until ``make formal-induct`` closes.
+* No time constant of the scheduler is shortened in the small build. ``ADMIT_LEAD``, ``REJECT_LATENCY``, ``OUT_PREP`` and the other constants are fixed in the package for every build, so a bounded proof would need about 150 cycles to reach a list's release command.
 * The pointer proofs fix the code length at 32, so the F and G operations of several chunks in larger builds are covered only by simulation.
 
 Simulation mirrors
@@ -187,12 +247,16 @@ Each formal property has a concurrent assertion that simulation runs.
      - ``a_done_request_kept`` in ``tk_sched_base_mirror_check``
    * - Trigger queue
      - ``a_trigger_queue_bound`` in ``tk_sched_check``
-   * - Window insertion, one command per attempt
-     - ``a_list_admit_closed``, ``a_window_insert_free``, ``a_release_of_open_list`` and ``a_reject_last`` in ``tk_sched_check``
+   * - Window taken
+     - ``a_check_window``, ``a_take_free``, ``a_window_taken``, ``a_window_cut`` and ``a_window_cut_end`` in ``tk_sched_check``
+   * - One command per attempt
+     - ``a_list_admit_closed``, ``a_release_of_open_list``, ``a_reject_last``, ``a_list_reject_record``, ``a_handover_command`` and ``a_handover_only`` in ``tk_sched_check``
    * - Release cycle
-     - ``a_release_cycle`` in ``tk_sched_release_mirror_check``, ``a_release_not_early`` and ``a_release_order`` in ``tk_sched_check``
+     - ``a_release_cycle`` in ``tk_sched_release_mirror_check``, ``a_release_not_early``, ``a_release_order`` and ``a_handover_cycle`` in ``tk_sched_check``
    * - Windows disjoint
-     - ``a_window_disjoint`` in ``tk_sched_check``, on every window held in the table
+     - ``a_window_disjoint``, ``a_reject_disjoint``, ``a_list_reject_disjoint`` and ``a_reject_window_free`` in ``tk_sched_check``
+   * - Helper invariants
+     - ``formal/tk_sched_induct_check.sv``: ``a_stage_check``, ``a_stage_deadline``, ``a_stage_lead``, ``a_stage_lead_last``, ``a_slot_ahead``, ``a_slot_lead``, ``a_slot_window`` and ``a_current_slot`` in ``tk_sched_list_induct_check``, and ``a_times``, ``a_window_shape``, ``a_window_left``, ``a_handover_hit``, ``a_queue_entry`` and ``a_queue_order`` in ``tk_sched_release_induct_check``. The invariants that tie the RTL to the wrappers' own tracking (open triggers, followed windows, the last command given) have no mirror, because that tracking exists only in the proofs.
    * - Started once
      - ``a_start_once`` and ``a_start_idle_core`` in ``tk_sched_dispatch_check``, for every attempt of every carrier
    * - Held until started
@@ -204,7 +268,7 @@ Each formal property has a concurrent assertion that simulation runs.
    * - Released once
      - ``a_release_once``, ``a_list_end_complete`` and ``a_admit_free`` in ``tk_sched_dispatch_check``. In simulation ``a_list_end_complete`` also checks that every valid attempt has ended, which the proof assumes.
 
-The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
+The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``formal/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release`` and runs in simulation once it is listed in the simulation file list ``rtl/tk_sim.f``. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 
 Equivalent planted faults
 -------------------------

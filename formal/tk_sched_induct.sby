@@ -5,7 +5,9 @@ dispatch
 
 [options]
 mode prove
-depth 2
+release: depth 3
+list: depth 2
+dispatch: depth 2
 
 [engines]
 smtbmc bitwuzla
