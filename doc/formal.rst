@@ -48,7 +48,7 @@ Conservation in the scheduler
 
 ``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in three tasks. The first two are described here and the task ``dispatch`` below. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_reject`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment probes, takes, cuts and admits windows as the list controller does and raises the rejection entries' due flags freely. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``, which follows every carrier's list window from its check and the window of every hand-over until it has passed. The first three properties below are checked in the task ``list`` only, and the others in ``list`` and ``release``.
 
-Both tasks are bounded: ``release`` at 6 cycles and ``list`` at 11 cycles, with ``abc bmc3``. Since the window is taken at the check, the table and the release queue are busy within a few cycles of reset, and each further step took minutes. ``make formal-induct`` runs the same properties unbounded, by k-induction with the helper invariants below (section "Unbounded attempt").
+Both tasks are bounded, ``release`` at 6 cycles and ``list`` at 11 cycles, with ``abc bmc3``. Since the window is taken at the check, the table and the release queue are busy within a few cycles of reset, and each further step took minutes. ``make formal-induct`` runs the same properties unbounded, by k-induction with the helper invariants below (section "Unbounded attempt").
 
 .. list-table::
    :header-rows: 1
@@ -147,7 +147,7 @@ The inputs are free except for these assumptions:
 Results
 -------
 
-A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores: ``release`` in 80 s, ``list`` in 65 s and ``dispatch`` in 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again.
+A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores. Of its tasks, ``release`` took 80 s, ``list`` 65 s and ``dispatch`` 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again.
 
 .. list-table::
    :header-rows: 1
