@@ -45,7 +45,7 @@ kind_of() {
   mode=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="mode"{print $2}' "$config")
   depth=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="depth"{print $2}' "$config")
   if [[ $mode == prove ]] && grep -q '^smtbmc' <(sed -n '/^\[engines\]/,/^\[/p' "$config"); then
-    echo "prove, unbounded, k-induction depth ${depth:-20}"
+    echo "prove, k-induction depth ${depth:-20}"
   elif [[ $mode == prove ]]; then
     echo "prove, unbounded"
   else
@@ -133,6 +133,7 @@ run_proof() {
       echo "FAIL formal $label (timed out after $FORMAL_TIMEOUT s; see $log)" | tee -a "$results"
       reached_of "$log" "$work"
     elif [[ $status == PASS ]]; then
+      [[ $kind == *k-induction* ]] && kind="unbounded, $kind"
       echo "PASS formal $label ($kind, $(seconds_of "$log" "$work") s)" | tee -a "$results"
     else
       echo "FAIL formal $label (${status:-no status}${kind:+, $kind}; see $log)" | tee -a "$results"
