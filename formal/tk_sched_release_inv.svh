@@ -1,7 +1,6 @@
-// Helper invariants of the window table and its release commands
-//
-// Included inside a proof wrapper that holds the window table as u_release, the release rules
-// as u_rules and the cycle counter as now.
+// Window table induction invariants
+
+  // Included in a wrapper that names the table u_release, the rules u_rules and the counter now
 
   localparam logic [CYCLE_W-1:0] REL_PREP = OUT_PREP;
   localparam logic [CYCLE_W-1:0] REL_LEAD = ADMIT_LEAD;
