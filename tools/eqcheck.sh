@@ -11,8 +11,9 @@
 # Environment: EQCHECK_CMD (eqcheck), EQCHECK_BUDGET_S (3600),
 # EQCHECK_THREADS (3), EQCHECK_IGNORED (cell name patterns to drop, such as
 # the routed netlist's tap and fill cells), EQCHECK_CONTROL_RULE_OFF (tops
-# whose job drops the check for pulses on clocks and clears; the pass line
-# then says so).
+# whose job drops the check for pulses on clocks and clears when proved whole;
+# the pass line then says so), EQCHECK_BOXES (modules of a netlist that keeps its hierarchy,
+# taken as black boxes on both sides and compared at their pins only).
 set -uo pipefail
 
 name=${1:?job name}
@@ -25,8 +26,9 @@ REF_CMD=${REF_CMD:-gatesyn ref}
 budget=${EQCHECK_BUDGET_S:-3600}
 threads=${EQCHECK_THREADS:-3}
 ignored=${EQCHECK_IGNORED:-}
+boxes=(${EQCHECK_BOXES:-})
 control_rule=
-for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && control_rule=off; done
+for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && ((${#boxes[@]} == 0)) && control_rule=off; done
 
 fail() { echo "FAIL eqcheck $name: $*"; exit 1; }
 
@@ -80,6 +82,20 @@ work=$root/build/eqcheck/$name
 rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v" || fail "cannot copy $netlist"
+
+# Cut the boxed modules out of the netlist copy
+# Their ports then come from the reference's boxes file, as for the macros.
+if ((${#boxes[@]})); then
+  for box in "${boxes[@]}"; do
+    grep -qE "^module[[:space:]]+$box[[:space:]]*[(;]" "$work/in/net.v" || fail "netlist has no module $box to box"
+  done
+  awk -v names="${boxes[*]}" '
+    BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) boxed[list[i]] = 1 }
+    /^module[ \t]/ { name = $2; sub(/[(;].*$/, "", name); if (name in boxed) skip = 1 }
+    !skip { print }
+    skip && /^endmodule/ { skip = 0 }
+  ' "$work/in/net.v" >"$work/in/net.cut" && mv "$work/in/net.cut" "$work/in/net.v" || fail "cannot cut the boxes"
+fi
 if [[ -n $hints ]]; then
   cp -r "$hints" "$work/in/hints" || fail "cannot copy $hints"
 fi
@@ -88,9 +104,13 @@ fi
 echo "eqcheck $name: reference of $top from $flist"
 lib_args=()
 for lib in "${macros[@]}"; do lib_args+=(--lib "$lib"); done
+for box in "${boxes[@]}"; do lib_args+=(--blackbox "$box"); done
 $REF_CMD --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
   "${files[@]}" >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; fail "no reference (see $work/ref.log)"; }
 [[ -s $work/in/ref.v ]] || fail "empty reference"
+for box in "${boxes[@]}"; do
+  grep -qw "$box" "$work/in/ref.v.boxes" || fail "reference boxes file lacks $box"
+done
 grep -q '^stop' "$work/in/ref.findings" && fail "reference stopped: $(grep '^stop' "$work/in/ref.findings")"
 
 # Choose how an x of the reference is judged
@@ -140,8 +160,11 @@ case $rc in
   *) verdict="checker could not run (exit $rc)" ;;
 esac
 grep -h 'Verdict:' "$work/run.log" | sed 's/^.*Verdict: /  /'
+boxed=
+((${#boxes[@]})) && boxed=", ${#boxes[@]} modules boxed"
+[[ -n $control_rule ]] && boxed="$boxed, control rule off"
 if ((rc == 0)); then
-  echo "PASS eqcheck $name: $verdict, golden_x $golden_x, $seconds s"
+  echo "PASS eqcheck $name: $verdict, golden_x $golden_x$boxed, $seconds s"
 else
   echo "FAIL eqcheck $name: $verdict, $seconds s (see $work/run.log)"
   exit 1

@@ -4,7 +4,9 @@
 #   tools/synth.sh TOP [FILELIST]        (FILELIST defaults to rtl/tk_top.f)
 #
 # SYNTH_STAGES=1 also writes the inner stages to build/synth/TOP/stages for
-# the equivalence check. SYNTH_OUT overrides the output folder.
+# the equivalence check. SYNTH_KEEP names modules that stay modules of their
+# own, with the ports of the RTL and no logic moved across them; the list is
+# written to keep.txt beside the netlist. SYNTH_OUT overrides the output folder.
 set -uo pipefail
 
 top=${1:?top module}
@@ -66,6 +68,9 @@ log=$outdir/synth.log
 echo "synth $top: ${#files[@]} sources from $flist, log in $log"
 stage_args=()
 [[ ${SYNTH_STAGES:-0} == 1 ]] && stage_args=(-stages "$outdir/stages")
+keep=(${SYNTH_KEEP:-})
+((${#keep[@]})) && stage_args+=(-keep "${keep[@]}")
+echo "${keep[*]}" >"$outdir/keep.txt"
 $SYNTH_CMD --run-record "$outdir/run.json" tools/synth.tcl \
   "$top" "$outdir" "$sdc" "$threads" "${stage_args[@]}" -libs "${libs[@]}" -files "${files[@]}" >"$log" 2>&1
 rc=$?

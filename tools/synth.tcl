@@ -1,18 +1,21 @@
 # Slow-corner synthesis script
 #
-#   gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS [-stages DIR] -libs LIB... -files FILE...
+#   gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS [-stages DIR] [-keep MODULE...]
+#     -libs LIB... -files FILE...
 
 # Split the arguments
 lassign $argv top outdir sdc threads
 set libs {}
 set files {}
 set stages {}
+set keep {}
 set list ""
 foreach word [lrange $argv 4 end] {
   switch -- $word {
     -libs   { set list libs }
     -files  { set list files }
     -stages { set list stages }
+    -keep   { set list keep }
     default { lappend $list $word }
   }
 }
@@ -33,6 +36,11 @@ set_thread_count $threads
 # Read the design
 read_rtl -top $top $files
 set_reset_inputs rst_n
+
+# Keep the named modules whole, so that each can be proved against its RTL
+if {[llength $keep]} {
+  set_keep_hierarchy -ports {*}$keep
+}
 
 # Keep every register in the polarity of the RTL so that equivalence can match it
 set_design_rules -same_polarity

@@ -33,8 +33,10 @@ EQCHECK     := bash tools/eqcheck.sh
 EQCHECK_BUDGET_S ?= 3600
 
 # tk_subsys clears its registers from its own reset synchronizer, whose flop
-# the control rule wants paired one to one and leaves the proof without an
-# answer. The rule is off for that top, so pulses on clears go unchecked.
+# the control rule wants paired one to one and leaves the proof of the whole
+# subsystem without an answer. The rule is off for that top when it is proved
+# whole, so pulses on clears go unchecked there. With its units boxed
+# (EQCHECK_BOXES) the rule stays on.
 EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 
 # Gate-level simulation: Poppy with the ASAP7 cell models, the macro models
