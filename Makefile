@@ -105,22 +105,37 @@ pnr:
 	exit $$rc
 
 # Equivalence of each synthesized netlist with its RTL, outside CI. A top is
-# synthesized again with its stages when build/synth/TOP/stages is missing.
+# synthesized again with its stages when build/synth/TOP/stages is missing or
+# the netlist kept other modules. tk_subsys keeps its units as modules: each
+# unit is proved alone, then the subsystem with the units as black boxes.
+SUBSYS_UNITS := tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
 EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
              tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
 eqcheck:
 	@passed=0; failed=0; \
 	for t in $(EQ_TOPS); do \
-	  if [ ! -s build/synth/$$t/$$t.v ] || [ ! -f build/synth/$$t/stages/ladder.txt ]; then \
-	    SYNTH_STAGES=1 bash tools/synth.sh $$t $(SYNTH_FLIST) || { failed=$$((failed + 1)); continue; }; \
+	  keep=; [ $$t = tk_subsys ] && keep="$(SUBSYS_UNITS)"; \
+	  net=build/synth/$$t/$$t.v; stages=build/synth/$$t/stages; \
+	  if [ ! -s $$net ] || [ ! -f $$stages/ladder.txt ] \
+	     || [ "$$(cat build/synth/$$t/keep.txt 2>/dev/null)" != "$$keep" ]; then \
+	    if ! SYNTH_STAGES=1 SYNTH_KEEP="$$keep" bash tools/synth.sh $$t $(SYNTH_FLIST); then \
+	      for u in $$keep $$t; do echo "FAIL eqcheck $$u: not run, no netlist of $$t"; failed=$$((failed + 1)); done; \
+	      continue; \
+	    fi; \
 	  fi; \
-	  if $(EQCHECK) $$t $$t build/synth/$$t/$$t.v build/synth/$$t/stages $(SYNTH_FLIST); \
+	  for u in $$keep; do \
+	    if $(EQCHECK) $$t.$$u $$u $$net $$stages $(SYNTH_FLIST); \
+	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  done; \
+	  if EQCHECK_BOXES="$$keep" $(EQCHECK) $$t $$t $$net $$stages $(SYNTH_FLIST); \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Equivalence of the routed netlists of make pnr, outside CI. Name each one,
-# e.g. ROUTED_CORE=.../6_final.v; a missing netlist fails.
+# e.g. ROUTED_CORE=.../6_final.v; a missing netlist fails. Units of tk_subsys
+# that the routed netlist holds as modules are proved alone and boxed in the
+# proof of the subsystem.
 ROUTED_CORE   ?=
 ROUTED_SUBSYS ?=
 eqcheck-routed:
@@ -129,7 +144,13 @@ eqcheck-routed:
 	  t=$${job%%:*}; net=$${job#*:}; \
 	  if [ "$$net" = none ]; then echo "FAIL eqcheck $$t routed: no netlist named"; failed=$$((failed + 1)); continue; fi; \
 	  hints=; [ -d build/synth/$$t/stages ] && hints=build/synth/$$t/stages; \
-	  if $(EQCHECK) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
+	  keep=; [ $$t = tk_subsys ] && for u in $(SUBSYS_UNITS); do \
+	    grep -qE "^module $$u\b" $$net 2>/dev/null && keep="$$keep $$u"; done; \
+	  for u in $$keep; do \
+	    if $(EQCHECK) $${t}_routed.$$u $$u $$net "$$hints" $(SYNTH_FLIST); \
+	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  done; \
+	  if EQCHECK_BOXES="$$keep" $(EQCHECK) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
