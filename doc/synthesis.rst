@@ -311,7 +311,9 @@ You run the proofs from the repository root::
   make eqcheck EQ_TOPS="tk_regs tk_out"         # chosen tops
   make eqcheck-routed ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
 
-``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL. A netlist that is not named fails. The work folder of each proof is ``build/eqcheck/<name>/``, and each target ends with a line ``N passed, N failed``.
+``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. Delete ``build/synth/<top>`` after an RTL change, because a netlist that is present is proved as it stands.
+
+``tk_subsys`` is proved unit by unit. For the proof, synthesis keeps each of its six units (``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched``, ``tk_out``) as a module of its own with the ports of the RTL, and moves no logic across their borders. Each unit module of the netlist is proved against its RTL module, and then ``tk_subsys`` is proved with the six units as black boxes on both sides, compared at their pins like the macros. That last proof covers the wiring between the units and the reset synchronizer ``tk_rst_sync``, which stays flat in ``tk_subsys``. Together the seven proofs cover the whole subsystem. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL. A netlist that is not named fails. The work folder of each proof is ``build/eqcheck/<name>/``, and each target ends with a line ``N passed, N failed``.
 
 A proof passes only when the checker finds the two designs equal. A difference, no answer within the budget (``EQCHECK_BUDGET_S``, 3,600 s by default), or a refused input fails it. What a pass states:
 
@@ -319,9 +321,9 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 * The memory macros are black boxes in both designs and are compared at their pins.
 * Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted. The RTL of ``tk_core``, ``tk_subsys``, ``tk_fset``, ``tk_sched`` and ``tk_out`` holds such x, and the target prints each finding with the result.
 * Glitches and clock crossings are not judged. The block has one clock.
-* For ``tk_subsys`` the proof also leaves out its check for pulses on clocks and clears. The subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
+* A proof of ``tk_subsys`` as a whole leaves out the check for pulses on clocks and clears. The subsystem clears its registers from its own reset synchronizer, and with the check on, the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer. The unit-by-unit proof keeps the check on.
 
-The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof. The shared units were also proved one by one, before ``tk_subsys`` existed.
+The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
 
 .. list-table::
    :header-rows: 1
@@ -335,40 +337,46 @@ The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` 
      - ``make eqcheck``
      - equal, x as don't care
      - 2,569 s
-   * - ``tk_subsys``, synthesized
-     - ``make eqcheck``
-     - not proved, no answer
-     - stopped after 1,192 s and 784 s
-   * - ``tk_regs``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_regs``
-     - equal
-     - 72 s
-   * - ``tk_llrbuf``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_llrbuf``
-     - equal
-     - 9 s
-   * - ``tk_rrec``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_rrec``
-     - equal
-     - 46 s
-   * - ``tk_fset``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_fset``
+   * - ``tk_regs`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 461 s
-   * - ``tk_sched``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_sched``
+     - 436 s
+   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 37 s
+   * - ``tk_rrec`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 209 s
+   * - ``tk_fset`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 38 s
-   * - ``tk_out``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_out``
+     - 468 s
+   * - ``tk_sched`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 34 s
-   * - ``tk_core`` and ``tk_subsys``, routed
+     - 220 s
+   * - ``tk_out`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 190 s
+   * - ``tk_subsys`` with the six units boxed
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 16 s
+   * - ``tk_core``, routed
      - ``make eqcheck-routed``
      - not run
      - 
+   * - ``tk_subsys``, routed
+     - ``make eqcheck-routed``
+     - not run on the final RTL
+     - 
 
-The run times were measured with three checker threads on a shared machine. The first proof of ``tk_subsys`` stopped on that check after 1,192 s. The second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation, so ``tk_subsys`` rests on the proofs of its units. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port). It is part of ``tk_subsys``.
+The run times were measured with three checker threads on a shared machine. The ``tk_subsys`` rows are from the final RTL (commit 523b125, which holds the scheduler's release windows taken at the trigger check). ``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs in 31.5 minutes, of which 4.8 were synthesis. The machine was loaded about four times over its eight cores during that run, and on the RTL before the scheduler change the same seven proofs had passed in 532 s. Two earlier proofs of ``tk_subsys`` as one flat netlist gave no answer, the first stopped on the pulse check after 1,192 s and the second ended from outside after 784 s.
+
+``make eqcheck-routed`` proves a routed ``tk_subsys`` unit by unit when its netlist holds the units as modules, and whole otherwise. No routed ``tk_subsys`` of the final RTL was available for the proof. The one routed layout of ``tk_subsys`` with its unit hierarchy, made from the RTL before the scheduler change, was tried with the target to see whether its units can be proved alone, and they cannot. Its synthesis kept the units without fixed borders, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 86 extra ports in ``tk_rrec`` to 660 in ``tk_sched``). The checker therefore refuses every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. A routed ``tk_subsys`` can be proved unit by unit only if its layout starts from the netlist that ``make eqcheck`` proves, in which every unit has the ports of the RTL, and keeps those ports. That routed netlist holds no tap, fill or decap cells. Its tie cells and its clock-tree and hold buffers are library cells with a function, which the checker reads like any other cell.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -405,11 +413,11 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
      - pass, the rejection and both records equal to the model
      - 2,982 s, of which 2,255 s after the reset
 
-Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was run again on the netlist of the final RTL (``make synth SYNTH_TOP=tk_top``) and passed, with no output x on any of 305 edges, in 360 s, of which 247 s simulating. ``make gls`` was not run again on the final RTL.
+Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was repeated on the synthesized ``tk_top`` netlist of the final RTL (commit 523b125, ``make synth SYNTH_TOP=tk_top``, 1,125,961 cells) and passed, with no output x on any of 305 edges, in 429 s, of which 302 s simulating. ``make gls`` was not run on that netlist, because the shared machine never had the 16 GB free that the run needs before the time set for it ran out. The search test itself passes on the final RTL in the RTL simulator, in 1,186 cycles, with its expected records and release cycles taken from the model's window rules. The netlist built from the routed blocks was not tried, because no routed blocks of the final RTL were available.
 
 The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.6 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
 
-``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it.
+``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The proof of ``tk_core`` and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. The unit-by-unit proof of ``tk_subsys`` and ``make gls-reset`` were repeated on it.
