@@ -369,14 +369,14 @@ The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` 
      - ``make eqcheck-routed``
      - not run
      - 
-   * - ``tk_subsys``, routed
-     - ``make eqcheck-routed``
-     - not run on the final RTL
-     - 
+   * - ``tk_subsys``, routed, its six units and the units boxed
+     - ``make eqcheck-routed ROUTED_SUBSYS=PATH``
+     - not proved, all seven refused
+     - 22 s
 
 The run times were measured with three checker threads on a shared machine. The ``tk_subsys`` rows are from the final RTL (commit 523b125, which holds the scheduler's release windows taken at the trigger check). ``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs in 31.5 minutes, of which 4.8 were synthesis. The machine was loaded about four times over its eight cores during that run, and on the RTL before the scheduler change the same seven proofs had passed in 532 s. Two earlier proofs of ``tk_subsys`` as one flat netlist gave no answer, the first stopped on the pulse check after 1,192 s and the second ended from outside after 784 s.
 
-``make eqcheck-routed`` proves a routed ``tk_subsys`` unit by unit when its netlist holds the units as modules, and whole otherwise. No routed ``tk_subsys`` of the final RTL was available for the proof. The one routed layout of ``tk_subsys`` with its unit hierarchy, made from the RTL before the scheduler change, was tried with the target to see whether its units can be proved alone, and they cannot. Its synthesis kept the units without fixed borders, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 86 extra ports in ``tk_rrec`` to 660 in ``tk_sched``). The checker therefore refuses every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. A routed ``tk_subsys`` can be proved unit by unit only if its layout starts from the netlist that ``make eqcheck`` proves, in which every unit has the ports of the RTL, and keeps those ports. That routed netlist holds no tap, fill or decap cells. Its tie cells and its clock-tree and hold buffers are library cells with a function, which the checker reads like any other cell.
+``make eqcheck-routed`` proves a routed ``tk_subsys`` unit by unit when its netlist holds the units as modules, and whole otherwise. The routed ``tk_subsys`` of the final RTL (``6_final.v`` of ``make pnr PNR_BLOCK=tk_subsys``) holds the six units as modules, but their borders have moved. Its synthesis kept the units without fixed borders, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 101 extra ports in ``tk_rrec`` to 688 in ``tk_sched``). The checker therefore refused every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. The layout of the RTL before the scheduler change gave the same result. No proof of the routed subsystem as a whole has been made, and none of the synthesized subsystem as one flat netlist has reached an answer. A routed ``tk_subsys`` can be proved unit by unit only if its layout starts from the netlist that ``make eqcheck`` proves, in which every unit has the ports of the RTL, and keeps those ports. The routed netlist holds no tap, fill or decap cells. Its tie cells and its clock-tree and hold buffers are library cells with a function, which the checker reads like any other cell, so nothing was removed from it.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
