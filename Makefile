@@ -121,16 +121,29 @@ pnr:
 	exit $$rc
 
 # Equivalence of each synthesized netlist with its RTL, outside CI. A top is
-# synthesized again with its stages when build/synth/TOP/stages is missing.
+# synthesized again with its stages when build/synth/TOP/stages is missing or
+# the netlist kept other modules. tk_subsys keeps its units as modules: each
+# unit is proved alone, then the subsystem with the units as black boxes.
+SUBSYS_UNITS := tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
 EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
              tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
 eqcheck:
 	@passed=0; failed=0; \
 	for t in $(EQ_TOPS); do \
-	  if [ ! -s build/synth/$$t/$$t.v ] || [ ! -f build/synth/$$t/stages/ladder.txt ]; then \
-	    SYNTH_STAGES=1 bash tools/synth.sh $$t $(SYNTH_FLIST) || { failed=$$((failed + 1)); continue; }; \
+	  keep=; [ $$t = tk_subsys ] && keep="$(SUBSYS_UNITS)"; \
+	  net=build/synth/$$t/$$t.v; stages=build/synth/$$t/stages; \
+	  if [ ! -s $$net ] || [ ! -f $$stages/ladder.txt ] \
+	     || [ "$$(cat build/synth/$$t/keep.txt 2>/dev/null)" != "$$keep" ]; then \
+	    if ! SYNTH_STAGES=1 SYNTH_KEEP="$$keep" bash tools/synth.sh $$t $(SYNTH_FLIST); then \
+	      for u in $$keep $$t; do echo "FAIL eqcheck $$u: not run, no netlist of $$t"; failed=$$((failed + 1)); done; \
+	      continue; \
+	    fi; \
 	  fi; \
-	  if $(EQCHECK) $$t $$t build/synth/$$t/$$t.v build/synth/$$t/stages $(SYNTH_FLIST); \
+	  for u in $$keep; do \
+	    if $(EQCHECK) $$t.$$u $$u $$net $$stages $(SYNTH_FLIST); \
+	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  done; \
+	  if EQCHECK_BOXES="$$keep" $(EQCHECK) $$t $$t $$net $$stages $(SYNTH_FLIST); \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
@@ -140,7 +153,9 @@ eqcheck:
 # as not run and counted as skipped, a named netlist that is missing fails,
 # and naming none fails. ROUTED_AGAINST=synth proves each one against the
 # synthesis netlist build/synth/TOP/TOP.v that the layout started from, in
-# place of the RTL, register by register.
+# place of the RTL, register by register. Against the RTL, units of tk_subsys
+# that the routed netlist holds as modules are proved alone and boxed in the
+# proof of the subsystem.
 ROUTED_CORE    ?=
 ROUTED_SUBSYS  ?=
 ROUTED_AGAINST ?= rtl
@@ -153,10 +168,16 @@ eqcheck-routed:
 	    skipped=$$((skipped + 1)); continue; \
 	  fi; \
 	  hints=; [ -d build/synth/$$t/stages ] && hints=build/synth/$$t/stages; \
+	  keep=; [ $$t = tk_subsys ] && [ "$(ROUTED_AGAINST)" != synth ] && for u in $(SUBSYS_UNITS); do \
+	    grep -qE "^module $$u\b" $$net 2>/dev/null && keep="$$keep $$u"; done; \
+	  for u in $$keep; do \
+	    if $(EQCHECK_ROUTED) $${t}_routed.$$u $$u $$net "$$hints" $(SYNTH_FLIST); \
+	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  done; \
 	  if [ "$(ROUTED_AGAINST)" = synth ]; then \
 	    EQCHECK_GOLDEN_NETLIST=build/synth/$$t/$$t.v $(EQCHECK_ROUTED) $${t}_routed_synth $$t $$net; \
 	  else \
-	    $(EQCHECK_ROUTED) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
+	    EQCHECK_BOXES="$$keep" $(EQCHECK_ROUTED) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
 	  fi && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; \
 	if [ $$((passed + failed)) -eq 0 ]; then \

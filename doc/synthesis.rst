@@ -312,7 +312,9 @@ You run the proofs from the repository root::
   make eqcheck-routed ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
   make eqcheck-routed ROUTED_CORE=PATH           # one block
 
-``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL, with the same stages as hints. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. ``make eqcheck`` ends with a line ``N passed, N failed`` and ``make eqcheck-routed`` with ``N passed, N failed, N skipped``.
+``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. Delete ``build/synth/<top>`` after an RTL change, because a netlist that is present is proved as it stands.
+
+``tk_subsys`` is proved unit by unit. For the proof, synthesis keeps each of its six units (``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched``, ``tk_out``) as a module of its own with the ports of the RTL, and moves no logic across their borders. Each unit module of the netlist is proved against its RTL module, and then ``tk_subsys`` is proved with the six units as black boxes on both sides, compared at their pins like the macros. That last proof covers the wiring between the units and the reset synchronizer ``tk_rst_sync``, which stays flat in ``tk_subsys``. Together the seven proofs cover the whole subsystem. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL, with the same stages as hints. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. ``make eqcheck`` ends with a line ``N passed, N failed`` and ``make eqcheck-routed`` with ``N passed, N failed, N skipped``.
 
 A routed netlist holds more cells than the synthesized one. Tie cells, clock-tree buffers, hold buffers and resized gates are library cells with a function, so they stay in the proof like any other gate. Tap, fill and decap cells have no logic pins and no Liberty view and cannot change a value. The flow writes ``6_final.v`` without them, and the job drops them by name in case a netlist still holds some. The result line names the cells dropped and counts the instances.
 
@@ -322,9 +324,9 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 * The memory macros are black boxes in both designs and are compared at their pins.
 * Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted. The RTL of ``tk_core``, ``tk_subsys``, ``tk_fset``, ``tk_sched`` and ``tk_out`` holds such x, and the target prints each finding with the result.
 * Glitches and clock crossings are not judged. The block has one clock.
-* For ``tk_subsys`` the proof also leaves out its check for pulses on clocks and clears. The subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
+* A proof of ``tk_subsys`` as a whole leaves out the check for pulses on clocks and clears. The subsystem clears its registers from its own reset synchronizer, and with the check on, the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer. The unit-by-unit proof keeps the check on.
 
-The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof. The shared units were also proved one by one, before ``tk_subsys`` existed.
+The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
 
 .. list-table::
    :header-rows: 1
@@ -342,52 +344,56 @@ The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` 
      - ``make eqcheck``
      - equal, x as don't care
      - 2,569 s
-   * - ``tk_subsys``, synthesized
-     - ``make eqcheck``
-     - not proved, no answer
-     - stopped after 1,192 s and 784 s
-   * - ``tk_regs``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_regs``
-     - equal
-     - 72 s
-   * - ``tk_llrbuf``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_llrbuf``
-     - equal
-     - 9 s
-   * - ``tk_rrec``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_rrec``
-     - equal
-     - 46 s
-   * - ``tk_fset``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_fset``
+   * - ``tk_regs`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 461 s
-   * - ``tk_sched``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_sched``
+     - 436 s
+   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 37 s
+   * - ``tk_rrec`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 209 s
+   * - ``tk_fset`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 38 s
-   * - ``tk_out``, synthesized
-     - ``make eqcheck EQ_TOPS=tk_out``
+     - 468 s
+   * - ``tk_sched`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 34 s
+     - 220 s
+   * - ``tk_out`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 190 s
+   * - ``tk_subsys`` with the six units boxed
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 16 s
    * - ``tk_core``, routed, against its synthesis netlist
      - ``make eqcheck-routed ROUTED_CORE=PATH ROUTED_AGAINST=synth``
      - equal, register by register
      - 56 s
    * - ``tk_core``, routed, against the final RTL
-     - ``make eqcheck-routed ROUTED_CORE=PATH``
-     - not run
-     - 
-   * - ``tk_subsys``, routed
      - ``make eqcheck-routed``
      - not run
      - 
+   * - ``tk_subsys``, routed, its six units and the units boxed
+     - ``make eqcheck-routed ROUTED_SUBSYS=PATH``
+     - not proved, all seven refused
+     - 22 s
 
-The run times were measured with three checker threads on a shared machine. On the final RTL (commit ``f1b8ad4``) the proof of ``tk_core`` gave no answer in two runs, and in neither did the checker run out of its own budget. Each time the kernel killed it when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s with 13.5 GB in use. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s on the loaded machine, and the run without the stages was killed at 1,339 s with 8.4 GB in use. Neither run reached a comparison. The netlist was synthesized from the same commit and is the one that the layout of ``tk_core`` started from. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
+The run times were measured with three checker threads on a shared machine. On the final RTL (commit ``f1b8ad4``, whose ``tk_core`` is the final core) the proof of ``tk_core`` gave no answer in three runs. In the first two the checker did not run out of its own budget. Each time the kernel killed it when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s with 13.5 GB in use. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s on the loaded machine, and the run without the stages was killed at 1,339 s with 8.4 GB in use. Neither run reached a comparison. A third run, with the checker's memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The netlist was synthesized from the same commit and is the one that the layout of ``tk_core`` started from. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
 
 The routed netlist of ``tk_core`` is the flow's ``6_final.v`` from that synthesis netlist (``make pnr PNR_BLOCK=tk_core``). It holds 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair. The flow wrote it without tap, fill and decap cells, so the job dropped nothing. It was proved equal to the synthesis netlist in 56 s, with every register paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. The routed netlist is therefore equal to the synthesis netlist, but, as long as that netlist has no proof on the final RTL, it is not proved equal to the final RTL. The direct proof against the RTL (``make eqcheck-routed ROUTED_CORE=PATH``) was not run, because the routed netlist was ready too late for a run as long as the synthesized proof.
 
 The first proof of ``tk_subsys`` stopped on that check after 1,192 s. The second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation, so ``tk_subsys`` rests on the proofs of its units. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port). It is part of ``tk_subsys``.
+
+The run times were measured with three checker threads on a shared machine. The ``tk_subsys`` rows are from the final RTL (commit 523b125, which holds the scheduler's release windows taken at the trigger check). ``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs in 31.5 minutes, of which 4.8 were synthesis. The machine was loaded about four times over its eight cores during that run, and on the RTL before the scheduler change the same seven proofs had passed in 532 s. Two earlier proofs of ``tk_subsys`` as one flat netlist gave no answer, the first stopped on the pulse check after 1,192 s and the second ended from outside after 784 s.
+
+``make eqcheck-routed`` proves a routed ``tk_subsys`` unit by unit when its netlist holds the units as modules, and whole otherwise. The routed ``tk_subsys`` of the final RTL (``6_final.v`` of ``make pnr PNR_BLOCK=tk_subsys``) holds the six units as modules, but their borders have moved. Its synthesis kept the units without fixed borders, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 101 extra ports in ``tk_rrec`` to 688 in ``tk_sched``). The checker therefore refused every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. The layout of the RTL before the scheduler change gave the same result. No proof of the routed subsystem as a whole has been made, and none of the synthesized subsystem as one flat netlist has reached an answer. A routed ``tk_subsys`` can be proved unit by unit only if its layout starts from the netlist that ``make eqcheck`` proves, in which every unit has the ports of the RTL, and keeps those ports. The routed netlist holds no tap, fill or decap cells. Its tie cells and its clock-tree and hold buffers are library cells with a function, which the checker reads like any other cell, so nothing was removed from it.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -424,11 +430,11 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
      - pass, the rejection and both records equal to the model
      - 2,982 s, of which 2,255 s after the reset
 
-Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was run again on the netlist of the final RTL (``make synth SYNTH_TOP=tk_top``) and passed, with no output x on any of 305 edges, in 360 s, of which 247 s simulating. ``make gls`` was not run again on the final RTL.
+Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was repeated on the synthesized ``tk_top`` netlist of the final RTL (commit 523b125, ``make synth SYNTH_TOP=tk_top``, 1,125,961 cells) and passed, with no output x on any of 305 edges, in 429 s, of which 302 s simulating. ``make gls`` was not run on that netlist, because the shared machine never had the 16 GB free that the run needs before the time set for it ran out. The search test itself passes on the final RTL in the RTL simulator, in 1,186 cycles, with its expected records and release cycles taken from the model's window rules. The netlist built from the routed blocks was not tried, because no routed blocks of the final RTL were available.
 
 The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.6 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
 
-``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been proved equal to the RTL, although the routed ``tk_core`` is proved equal to its synthesis netlist. No DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it. The proof of the synthesized ``tk_core`` was run twice on the final RTL and gave no answer, because the checker was killed when the machine ran out of memory.
+``tk_top`` is timed with its routed blocks in place by ``make pnr`` (section "Layout"). The routed netlists have not been proved equal to the RTL, although the routed ``tk_core`` is proved equal to its synthesis netlist, and no DRC or LVS run beyond the router's own check has been made on them. The proof of the synthesized ``tk_core`` gave no answer on the final RTL in three runs, and its last passing proof was made on the RTL before the sort's compare stage, the admission lead and the retiming of the frozen-set generator. The unit-by-unit proof of ``tk_subsys`` and ``make gls-reset`` were repeated on the final RTL.

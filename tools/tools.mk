@@ -44,8 +44,10 @@ EQCHECK_ROUTED_IGNORED ?= 'TAPCELL*', 'FILLER*', 'DECAP*'
 EQCHECK_ROUTED := EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" bash tools/eqcheck.sh
 
 # tk_subsys clears its registers from its own reset synchronizer, whose flop
-# the control rule wants paired one to one and leaves the proof without an
-# answer. The rule is off for that top, so pulses on clears go unchecked.
+# the control rule wants paired one to one and leaves the proof of the whole
+# subsystem without an answer. The rule is off for that top when it is proved
+# whole, so pulses on clears go unchecked there. With its units boxed
+# (EQCHECK_BOXES) the rule stays on.
 EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 
 # Gate-level simulation: Poppy with the ASAP7 cell models, the macro models
