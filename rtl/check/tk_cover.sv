@@ -29,9 +29,19 @@ module tk_cover
   input logic [CARRIERS-1:0]             list_reject,
   input logic [CARRIERS-1:0]             entry_waiting,
   input logic [CARRIERS-1:0]             handover,
+  input logic [CARRIERS-1:0]             due,
+  input logic                            handover_blocked,
+  input logic                            take_valid,
+  input logic [CYCLE_W-1:0]              take_start,
+  input logic [CYCLE_W-1:0]              take_end,
+  input logic [CARRIERS-1:0][CYCLE_W-1:0] window_first_end,
+  input logic [CARRIERS-1:0][CYCLE_W-1:0] window_end,
   input logic                            plan_outcome,
   input logic                            sched_out_release_valid,
   input logic                            out_sched_release_ready,
+  input logic                            sched_out_release_list_reject,
+  input logic [CYCLE_W-1:0]              sched_out_release_cycle,
+  input logic [CYCLE_W-1:0]              release_prep_cycle,
   input logic                            out_regs_late,
   input logic                            out_sched_list_done_valid,
   input logic                            sched_rrec_valid,
@@ -158,6 +168,67 @@ module tk_cover
   record_rejections_counted_c :
   cover property (@(posedge clk) disable iff (!covers_on)
       head_accept && head.status == STATUS_REJECTED && head.reject_count != '0);
+
+  // Track hand-overs held by a window and back-to-back checks
+  logic [CARRIERS-1:0] held_back_q;
+  logic check_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_back_q <= '0;
+      check_valid_q <= 1'b0;
+    end else begin
+      held_back_q <= (held_back_q | (due & {CARRIERS{handover_blocked}})) & ~handover;
+      check_valid_q <= check_valid;
+    end
+  end
+
+  release_reject_window_wait_c :
+  cover property (@(posedge clk) disable iff (!covers_on) (held_back_q & handover) != '0);
+
+  release_reject_counted_c :
+  cover property (@(posedge clk) disable iff (!covers_on)
+      (check_here & entry_waiting & ~handover) != '0);
+
+  release_list_reject_c :
+  cover property (@(posedge clk) disable iff (!covers_on)
+      sched_out_release_valid && out_sched_release_ready && sched_out_release_list_reject
+      && sched_out_release_cycle == release_prep_cycle);
+
+  release_checks_back_to_back_c :
+  cover property (@(posedge clk) disable iff (!covers_on) check_valid && check_valid_q);
+
+  // Keep the part of each window given back at a list's rejection, to see a later take reuse it
+  logic [CARRIERS-1:0] given_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] given_start_q;
+  logic [CARRIERS-1:0][CYCLE_W-1:0] given_end_q;
+  logic [CARRIERS-1:0] reused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      given_q <= '0;
+      given_start_q <= '0;
+      given_end_q <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (list_reject[c]) begin
+          given_q[c] <= $signed(window_first_end[c] - window_end[c]) < 0;
+          given_start_q[c] <= window_first_end[c];
+          given_end_q[c] <= window_end[c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      reused[c] = given_q[c] && take_valid && $signed(take_start - given_end_q[c]) < 0
+                  && $signed(given_start_q[c] - take_end) < 0;
+    end
+  end
+
+  release_window_reused_c :
+  cover property (@(posedge clk) disable iff (!covers_on) reused != '0);
 
   // Invalid reasons
   invalid_k_over_e_c :
@@ -496,9 +567,19 @@ bind tk_subsys tk_cover u_subsys_cover (
   .list_reject               (u_sched.list_reject_valid),
   .entry_waiting             (u_sched.u_reject.waiting_q),
   .handover                  (u_sched.release_reject_handover),
+  .due                       (u_sched.reject_release_due),
+  .handover_blocked          (u_sched.u_release.handover_hit_q || u_sched.u_release.handover_late),
+  .take_valid                (u_sched.list_release_take_valid),
+  .take_start                (u_sched.list_release_take_start),
+  .take_end                  (u_sched.list_release_take_end),
+  .window_first_end          (u_sched.u_release.first_end_q),
+  .window_end                (u_sched.u_release.end_q),
   .plan_outcome              (u_sched.u_list.plan_outcome),
   .sched_out_release_valid   (sched_out_release_valid),
   .out_sched_release_ready   (out_sched_release_ready),
+  .sched_out_release_list_reject(sched_out_release_list_reject),
+  .sched_out_release_cycle   (sched_out_release_cycle),
+  .release_prep_cycle        (u_sched.u_release.now_prep_q),
   .out_regs_late             (out_regs_late),
   .out_sched_list_done_valid (out_sched_list_done_valid),
   .sched_rrec_valid          (sched_rrec_valid),
