@@ -127,7 +127,7 @@ COCOTB_TESTS = [
          module="test_top_window_own", seed=147, timeout=900),
     dict(name="top_window_own_rejections_in_one_cycle", toplevel="tk_top", filelist=SIM,
          module="test_top_window_own", seed=148, timeout=900),
-    # A window given back at the lead, taken in the next cycle, and a hand-over held by it.
+    # A window given back at the lead and taken by the next check, and a check at a plan's end.
     dict(name="top_window_cover", toplevel="tk_top", filelist=SIM, module="test_top_window_cover",
          seed=151, timeout=900),
 ]
