@@ -10,7 +10,7 @@ PNR_CMD=${PNR_CMD:-laypnr}
 cores=${NUM_CORES:-4}
 config=$root/pnr/$block/config.mk
 netlist=$root/build/synth/$block/$block.v
-sdc=$root/syn/tk_top.sdc
+sdc=$root/pnr/$block/$block.sdc
 work=$root/build/pnr/$block
 results=$work/results/asap7/$block/base
 

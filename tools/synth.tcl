@@ -34,6 +34,11 @@ set_thread_count $threads
 read_rtl -top $top $files
 set_reset_inputs rst_n
 
+# Keep the modules that SYNTH_KEEP names as levels of the netlist
+if {[info exists ::env(SYNTH_KEEP)] && [string trim $::env(SYNTH_KEEP)] ne ""} {
+  set_keep_hierarchy {*}$::env(SYNTH_KEEP)
+}
+
 # Keep every register in the polarity of the RTL so that equivalence can match it
 set_design_rules -same_polarity
 

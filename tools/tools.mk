@@ -25,6 +25,10 @@ SYNTH_CMD   ?= gatesyn
 PNR_CMD     ?= laypnr
 EQCHECK_CMD ?= eqcheck
 PNR         := bash tools/pnr.sh
+# Timing of tk_top from the routed blocks: a netlist of tk_top from Yosys with
+# the blocks as black boxes, then OpenSTA; see tools/top_timing.sh.
+STA_CMD     ?= sta
+PNR_TOP     := bash tools/top_timing.sh
 
 # Equivalence of one netlist with its RTL: gatesyn writes the reference,
 # eqcheck proves the netlist against it with synthesis' stages as hints.
@@ -41,7 +45,7 @@ EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 # and -nospecify, run by tools/gls.sh through tools/sim_cocotb.sh.
 GLS         := bash tools/gls.sh
 
-export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD EQCHECK_CMD EQCHECK_BUDGET_S \
+export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD STA_CMD EQCHECK_CMD EQCHECK_BUDGET_S \
        EQCHECK_CONTROL_RULE_OFF
 
 # Fails unless every tool above is on PATH; prints their versions.
