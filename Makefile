@@ -88,21 +88,27 @@ synth:
 	@bash tools/synth.sh $(SYNTH_TOP) $(SYNTH_FLIST)
 
 # Layout of tk_core and tk_subsys from their synthesis netlists, outside CI
-# (runs in build/pnr/). PNR_BLOCK=tk_core or tk_subsys picks one.
+# (runs in build/pnr/). PNR_BLOCK=tk_core or tk_subsys picks one. With both
+# blocks (the default), tk_top is then timed from the two routed blocks;
+# make pnr-top times it alone from the layouts in build/pnr/.
 # Synthesis is called without $(MAKE), so that make -n runs nothing: a line
 # that names $(MAKE) runs even then, and the layout starts by deleting its
 # earlier run.
 PNR_BLOCKS := tk_core tk_subsys
 PNR_BLOCK  ?= $(PNR_BLOCKS)
-.PHONY: pnr
+# Units that the subsystem's netlist keeps as modules through its layout
+PNR_KEEP_tk_subsys := tk_rst_sync tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
+.PHONY: pnr pnr-top
 pnr:
 	@rc=0; \
-	for b in $(PNR_BLOCK); do \
-	  echo "RUN  pnr $$b"; \
-	  bash tools/synth.sh $$b $(SYNTH_FLIST) \
-	    && $(PNR) $$b && $(PYTHON) pnr/figures.py $$b || rc=1; \
-	done; \
+	$(foreach b,$(PNR_BLOCK),echo "RUN  pnr $(b)"; \
+	  SYNTH_KEEP="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
+	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) || rc=1; ) \
+	$(if $(filter-out $(PNR_BLOCK),$(PNR_BLOCKS)),,echo "RUN  pnr tk_top"; $(PNR_TOP) || rc=1; ) \
 	exit $$rc
+
+pnr-top:
+	@$(PNR_TOP)
 
 # Equivalence of each synthesized netlist with its RTL, outside CI. A top is
 # synthesized again with its stages when build/synth/TOP/stages is missing.

@@ -19,6 +19,7 @@ ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\.")
 SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
 PATH = re.compile(r"^path (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
 UNROUTED = re.compile(r"^unrouted_nets ([0-9]+)$")
+INSERTION = re.compile(r"^insertion (\w+) early (-?[0-9.]+) late (-?[0-9.]+)$")
 
 
 class Missing(Exception):
@@ -58,7 +59,7 @@ def read_metric(path, key):
 def read_figures(path):
     if not path.is_file():
         raise Missing(f"no figures {path}")
-    slack, paths, unrouted = {}, [], None
+    slack, paths, unrouted, insertion = {}, [], None, {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if m := SLACK.match(line):
             slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
@@ -66,15 +67,19 @@ def read_figures(path):
             paths.append((m.group(1), m.group(2), float(m.group(3)), m.group(4), m.group(5)))
         elif m := UNROUTED.match(line):
             unrouted = int(m.group(1))
+        elif m := INSERTION.match(line):
+            insertion[m.group(1)] = (float(m.group(2)), float(m.group(3)))
         else:
             raise Missing(f"unparsed line {number} of {path}: {line!r}")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise Missing(f"no {check} slack at {corner} in {path}")
+        if corner not in insertion:
+            raise Missing(f"no clock insertion delay at {corner} in {path}")
     if unrouted is None:
         raise Missing(f"no unrouted net count in {path}")
-    return slack, paths, unrouted
+    return slack, paths, unrouted, insertion
 
 
 def main():
@@ -98,7 +103,7 @@ def main():
         macros = read_metric(finish, "finish__design__instance__count__macros")
         die = read_metric(finish, "finish__design__die__area")
         drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        slack, paths, unrouted = read_figures(reports / "6_figures.rpt")
+        slack, paths, unrouted, insertion = read_figures(reports / "6_figures.rpt")
     except (Missing, ValueError) as error:
         print(f"FAIL pnr {block}: {error}")
         return 1
@@ -115,6 +120,9 @@ def main():
             worst, total = slack[corner, check]
             print(f"  {check:5} {corner}  WNS {min(worst, 0.0):9.1f} ps  TNS {total:11.1f} ps"
                   f"  (worst slack {worst:.1f} ps)")
+    for corner in CORNERS:
+        early, late = insertion[corner]
+        print(f"  clock insertion {corner}  {early:7.1f} to {late:7.1f} ps")
     print(f"  unrouted nets      {unrouted:12d}")
     print(f"  router DRC         {drc:12d}")
     print(f"  run time           {sum(times.values()) / 60:12.1f} min")

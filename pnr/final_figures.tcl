@@ -27,6 +27,19 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Write the clock tree's insertion delay at each corner
+# These are the first and last arrivals at a register clock pin, for the port
+# budgets of pnr/budgets.tcl.
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clocks clk -scenes $corner -digits 1
+  set latency_report [sta::redirect_string_end]
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $latency_report -> early late]} {
+    error "final_figures: no clock latency at $corner"
+  }
+  puts $figures [format "insertion %s early %.1f late %.1f" $corner $early $late]
+}
+
 # Count the signal nets that have pins to join but no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

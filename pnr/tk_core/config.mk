@@ -1,6 +1,6 @@
 # tk_core layout
 
-TK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export TK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = tk_core
@@ -8,7 +8,7 @@ export DESIGN_NICKNAME  = tk_core
 
 # Netlist and constraints
 export SYNTH_NETLIST_FILES = $(TK_ROOT)/build/synth/tk_core/tk_core.v
-export SDC_FILE            = $(TK_ROOT)/syn/tk_top.sdc
+export SDC_FILE            = $(TK_ROOT)/pnr/tk_core/tk_core.sdc
 
 # Corners
 # Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).

@@ -1,6 +1,6 @@
 # tk_subsys layout
 
-TK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export TK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = tk_subsys
@@ -8,7 +8,11 @@ export DESIGN_NICKNAME  = tk_subsys
 
 # Netlist and constraints
 export SYNTH_NETLIST_FILES = $(TK_ROOT)/build/synth/tk_subsys/tk_subsys.v
-export SDC_FILE            = $(TK_ROOT)/syn/tk_top.sdc
+export SDC_FILE            = $(TK_ROOT)/pnr/tk_subsys/tk_subsys.sdc
+
+# Keep the units as levels of the netlist, so that the routed block can be
+# proved unit by unit
+export OPENROAD_HIERARCHICAL = 1
 
 # Memory macros
 # fakeram_256x128: the eight soft-bit banks of tk_llrbuf

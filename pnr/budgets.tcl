@@ -1,0 +1,87 @@
+# Port budgets between tk_core and tk_subsys
+# Times in ps. Read by each block's layout constraints and by the timing of
+# tk_top.
+
+namespace eval budget {
+  variable clock_period      1667
+  variable clock_uncertainty 50
+  variable wire_allowance    100
+  variable clock_allowance   50
+
+  # Least delay on each side of a crossing at BC
+  # Together they cover the clock allowance, because the top-level wire may be
+  # short enough to count as none.
+  variable driver_min   25
+  variable receiver_min 25
+
+  # Insertion delay of each block's clock tree, first and last register
+  # Measured on the routed layout of the block (pnr/insertion.tcl).
+  variable insertion
+  array set insertion {
+    tk_core,WC,early   300
+    tk_core,WC,late    400
+    tk_core,BC,early   150
+    tk_core,BC,late    200
+    tk_subsys,WC,early 250
+    tk_subsys,WC,late  350
+    tk_subsys,BC,early 125
+    tk_subsys,BC,late  175
+  }
+
+  # Crossings: port of tk_core, port of tk_subsys, driving block, driver part,
+  # receiver part
+  variable crossings {
+    {rst_n                  rst_sync_n             tk_subsys 400 1067}
+    {flush                  regs_all_flush         tk_subsys 400 1067}
+    {sched_core_start_valid sched_core_start_valid tk_subsys 600  867}
+    {sched_core_job*        sched_core_job*        tk_subsys 600  867}
+    {rrec_core_wr_*         rrec_core_wr_*         tk_subsys 600  867}
+    {fset_core_wr_*         fset_core_wr_*         tk_subsys 600  867}
+    {core_sched_start_ready core_sched_start_ready tk_core   400 1067}
+    {core_sched_busy        core_sched_busy        tk_core   400 1067}
+    {core_out_done_valid    core_out_done_valid    tk_core   400 1067}
+    {core_out_result*       core_out_result*       tk_core   400 1067}
+  }
+
+  # Refuse budgets that do not compose
+  foreach crossing $crossings {
+    lassign $crossing core_port subsys_port driver driver_part receiver_part
+    set total [expr {$driver_part + $receiver_part + $wire_allowance + $clock_allowance}]
+    if {$total > $clock_period - $clock_uncertainty} {
+      error "budgets: $core_port takes $total ps, over [expr {$clock_period - $clock_uncertainty}] ps"
+    }
+  }
+
+  # Set the port delays of one block
+  # An input delay is the time at which the driver's part ends, counted from
+  # the ideal clock edge: the driving block's latest register clock, its part,
+  # the wire and the clock allowance. An output delay is what the receiver
+  # still needs after the port, less its earliest register clock.
+  proc constrain_crossings {block} {
+    variable crossings
+    variable insertion
+    variable wire_allowance
+    variable clock_allowance
+    variable driver_min
+    variable receiver_min
+    set other [expr {$block eq "tk_core" ? "tk_subsys" : "tk_core"}]
+    foreach crossing $crossings {
+      lassign $crossing core_port subsys_port driver driver_part receiver_part
+      set ports [get_ports [expr {$block eq "tk_core" ? $core_port : $subsys_port}]]
+      if {[llength $ports] == 0} {
+        error "budgets: no port $core_port / $subsys_port in $block"
+      }
+      if {$driver eq $block} {
+        set max [expr {$receiver_part + $wire_allowance + $clock_allowance - $insertion($other,WC,early)}]
+        set min [expr {$receiver_min - $clock_allowance - $insertion($other,BC,late)}]
+        set_output_delay -max $max -clock clk $ports
+        set_output_delay -min $min -clock clk $ports
+      } else {
+        set max [expr {$insertion($other,WC,late) + $driver_part + $wire_allowance + $clock_allowance}]
+        set min [expr {$insertion($other,BC,early) + $driver_min - $clock_allowance}]
+        set_input_delay -max $max -clock clk $ports
+        set_input_delay -min $min -clock clk $ports
+      }
+    }
+  }
+}

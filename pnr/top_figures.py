@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Timing of tk_top from the routed blocks, judged against the pass criteria."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ["WC", "BC"]
+CHECKS = ["setup", "hold"]
+JUDGED = [("WC", "setup"), ("BC", "hold")]
+DIRECTIONS = ["core0-subsys", "subsys-core0", "core1-subsys", "subsys-core1"]
+SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
+CROSSING = re.compile(r"^crossing (\S+) (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
+UNANNOTATED = re.compile(r"^Found (\d+) unannotated drivers\.$")
+
+
+class Missing(Exception):
+    pass
+
+
+def read_figures(path):
+    if not path.is_file():
+        raise Missing(f"no figures {path}")
+    slack, crossings = {}, {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if m := SLACK.match(line):
+            slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
+        elif m := CROSSING.match(line):
+            key = (m.group(1), m.group(2), m.group(3))
+            crossings.setdefault(key, []).append((float(m.group(4)), m.group(5), m.group(6)))
+        else:
+            raise Missing(f"unparsed line {number} of {path}: {line!r}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise Missing(f"no {check} slack at {corner} in {path}")
+    for direction in DIRECTIONS:
+        for corner, check in JUDGED:
+            if (direction, corner, check) not in crossings:
+                raise Missing(f"no {check} crossing {direction} at {corner} in {path}")
+    return slack, crossings
+
+
+def read_annotation(path):
+    if not path.is_file():
+        raise Missing(f"no annotation report {path}")
+    counts = [int(m.group(1)) for line in path.read_text().splitlines()
+              if (m := UNANNOTATED.match(line.strip()))]
+    if len(counts) != 1:
+        raise Missing(f"no count of unannotated drivers in {path}")
+    return counts[0]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--reports", default="build/pnr/tk_top", help="folder of the top timing")
+    args = parser.parse_args()
+    reports = Path(args.reports)
+
+    # Read the reports
+    try:
+        slack, crossings = read_figures(reports / "top_figures.rpt")
+        unannotated = read_annotation(reports / "annotation.rpt")
+    except (Missing, ValueError) as error:
+        print(f"FAIL pnr tk_top: {error}")
+        return 1
+
+    # Print the figures
+    print("tk_top from the routed blocks (clock 1667 ps)")
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, total = slack[corner, check]
+            print(f"  {check:5} {corner}  WNS {min(worst, 0.0):9.1f} ps  TNS {total:11.1f} ps"
+                  f"  (worst slack {worst:.1f} ps)")
+    print(f"  drivers without parasitics  {unannotated}  (top-level nets, covered by the wire allowance)")
+    print("  worst crossings (direction, corner, check, slack ps, start -> end):")
+    for direction in DIRECTIONS:
+        for corner, check in JUDGED:
+            for value, start, end in crossings[direction, corner, check]:
+                print(f"    {direction:13} {corner} {check:5} {value:8.1f}  {start} -> {end}")
+
+    # Judge the timing
+    misses = []
+    for corner, check in JUDGED:
+        worst = slack[corner, check][0]
+        if worst < 0:
+            misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
+    if misses:
+        print("FAIL pnr tk_top: " + ", ".join(misses))
+        return 1
+    print("PASS pnr tk_top")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

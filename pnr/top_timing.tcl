@@ -1,0 +1,171 @@
+# Timing of tk_top from the routed blocks
+
+foreach name {TK_ROOT LIB_DIR TOP_NETLIST CORE_RESULTS SUBSYS_RESULTS TOP_REPORTS} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    error "top_timing: $name is not set"
+  }
+  set $name $::env($name)
+}
+source $TK_ROOT/pnr/budgets.tcl
+
+proc find_scene_named {name} {
+  if {[info commands sta::find_scene] ne ""} {
+    return [sta::find_scene $name]
+  }
+  return [sta::find_corner $name]
+}
+
+# Read the libraries of both corners
+# Setup is judged at WC (SS cells) and hold at BC (FF cells). The macros have
+# one view, which serves both.
+set cell_libs {
+  asap7sc7p5t_AO_RVT_%s_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_%s_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_%s_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_%s_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_%s_nldm_211120.lib.gz
+}
+set macro_libs {fakeram_256x128.lib fakeram7_256x256.lib fakeram_256x64.lib}
+define_corners WC BC
+foreach corner {WC BC} process {SS FF} {
+  foreach pattern $cell_libs {
+    read_liberty -corner $corner [file join $LIB_DIR [format $pattern $process]]
+  }
+  foreach lib $macro_libs {
+    read_liberty -corner $corner [file join $LIB_DIR $lib]
+  }
+}
+
+# Link tk_top with the routed blocks
+foreach file [list $CORE_RESULTS/6_final.v $SUBSYS_RESULTS/6_final.v $TOP_NETLIST] {
+  if {![file exists $file]} {
+    error "top_timing: no netlist $file"
+  }
+  read_verilog $file
+}
+link_design tk_top
+
+# Find the block instances
+set core_instances {}
+set subsys_instance ""
+foreach instance [get_cells *] {
+  switch [get_property $instance ref_name] {
+    tk_core   { lappend core_instances [get_full_name $instance] }
+    tk_subsys { set subsys_instance [get_full_name $instance] }
+  }
+}
+if {[llength $core_instances] != 2 || $subsys_instance eq ""} {
+  error "top_timing: expected two tk_core and one tk_subsys, found '$core_instances' and '$subsys_instance'"
+}
+set core_instances [lsort $core_instances]
+puts "top_timing: cores $core_instances, subsystem $subsys_instance"
+
+# Read the parasitics of each block
+# Both cores take the SPEF of the one routed core.
+foreach file [list $CORE_RESULTS/6_final.spef $SUBSYS_RESULTS/6_final.spef] {
+  if {![file exists $file]} {
+    error "top_timing: no parasitics $file"
+  }
+}
+read_spef -path $subsys_instance $SUBSYS_RESULTS/6_final.spef
+foreach core $core_instances {
+  read_spef -path $core $CORE_RESULTS/6_final.spef
+}
+
+# Constrain the ports of tk_top as synthesis does
+source $TK_ROOT/syn/tk_top.sdc
+
+# Time the resets
+# The cut on the asynchronous pins only served placement. The raw rst_n keeps
+# its cut, because only the synchronizer's first stage takes it.
+unset_path_exceptions -to [all_registers -async_pins]
+
+# Give each core its own clock at its clock pin
+# The clock on the port of tk_top reaches the subsystem. A clock of its own
+# per core lets the crossings alone carry the allowances below, as
+# inter-clock uncertainty.
+proc block_pin {instance port} {
+  foreach pin [get_pins -of_objects [get_cells $instance]] {
+    if {[get_property $pin lib_pin_name] eq $port} {
+      return $pin
+    }
+  }
+  error "top_timing: no pin $port on $instance"
+}
+set core_clocks {}
+foreach core $core_instances index {0 1} {
+  create_clock -name clk_core$index -period $budget::clock_period [block_pin $core clk]
+  lappend core_clocks clk_core$index
+}
+set_propagated_clock [all_clocks]
+set_clock_uncertainty -setup $budget::clock_uncertainty [get_clocks $core_clocks]
+
+# Add the top-level wire and the clock arrival difference to every crossing
+# Setup loses the uncertainty, the wire and the clock allowance. Hold loses the
+# clock allowance, since the wire may be short enough to count as none.
+set crossing_setup [expr {$budget::clock_uncertainty + $budget::wire_allowance + $budget::clock_allowance}]
+set crossing_hold $budget::clock_allowance
+foreach core_clock $core_clocks {
+  foreach {from to} [list clk $core_clock $core_clock clk] {
+    set_clock_uncertainty -setup $crossing_setup -from [get_clocks $from] -to [get_clocks $to]
+    set_clock_uncertainty -hold $crossing_hold -from [get_clocks $from] -to [get_clocks $to]
+  }
+}
+
+# Check the parasitics
+report_parasitic_annotation > $TOP_REPORTS/annotation.rpt
+
+# Write the slack of each corner
+set figures [open $TOP_REPORTS/top_figures.rpt w]
+foreach corner {WC BC} {
+  set scene [find_scene_named $corner]
+  foreach {check min_max} {setup max hold min} {
+    set worst [expr {[sta::worst_slack_scene $scene $min_max] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $min_max] * 1e12}]
+    puts $figures [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+  }
+}
+
+# List the worst crossing paths in each direction
+set path_count 5
+foreach core $core_instances index {0 1} {
+  set inputs {}
+  set outputs {}
+  foreach pin [get_pins -of_objects [get_cells $core]] {
+    if {[get_property $pin lib_pin_name] eq "clk"} {
+      continue
+    }
+    if {[get_property $pin direction] eq "input"} {
+      lappend inputs $pin
+    } else {
+      lappend outputs $pin
+    }
+  }
+  foreach {direction pins} [list core$index-subsys $outputs subsys-core$index $inputs] {
+    foreach {corner check min_max} {WC setup max BC hold min} {
+      set ends [find_timing_paths -through $pins -scenes $corner -path_delay $min_max \
+        -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $ends] == 0} {
+        error "top_timing: no $check path $direction at $corner"
+      }
+      foreach end $ends {
+        puts $figures [format "crossing %s %s %s %.1f %s %s" $direction $corner $check \
+          [get_property $end slack] \
+          [get_full_name [get_property $end startpoint]] \
+          [get_full_name [get_property $end endpoint]]]
+      }
+      report_checks -through $pins -scenes $corner -path_delay $min_max \
+        -format full_clock_expanded -fields {input_pin net} \
+        > $TOP_REPORTS/$direction.$corner.$check.rpt
+    }
+  }
+}
+
+# Write the worst paths of the whole at each corner
+report_checks -scenes WC -path_delay max -group_path_count 10 -format end > $TOP_REPORTS/setup_WC.rpt
+report_checks -scenes BC -path_delay min -group_path_count 10 -format end > $TOP_REPORTS/hold_BC.rpt
+report_checks -scenes WC -path_delay max -format full_clock_expanded >> $TOP_REPORTS/setup_WC.rpt
+report_checks -scenes BC -path_delay min -format full_clock_expanded >> $TOP_REPORTS/hold_BC.rpt
+
+close $figures
+puts "top_timing: figures written to $TOP_REPORTS/top_figures.rpt"
