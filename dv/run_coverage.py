@@ -17,7 +17,7 @@ from collections import defaultdict
 import run_tests
 
 ROOT = run_tests.ROOT
-OUT = ROOT / "build" / "coverage"
+OUT = pathlib.Path(os.environ.get("TK_COVERAGE_BUILD", ROOT / "build" / "coverage")).resolve()
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "cover_points.txt"
 SCRIPT = "dv/sim_verilator.sh"
@@ -107,7 +107,7 @@ def build_model(model, jobs):
     if rc is None:
         model.error = f"build timed out after {BUILD_TIMEOUT} s"
     elif rc != 0:
-        model.error = f"build failed, see {(model.folder / 'build.log').relative_to(ROOT)}"
+        model.error = f"build failed, see {run_tests.shown(model.folder / 'build.log')}"
     return model
 
 
@@ -169,7 +169,7 @@ def parse_points(path):
             fields["count"] = int(m.group(2))
             points.append(fields)
     if not points:
-        raise ReportError(f"{path.relative_to(ROOT)} holds no coverage point")
+        raise ReportError(f"{run_tests.shown(path)} holds no coverage point")
     return points
 
 
@@ -376,7 +376,7 @@ def report(points, rules, listed):
     return out, missed, results
 
 
-def build_and_run(models, runs, jobs):
+def build_and_run(models, runs, jobs, build_jobs):
     # Build two models at a time, tk_top first, and run each entry once its model is built
     # The small models take a minute and tk_top several, so it must not start last.
     order = sorted(models.values(), key=lambda m: m.entry["toplevel"] != CRITICAL_TOP)
@@ -399,12 +399,13 @@ def build_and_run(models, runs, jobs):
     with cf.ThreadPoolExecutor(max_workers=jobs) as run_pool, \
             cf.ThreadPoolExecutor(max_workers=min(len(models), 2)) as build_pool:
         pending = []
-        builds = [build_pool.submit(build_model, m, jobs) for m in order]
+        builds = [build_pool.submit(build_model, m, build_jobs) for m in order]
         for model in (fut.result() for fut in cf.as_completed(builds)):
             with lock:
                 state = f"FAIL {model.error}" if model.error else "ok"
                 print(f"  model {model.folder.name}: {state} ({model.seconds:.0f} s)", flush=True)
-            for run in (r for r in runs if r.model is model):
+            for run in run_tests.longest_first([r for r in runs if r.model is model],
+                                               lambda r: r.name):
                 if model.error:
                     run.job.error = f"model {model.folder.name}: {model.error}"
                     finished(run)
@@ -425,6 +426,8 @@ def verilator_coverage(*args):
 def main(argv=None):
     ap = argparse.ArgumentParser(description="Line and branch coverage on Verilator.")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    ap.add_argument("--build-jobs", type=int, default=None,
+                    help="compile jobs of each model build (default: -j)")
     ap.add_argument("--tests", default=os.environ.get("COV_TESTS", ""),
                     help="manifest entries to run, separated by spaces or commas "
                          "(default: $COV_TESTS, else all)")
@@ -445,24 +448,24 @@ def main(argv=None):
         rules = load_exclusions()
     except Exception as exc:
         print(f"ERROR: {exc}")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
     wanted = [n for n in re.split(r"[\s,]+", args.tests) if n]
     if wanted:
         unknown = sorted(set(wanted) - {e["name"] for e in entries})
         if unknown:
             print(f"ERROR: COV_TESTS names no manifest entry: {', '.join(unknown)}")
-            print("0 passed, 1 failed")
+            print("0 passed, 1 failed, 0 known")
             return 1
         entries = [e for e in entries if e["name"] in wanted]
     if not entries:
         print("ERROR: no cocotb entry to run")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
     refused = [e["name"] for e in entries if e.get("sim_args")]
     if refused:
         print(f"ERROR: simulator arguments of {', '.join(refused)} are for the other simulator")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 known")
         return 1
 
     # Group the entries by toplevel, file lists, defines and parameters
@@ -481,7 +484,7 @@ def main(argv=None):
     else:
         shutil.rmtree(OUT, ignore_errors=True)
         OUT.mkdir(parents=True)
-        build_and_run(models, runs, jobs)
+        build_and_run(models, runs, jobs, max(1, args.build_jobs or jobs))
     # Merge and report
     results = [(r.name, r.job, r.folder / "run.log") for r in runs]
     try:
@@ -508,15 +511,15 @@ def main(argv=None):
         (OUT / "missed.txt").write_text("\n".join(missed) + ("\n" if missed else ""))
         print()
         print("\n".join(text))
-        print(f"\nannotated sources in {(OUT / 'annotated').relative_to(ROOT)}, "
-              f"lines and branches not hit in {(OUT / 'missed.txt').relative_to(ROOT)}")
+        print(f"\nannotated sources in {run_tests.shown(OUT / 'annotated')}, "
+              f"lines and branches not hit in {run_tests.shown(OUT / 'missed.txt')}")
     return judge(results, known, time.monotonic() - start)
 
 
 def judge(results, known, seconds):
     """Count every test case, target and cover point as the test runner does; the exit code."""
-    passed = failed = skipped = 0
-    failures, known_hits, known_passing = [], [], []
+    passed = failed = known_failed = skipped = 0
+    failures, known_hits, known_passing, skips = [], [], [], []
     for name, job, log in results:
         cases = list(job.cases)
         if job.error:
@@ -530,13 +533,18 @@ def judge(results, known, seconds):
                     known_passing.append(full)
             elif state == "skip":
                 skipped += 1
+                skips.append((full, message))
             elif key and case != "<run>":
-                skipped += 1
+                known_failed += 1
                 known_hits.append((full, message, known[key]))
             else:
                 failed += 1
                 failures.append((full, message, log))
 
+    if skips:
+        print("\nskipped (not run, so neither passed nor failed):")
+        for full, message in skips:
+            print(f"  {full}: {message or 'no reason given'}")
     if known_hits:
         print("\nknown issues (listed in dv/known_issues.txt):")
         for full, message, reason in known_hits:
@@ -548,9 +556,9 @@ def judge(results, known, seconds):
     if failures:
         print("\nFAILED:")
         for full, message, log in failures:
-            where = f" (see {log.relative_to(ROOT)})" if log.is_file() else ""
+            where = f" (see {run_tests.shown(log)})" if log.is_file() else ""
             print(f"  {full}: {message}{where}")
-    line = f"{passed} passed, {failed} failed"
+    line = f"{passed} passed, {failed} failed, {known_failed} known"
     if skipped:
         line += f", {skipped} skipped"
     print(f"\ncoverage run took {seconds:.0f} s")
