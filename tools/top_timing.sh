@@ -42,7 +42,7 @@ mkdir -p "$work"
 echo "pnr tk_top: netlist of tk_top, log in $work/top_netlist.log"
 $YOSYS -q -l "$work/top_netlist.log" -m slang -p "read_slang --top tk_top \
   --blackboxed-module tk_core --blackboxed-module tk_subsys ${macros[*]} ${files[*]}; \
-  hierarchy -top tk_top; opt_clean; write_verilog -noattr -noexpr -selected $work/tk_top.v" \
+  hierarchy -top tk_top; opt_clean; setparam -unset CORES tk_top/t:tk_subsys; write_verilog -noattr -noexpr -selected $work/tk_top.v" \
   || fail "no netlist of tk_top (see $work/top_netlist.log)"
 
 # Time tk_top
