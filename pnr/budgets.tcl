@@ -15,17 +15,18 @@ namespace eval budget {
   variable receiver_min 25
 
   # Insertion delay of each block's clock tree, first and last register
-  # Measured on the routed layout of the block (pnr/insertion.tcl).
+  # Measured on the routed block, as make pnr prints them. tk_core holds
+  # estimates until its layout has been measured.
   variable insertion
   array set insertion {
     tk_core,WC,early   300
     tk_core,WC,late    400
     tk_core,BC,early   150
     tk_core,BC,late    200
-    tk_subsys,WC,early 250
-    tk_subsys,WC,late  350
-    tk_subsys,BC,early 125
-    tk_subsys,BC,late  175
+    tk_subsys,WC,early 281
+    tk_subsys,WC,late  342
+    tk_subsys,BC,early 173
+    tk_subsys,BC,late  214
   }
 
   # Crossings: port of tk_core, port of tk_subsys, driving block, driver part,
