@@ -15,14 +15,13 @@ namespace eval budget {
   variable receiver_min 25
 
   # Insertion delay of each block's clock tree, first and last register
-  # Measured on the routed block, as make pnr prints them. tk_core holds
-  # estimates until its layout has been measured.
+  # Measured on the routed block, as make pnr prints them.
   variable insertion
   array set insertion {
-    tk_core,WC,early   300
-    tk_core,WC,late    400
-    tk_core,BC,early   150
-    tk_core,BC,late    200
+    tk_core,WC,early   348
+    tk_core,WC,late    409
+    tk_core,BC,early   204
+    tk_core,BC,late    244
     tk_subsys,WC,early 281
     tk_subsys,WC,late  342
     tk_subsys,BC,early 173

@@ -72,13 +72,20 @@ foreach core $core_instances {
   read_spef -path $core $CORE_RESULTS/6_final.spef
 }
 
-# Constrain the ports of tk_top as synthesis does
-source $TK_ROOT/syn/tk_top.sdc
-
-# Time the resets
-# The cut on the asynchronous pins only served placement. The raw rst_n keeps
-# its cut, because only the synchronizer's first stage takes it.
-unset_path_exceptions -to [all_registers -async_pins]
+# Constrain the ports of tk_top as synthesis does, and time the resets
+# The cut on the asynchronous pins only served placement, so its line is left
+# out here. Setting and then lifting it takes the timer far longer than the
+# timing itself on a design of this size. The raw rst_n keeps its cut,
+# because only the synchronizer's first stage takes it.
+set async_cut {set_false_path -to [all_registers -async_pins]}
+set sdc_file [open $TK_ROOT/syn/tk_top.sdc]
+set sdc_lines [split [read $sdc_file] "\n"]
+close $sdc_file
+set cut_line [lsearch -exact $sdc_lines $async_cut]
+if {$cut_line < 0} {
+  error "top_timing: no line '$async_cut' in syn/tk_top.sdc"
+}
+uplevel #0 [join [lreplace $sdc_lines $cut_line $cut_line] "\n"]
 
 # Give each core its own clock at its clock pin
 # The clock on the port of tk_top reaches the subsystem. A clock of its own
