@@ -170,26 +170,32 @@ The same scheduler RTL loses 100 ps or more on these paths inside the larger top
 Layout
 ------
 
-Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores, and it has not been laid out as a whole. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
+Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores. It is not laid out as a whole, but it is timed as a whole from the two routed blocks, with allowances for the wires and the clock between them. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 Run it from the repository root::
 
-  make pnr                                  # tk_core, then tk_subsys
+  make pnr                                  # tk_core, tk_subsys, then the timing of tk_top
   make pnr PNR_BLOCK=tk_core                # one block
   make pnr PNR_BLOCK=tk_subsys NUM_CORES=2  # on two threads
+  make pnr-top                              # the timing of tk_top alone, from build/pnr/
 
-Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
+Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. For ``tk_subsys``, synthesis keeps the units as modules (``tk_rst_sync``, ``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched`` and ``tk_out``), and the flow keeps them through the layout, so the routed netlist has the instances ``u_rst_sync``, ``u_regs``, ``u_llrbuf``, ``u_rrec``, ``u_fset``, ``u_sched`` and ``u_out`` and can be proved unit by unit. Note that this netlist differs from that of ``make synth SYNTH_TOP=tk_subsys``, which is flat. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
 
 =============================== ==============================================================
 File                            Contents
 =============================== ==============================================================
 ``pnr/<block>/config.mk``       Floorplan, corners, macros and hooks of the block
+``pnr/<block>/<block>.sdc``     Constraints of the block
+``pnr/budgets.tcl``             Port budgets between the blocks and their insertion delays
 ``pnr/reset_timing.tcl``        Takes the reset cuts back at the clock tree stage
-``pnr/final_figures.tcl``       Writes slack per corner, failing paths and unrouted nets
+``pnr/final_figures.tcl``       Writes slack per corner, failing paths, insertion delays and
+                                unrouted nets
 ``pnr/figures.py``              Reads the reports and judges the block
+``pnr/top_timing.tcl``          Times ``tk_top`` from the routed blocks
+``pnr/top_figures.py``          Reads the timing of ``tk_top`` and judges it
 =============================== ==============================================================
 
 The run of a block leaves these files in ``build/pnr/<block>/``:
@@ -200,7 +206,9 @@ File                                                Contents
 ``flow.log``                                        Output of the flow
 ``results/asap7/<block>/base/6_final.gds``          Layout, macros left empty
 ``results/asap7/<block>/base/6_final.v``            Routed netlist
-``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, failing paths, unrouted nets
+``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, failing paths, insertion delays,
+                                                    unrouted nets
+``results/asap7/<block>/base/6_final.spef``         Parasitics of the routed block
 ``reports/asap7/<block>/base/6_finish.rpt``         Final timing report of the flow
 ``reports/asap7/<block>/base/5_route_drc.rpt``      Violations left by the router
 ``logs/asap7/<block>/base/``                        Log and metrics of every stage
@@ -228,9 +236,58 @@ The macros have one Liberty view, which is used at both corners, and no GDS, so 
 Constraints and resets
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The layout reads ``syn/tk_top.sdc``, as synthesis does, and keeps the setup uncertainty of 50 ps after the clock tree is built. Every input and output has its own maximum and minimum delay (500 and 30 ps), taken from the ideal clock at the port, so a port path gains the clock tree's latency at a register that captures it and loses it at a register that launches it.
+Each block has its own constraints, ``pnr/<block>/<block>.sdc``. They read ``syn/tk_top.sdc`` first, so the clock, the setup uncertainty of 50 ps (kept after the clock tree is built), the drive and load of the ports and the reset cuts are those of synthesis. The ports of ``tk_top`` (LLR stream, AXI4-Lite, timebase, results stream, ``irq``) are all on ``tk_subsys`` and keep their 500 ps and 30 ps, taken from the ideal clock at the port. The ports between a core and the subsystem are then given the budgets of ``pnr/budgets.tcl``, described in the next section. Until the clock tree is built, each block expects its own measured insertion delay at WC as the clock's latency, so that its port paths are repaired against the clock that they will see.
 
-Until the clock tree stage, every path into an asynchronous set or reset pin is cut, and so are the paths from ``rst_n``. At the start of the clock tree stage, ``pnr/reset_timing.tcl`` takes back the cut on the asynchronous pins, and the one on ``rst_n`` where the block holds no reset synchronizer (``tk_core``). By then the design repair of placement has buffered the reset net, and the clock tree is built in the same stage, so recovery and removal are timed and repaired from then on and count in every figure below. In ``tk_subsys`` the paths from ``rst_n`` stay cut, because only the synchronizer takes it, and the synchronized reset is timed from the synchronizer's output.
+Until the clock tree stage, every path into an asynchronous set or reset pin is cut, and so are the paths from ``rst_n``. At the start of the clock tree stage, ``pnr/reset_timing.tcl`` takes back the cut on the asynchronous pins, and the one on ``rst_n`` where the block holds no reset synchronizer (``tk_core``). By then the design repair of placement has buffered the reset net, and the clock tree is built in the same stage, so recovery and removal are timed and repaired from then on and count in every figure below. In ``tk_subsys`` the paths from ``rst_n`` stay cut, because only the synchronizer takes it, and the synchronized reset ``rst_sync_n`` is timed from the synchronizer's flip-flop to the cores' clear pins like any other crossing.
+
+Port budgets between the blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path from a register of one block to a register of the other is split into four parts, each counted from the clock at the registers rather than from the ideal clock at the port:
+
+* the driver's part, from the clock at the launching register to the port of the driving block,
+* the top-level wire between the two blocks,
+* the clock allowance, the difference in clock arrival at the clock pins of the two blocks, and
+* the receiver's part, from the port of the receiving block to the capturing register, its setup time included, less the clock at that register.
+
+The four parts must fit in the period less the setup uncertainty, 1,667 − 50 = 1,617 ps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 10 10 10 12
+
+   * - Crossing (port of ``tk_subsys``, port of ``tk_core``)
+     - Driver's part (ps)
+     - Receiver's part (ps)
+     - Wire (ps)
+     - Clock (ps)
+     - Sum (ps)
+     - Limit (ps)
+   * - Reset and flush, subsystem to core (``rst_sync_n`` to ``rst_n``, ``regs_all_flush`` to ``flush``)
+     - 400
+     - 1,067
+     - 100
+     - 50
+     - 1,617
+     - 1,617
+   * - Starts and writes, subsystem to core (``sched_core_start_valid``, ``sched_core_job``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
+     - 600
+     - 867
+     - 100
+     - 50
+     - 1,617
+     - 1,617
+   * - Core to subsystem (``core_sched_start_ready``, ``core_sched_busy``, ``core_out_done_valid``, ``core_out_result``)
+     - 400
+     - 1,067
+     - 100
+     - 50
+     - 1,617
+     - 1,617
+
+The reset, the flush and every output of the core leave a flip-flop, so their driver's part holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The scheduler's start strobe is formed from its fill state and a compare with the cycle counter, so the starts and writes give the driver 200 ps more. For hold at BC, each side keeps at least 25 ps, and the two together cover the clock allowance of 50 ps, because the top-level wire may be short enough to count as none.
+
+A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The minimum delays use the insertion delays at BC in the same way. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures, and are kept in ``pnr/budgets.tcl``. ``pnr/budgets.tcl`` refuses a crossing whose four parts do not fit.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -244,58 +301,109 @@ A block passes when, at the clock of 1,667 ps:
 
 Setup at BC and hold at WC are printed but not judged.
 
+Timing of ``tk_top``
+~~~~~~~~~~~~~~~~~~~~
+
+After both blocks, ``make pnr`` times ``tk_top`` as one design, and ``make pnr-top`` does the same alone from the layouts in ``build/pnr/``. A netlist of ``tk_top`` is written from its RTL with ``tk_core`` and ``tk_subsys`` as black boxes, and the timer links it with the routed netlists of the subsystem and of the core. The core's netlist serves both positions (``g_core[0].u_core`` and ``g_core[1].u_core``), and each instance takes the parasitics of its routed block. The libraries are those of the layout, SS cells at WC for setup and FF cells at BC for hold, with the macros' one view at both.
+
+The ports of ``tk_top`` keep the constraints of ``syn/tk_top.sdc``. The clock of the port ``clk`` reaches the subsystem, and each core is given a clock of its own at its clock pin, with the same period and edges. Each clock is propagated through its own block's tree, so every register sees the insertion delay of its routed block. The paths between a core and the subsystem are the only paths between two of these clocks, and they alone carry the allowances, as inter-clock uncertainty:
+
+* setup, 200 ps: the uncertainty of 50 ps, the top-level wire of 100 ps and the clock allowance of 50 ps,
+* hold, 50 ps: the clock allowance, the wire counted as none.
+
+An annotated delay on the crossing nets would replace the routed wires of both blocks on those nets, and a latency on one block's clock would help the paths in one direction by as much as it hurts the other, so neither is used. The top-level nets have no parasitics of their own, because the wire allowance stands for them.
+
+The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pins of each core, recovery at WC and removal at BC, like any other crossing. The raw ``rst_n`` keeps its cut.
+
+``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction (core 0 to the subsystem, the subsystem to core 0, and the same for core 1) at each judged corner. It fails on a missing report, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
+
+=========================================== ==============================================
+File                                        Contents
+=========================================== ==============================================
+``tk_top.v``                                Netlist of ``tk_top`` with the blocks as boxes
+``timing.log``                              Output of the timer
+``top_figures.rpt``                         Slack per corner and worst crossing paths
+``<from>-<to>.<corner>.<check>.rpt``        Worst crossing path of a direction in full
+``setup_WC.rpt``, ``hold_BC.rpt``           Worst paths of the whole design
+``annotation.rpt``                          Drivers without parasitics
+=========================================== ==============================================
+
 Layout results
 ~~~~~~~~~~~~~~
 
-Both blocks were laid out on the final RTL, each by one call of ``make pnr`` from its own synthesis, ``tk_core`` on six threads and ``tk_subsys`` on three, with CI's tests running on the same eight-core machine. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
+The figures below come from one round of layouts with the port budgets of this section, made side by side on the shared eight-core machine, ``tk_core`` on four threads and ``tk_subsys`` on two, while other jobs kept the load between 20 and 50. The run times are therefore several times those of an idle machine. ``tk_core`` was laid out on the final RTL, whose core did not change in this round. ``tk_subsys`` was laid out first on the RTL before the scheduler's last rework and then on the final RTL. The second run started when the machine was less loaded.
+
+Before either clock tree existed, each block's port delays were set from estimated insertion delays of the other block: ``tk_core`` 300 to 400 ps at WC and 150 to 200 ps at BC, ``tk_subsys`` 250 to 350 ps and 125 to 175 ps. The layout of ``tk_subsys`` on the final RTL took the measured values of the first ``tk_subsys`` layout for its own clock and the estimates for ``tk_core``. The measured values of ``tk_core`` and of the first ``tk_subsys`` layout are now held in ``pnr/budgets.tcl``. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 28 24 24 24
 
    * - Figure
      - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
-     - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
+     - ``tk_subsys``, final RTL (``make pnr PNR_BLOCK=tk_subsys``)
+     - ``tk_subsys``, RTL before the scheduler's rework (``make pnr PNR_BLOCK=tk_subsys``)
    * - Die area
      - 121,633 µm²
-     - 94,481 µm²
+     - 92,853 µm²
+     - 94,766 µm²
    * - Cell area, macros included
-     - 73,859 µm²
-     - 48,962 µm²
+     - 73,802 µm²
+     - 48,006 µm²
+     - 48,847 µm²
    * - Utilization of the core area
-     - 62.2 %
-     - 53.2 %
+     - 62.1 %
+     - 53.1 %
+     - 53.0 %
    * - Standard cells (taps included, fillers not)
-     - 579,593, no macro
-     - 229,235 and 11 macros
+     - 571,519, no macro
+     - 223,714 and 11 macros
+     - 229,317 and 11 macros
    * - Setup at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 20.8 ps)
-     - 0 / 0 ps (worst slack 135.5 ps)
+     - −44.9 / −14,006.6 ps
+     - 0 / 0 ps (worst slack 63.3 ps)
+     - −8.6 / −39.2 ps
    * - Hold at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 20.2 ps)
-     - 0 / 0 ps (worst slack 14.3 ps)
+     - 0 / 0 ps (worst slack 23.3 ps)
+     - 0 / 0 ps (worst slack 9.3 ps)
+     - 0 / 0 ps (worst slack 11.3 ps)
    * - Setup at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 635.8 ps)
-     - 0 / 0 ps (worst slack 675.2 ps)
+     - 0 / 0 ps (worst slack 265.8 ps)
+     - 0 / 0 ps (worst slack 408.4 ps)
+     - 0 / 0 ps (worst slack 363.8 ps)
    * - Hold at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 41.8 ps)
-     - 0 / 0 ps (worst slack 52.1 ps)
+     - 0 / 0 ps (worst slack 61.2 ps)
+     - 0 / 0 ps (worst slack 58.6 ps)
+     - 0 / 0 ps (worst slack 65.7 ps)
+   * - Clock insertion delay, first to last register
+     - 347.6 to 409.4 ps at WC, 203.6 to 243.9 ps at BC
+     - 253.9 to 320.0 ps at WC, 158.3 to 197.0 ps at BC
+     - 280.6 to 342.3 ps at WC, 172.6 to 214.4 ps at BC
    * - Unrouted nets
+     - 0
      - 0
      - 0
    * - Router DRC violations
      - 0
      - 0
+     - 0
    * - Run time of the flow
-     - 22.6 min (placement 5 min, clock tree 6 min, routing 3 min, final report 2 min, GDS merge 6 min)
-     - 16.7 min (placement 5 min, clock tree 2 min, routing 2 min, final report 3 min, GDS merge 2 min)
+     - 138.1 min (placement 56 min, clock tree 42 min, routing 20 min, final report 4 min, GDS merge 5 min)
+     - 28.7 min (placement 11 min, clock tree 8 min, routing 4 min, final report 1 min, GDS merge 1 min)
+     - 111.0 min (placement 38 min, clock tree 37 min, routing 17 min, final report 5 min, GDS merge 2 min)
    * - Result
+     - Fail, setup at WC
      - Pass
-     - Pass
+     - Fail, setup at WC
 
-The paths that miss in the timing report of synthesis (section "Results") are repaired by placement in both blocks: the sorter's compare stage of the core and the scheduler's paths inside the subsystem meet at WC after layout. An earlier layout of both blocks, on the RTL before the sort's compare stage and the admission rework, also passed, with 66.3 ps and 177.4 ps of setup slack at WC.
+``tk_subsys`` on the final RTL passes, and its routed netlist keeps the seven unit modules. ``tk_core`` and the first ``tk_subsys`` miss setup at WC on paths from their ports. Every failing path of the first ``tk_subsys`` starts at an input, and so do the ten worst of ``tk_core``. In ``tk_core`` they run from the channel-buffer writes (``rrec_core_wr_row`` and ``rrec_core_wr_data``) into ``u_llrpe.chan_q`` and from the set-image writes (``fset_core_wr_data``) into ``u_crc.u_set.pow_index_q``. The core needs up to 45 ps more than the receiver's part of 867 ps for the row decode that fans out to the channel buffer. Both ports leave a flip-flop in the subsystem (``tk_rrec`` registers its write port, and ``tk_fset`` drives its write port from its last write stage), so giving these crossings the split of the reset and the flush (400 and 1,067 ps) would let both blocks meet without changing the sum. In the first ``tk_subsys`` the failing paths ran from ``core_out_done_valid[0]`` into the FIFO entries of ``tk_out`` (−8.6 ps) and from the external input ``llr_tuser[7]`` into the window and bank counters of ``tk_llrbuf`` (−4.3 ps). ``tk_core`` has not been laid out again with such a split in this round.
 
-Each block's port delays are taken from the ideal clock at the port, while the clock tree's latency at the registers is several hundred picoseconds at WC. Every input path therefore gets hold buffers and gains setup slack that the neighbouring block may not give, and every output path loses as much. Port delays that follow the tree have not been tried, and ``tk_top`` has not been laid out as a whole, so the paths between a core and the subsystem are timed only against these port delays.
+The paths that miss in the timing report of synthesis (section "Results") are repaired by placement in both blocks. The earlier layouts of the final RTL, with port delays taken from the ideal clock at the port (500 and 30 ps on every port), passed with 20.8 ps (``tk_core``) and 135.5 ps (``tk_subsys``) of setup slack at WC. Those port delays did not compose, so they are no longer used.
+
+Timing of ``tk_top`` results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing of ``tk_top`` was started once on ``tk_core`` and the first ``tk_subsys`` layout, on the RTL before the scheduler's rework (``make pnr-top`` with ``SUBSYS_RESULTS`` naming that layout). It linked the three blocks and read their parasitics: 5,005 drivers have no parasitics and 1,222 have them in part, the latter being the crossing nets, whose two halves come from two files. It had not reported a slack when these figures were written, so the assembled slacks are not known, and ``tk_top`` has not been timed with the ``tk_subsys`` layout of the final RTL. Both are open.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -412,4 +520,4 @@ The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory
 What has not been run
 ---------------------
 
-``tk_top`` has been neither laid out as a whole nor timed with its blocks in place, so the paths between the subsystem and the cores are timed only against the port delays of each block. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it.
+``tk_top`` has not been laid out as a whole. It was timed from the routed blocks only with the first layout of ``tk_subsys``, on the RTL before the scheduler's rework (section "Timing of tk_top results"), and ``tk_core`` has not been laid out again with the split of the write crossings that would let it meet. The routed netlists have not been checked for equivalence with the RTL, and no DRC or LVS run beyond the router's own check has been made on them. The equivalence proofs and ``make gls`` were made on the RTL that first had the subsystem module, before the sort's compare stage, the admission lead and the retiming of the frozen-set generator, and were not repeated on the final RTL. Only ``make gls-reset`` was repeated on it.
