@@ -6,7 +6,9 @@
 # SYNTH_STAGES=1 also writes the inner stages to build/synth/TOP/stages for
 # the equivalence check. SYNTH_KEEP names modules that stay modules of their
 # own, with the ports of the RTL and no logic moved across them; the list is
-# written to keep.txt beside the netlist. SYNTH_OUT overrides the output folder.
+# written to keep.txt beside the netlist. SYNTH_LEVELS names modules that stay
+# levels of the netlist without fixed ports, as the layout of tk_subsys takes
+# them. SYNTH_OUT overrides the output folder.
 set -uo pipefail
 
 top=${1:?top module}
@@ -70,6 +72,8 @@ stage_args=()
 [[ ${SYNTH_STAGES:-0} == 1 ]] && stage_args=(-stages "$outdir/stages")
 keep=(${SYNTH_KEEP:-})
 ((${#keep[@]})) && stage_args+=(-keep "${keep[@]}")
+levels=(${SYNTH_LEVELS:-})
+((${#levels[@]})) && stage_args+=(-levels "${levels[@]}")
 echo "${keep[*]}" >"$outdir/keep.txt"
 $SYNTH_CMD --run-record "$outdir/run.json" tools/synth.tcl \
   "$top" "$outdir" "$sdc" "$threads" "${stage_args[@]}" -libs "${libs[@]}" -files "${files[@]}" >"$log" 2>&1

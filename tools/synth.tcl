@@ -1,6 +1,7 @@
 # Slow-corner synthesis script
 #
 #   gatesyn tools/synth.tcl TOP OUTDIR SDC THREADS [-stages DIR] [-keep MODULE...]
+#     [-levels MODULE...]
 #     -libs LIB... -files FILE...
 
 # Split the arguments
@@ -9,6 +10,7 @@ set libs {}
 set files {}
 set stages {}
 set keep {}
+set levels {}
 set list ""
 foreach word [lrange $argv 4 end] {
   switch -- $word {
@@ -16,6 +18,7 @@ foreach word [lrange $argv 4 end] {
     -files  { set list files }
     -stages { set list stages }
     -keep   { set list keep }
+    -levels { set list levels }
     default { lappend $list $word }
   }
 }
@@ -40,6 +43,11 @@ set_reset_inputs rst_n
 # Keep the named modules whole, so that each can be proved against its RTL
 if {[llength $keep]} {
   set_keep_hierarchy -ports {*}$keep
+}
+
+# Keep the named modules as levels of the netlist for a hierarchical layout
+if {[llength $levels]} {
+  set_keep_hierarchy {*}$levels
 }
 
 # Keep every register in the polarity of the RTL so that equivalence can match it
