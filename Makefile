@@ -118,7 +118,7 @@ PNR_KEEP_tk_subsys := tk_rst_sync tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_
 pnr:
 	@rc=0; \
 	$(foreach b,$(PNR_BLOCK),echo "RUN  pnr $(b)"; \
-	  SYNTH_KEEP="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
+	  SYNTH_LEVELS="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
 	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) || rc=1; ) \
 	$(if $(filter-out $(PNR_BLOCK),$(PNR_BLOCKS)),,echo "RUN  pnr tk_top"; $(PNR_TOP) || rc=1; ) \
 	exit $$rc
