@@ -66,7 +66,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_sched`` row was measured after lists took their release window at the trigger check, and the rows of ``tk_top`` and ``tk_subsys`` before that change. The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
+``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_top`` and ``tk_sched`` rows were measured after lists took their release window at the trigger check, and the ``tk_subsys`` row before that change. Synthesized with its units kept as levels for its layout (``make pnr PNR_BLOCK=tk_subsys``), the subsystem of the final RTL has an estimated slack of 27 ps. The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
 
 .. list-table::
    :header-rows: 1
@@ -82,12 +82,12 @@ Results
      - Estimated slack (ps)
    * - ``tk_top``
      - ``make synth SYNTH_TOP=tk_top``
-     - 1,124,704
-     - 194,624
-     - 176,332
-     - −257.2
-     - −35,896
-     - 32
+     - 1,125,961
+     - 193,767
+     - 175,561
+     - −92.8
+     - −10,454
+     - 24
    * - ``tk_core``
      - ``make synth SYNTH_TOP=tk_core``
      - 466,522
