@@ -256,7 +256,7 @@ Each formal property has a concurrent assertion that simulation runs.
    * - Windows disjoint
      - ``a_window_disjoint``, ``a_reject_disjoint``, ``a_list_reject_disjoint`` and ``a_reject_window_free`` in ``tk_sched_check``
    * - Helper invariants
-     - ``formal/tk_sched_induct_check.sv``: ``a_stage_check``, ``a_stage_deadline``, ``a_stage_lead``, ``a_stage_lead_last``, ``a_slot_ahead``, ``a_slot_lead``, ``a_slot_window`` and ``a_current_slot`` in ``tk_sched_list_induct_check``, and ``a_times``, ``a_window_shape``, ``a_window_left``, ``a_handover_hit``, ``a_queue_entry`` and ``a_queue_order`` in ``tk_sched_release_induct_check``. The invariants that tie the RTL to the wrappers' own tracking (open triggers, followed windows, the last command given) have no mirror, because that tracking exists only in the proofs.
+     - ``rtl/check/tk_sched_induct_check.sv``: ``a_stage_check``, ``a_stage_deadline``, ``a_stage_lead``, ``a_stage_lead_last``, ``a_slot_ahead``, ``a_slot_lead``, ``a_slot_window`` and ``a_current_slot`` in ``tk_sched_list_induct_check``, and ``a_times``, ``a_window_shape``, ``a_window_left``, ``a_handover_hit``, ``a_queue_entry`` and ``a_queue_order`` in ``tk_sched_release_induct_check``. The invariants that tie the RTL to the wrappers' own tracking (open triggers, followed windows, the last command given) have no mirror, because that tracking exists only in the proofs.
    * - Started once
      - ``a_start_once`` and ``a_start_idle_core`` in ``tk_sched_dispatch_check``, for every attempt of every carrier
    * - Held until started
@@ -268,7 +268,7 @@ Each formal property has a concurrent assertion that simulation runs.
    * - Released once
      - ``a_release_once``, ``a_list_end_complete`` and ``a_admit_free`` in ``tk_sched_dispatch_check``. In simulation ``a_list_end_complete`` also checks that every valid attempt has ended, which the proof assumes.
 
-The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``formal/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release`` and runs in simulation once it is listed in the simulation file list ``rtl/tk_sim.f``. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
+The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``rtl/check/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release``. It runs in the scheduler testbench (``dv/tests/tk_sched_tb.f``), not yet in the top-level tests. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 
 Equivalent planted faults
 -------------------------

@@ -1,2 +1,2 @@
 dv/tests/tk_sched_tb.sv
-formal/tk_sched_induct_check.sv
+rtl/check/tk_sched_induct_check.sv
