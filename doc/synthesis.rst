@@ -403,7 +403,7 @@ The paths that miss in the timing report of synthesis (section "Results") are re
 Timing of ``tk_top`` results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing of ``tk_top`` was started once on ``tk_core`` and the first ``tk_subsys`` layout, on the RTL before the scheduler's rework (``make pnr-top`` with ``SUBSYS_RESULTS`` naming that layout). It linked the three blocks and read their parasitics: 5,005 drivers have no parasitics and 1,222 have them in part, the latter being the crossing nets, whose two halves come from two files. It had not reported a slack when these figures were written, so the assembled slacks are not known, and ``tk_top`` has not been timed with the ``tk_subsys`` layout of the final RTL. Both are open.
+The timing of ``tk_top`` was started twice and has not reported a slack, so the assembled slacks are not known. The first run took ``tk_core`` and the first ``tk_subsys`` layout, on the RTL before the scheduler's rework (``make pnr-top`` with ``SUBSYS_RESULTS`` naming that layout). It linked the three blocks and read their parasitics, 5,005 drivers with no parasitics and 1,222 with them in part, the latter being the crossing nets, whose two halves come from two files. It was stopped after about 30 minutes, before its reports. The second run took the layouts of the final RTL of both blocks (``make pnr-top``). It linked them and read the parasitics in 18 minutes (4,964 drivers with none and 1,222 with them in part), and 20 minutes into the timing update the kernel ended it at 10.1 GB, when the shared machine ran out of memory with the CI checks running beside it. The timer needs about 10 GB and 40 minutes or more for the 1.7 million cells of ``tk_top``, so the run must have the machine nearly to itself.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -545,4 +545,4 @@ The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory
 What has not been run
 ---------------------
 
-``tk_top`` has not been laid out as a whole, and ``tk_core`` has not been laid out again with the split of the write crossings that would let it meet (section "Layout"). The routed netlists have not been proved equal to the RTL, although the routed ``tk_core`` is proved equal to its synthesis netlist, and no DRC or LVS run beyond the router's own check has been made on them. The proof of the synthesized ``tk_core`` gave no answer on the final RTL in three runs, and its last passing proof was made on the RTL before the sort's compare stage, the admission lead and the retiming of the frozen-set generator. ``make gls`` was not run on the final RTL. The unit-by-unit proof of ``tk_subsys`` and ``make gls-reset`` were repeated on it.
+``tk_top`` has not been laid out as a whole, its timing from the routed blocks has not reported a slack (section "Timing of tk_top results"), and ``tk_core`` has not been laid out again with the split of the write crossings that would let it meet (section "Layout"). The routed netlists have not been proved equal to the RTL, although the routed ``tk_core`` is proved equal to its synthesis netlist, and no DRC or LVS run beyond the router's own check has been made on them. The proof of the synthesized ``tk_core`` gave no answer on the final RTL in three runs, and its last passing proof was made on the RTL before the sort's compare stage, the admission lead and the retiming of the frozen-set generator. ``make gls`` was not run on the final RTL. The unit-by-unit proof of ``tk_subsys`` and ``make gls-reset`` were repeated on it.
