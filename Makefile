@@ -112,13 +112,17 @@ synth:
 # earlier run.
 PNR_BLOCKS := tk_core tk_subsys
 PNR_BLOCK  ?= $(PNR_BLOCKS)
-# Units that the subsystem's netlist keeps as modules through its layout
-PNR_KEEP_tk_subsys := tk_rst_sync tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
+# Units that each block's netlist keeps as modules with the ports of the RTL,
+# so that the netlist that the layout starts from is proved unit by unit
+SUBSYS_UNITS := tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
+CORE_UNITS   := tk_walk tk_llrpe tk_psum tk_sort tk_crc
+PNR_KEEP_tk_subsys := $(SUBSYS_UNITS)
+PNR_KEEP_tk_core   := $(CORE_UNITS)
 .PHONY: pnr pnr-top
 pnr:
 	@rc=0; \
 	$(foreach b,$(PNR_BLOCK),echo "RUN  pnr $(b)"; \
-	  SYNTH_LEVELS="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
+	  SYNTH_STAGES=1 SYNTH_KEEP="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
 	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) || rc=1; ) \
 	$(if $(filter-out $(PNR_BLOCK),$(PNR_BLOCKS)),,echo "RUN  pnr tk_top"; $(PNR_TOP) || rc=1; ) \
 	exit $$rc
@@ -130,13 +134,12 @@ pnr-top:
 # synthesized again with its stages when build/synth/TOP/stages is missing or
 # the netlist kept other modules. tk_subsys keeps its units as modules: each
 # unit is proved alone, then the subsystem with the units as black boxes.
-SUBSYS_UNITS := tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
 EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
              tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
 eqcheck:
 	@passed=0; failed=0; \
 	for t in $(EQ_TOPS); do \
-	  keep=; [ $$t = tk_subsys ] && keep="$(SUBSYS_UNITS)"; \
+	  keep=; case $$t in tk_subsys) keep="$(SUBSYS_UNITS)";; tk_core) keep="$(CORE_UNITS)";; esac; \
 	  net=build/synth/$$t/$$t.v; stages=build/synth/$$t/stages; \
 	  if [ ! -s $$net ] || [ ! -f $$stages/ladder.txt ] \
 	     || [ "$$(cat build/synth/$$t/keep.txt 2>/dev/null)" != "$$keep" ]; then \

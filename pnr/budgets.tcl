@@ -30,13 +30,15 @@ namespace eval budget {
 
   # Crossings: port of tk_core, port of tk_subsys, driving block, driver part,
   # receiver part
+  # The channel-buffer and set-image writes leave flip-flops in tk_subsys and
+  # fan out to a row decode in tk_core, so the core gets the larger part.
   variable crossings {
     {rst_n                  rst_sync_n             tk_subsys 400 1067}
     {flush                  regs_all_flush         tk_subsys 400 1067}
     {sched_core_start_valid sched_core_start_valid tk_subsys 600  867}
     {sched_core_job*        sched_core_job*        tk_subsys 600  867}
-    {rrec_core_wr_*         rrec_core_wr_*         tk_subsys 600  867}
-    {fset_core_wr_*         fset_core_wr_*         tk_subsys 600  867}
+    {rrec_core_wr_*         rrec_core_wr_*         tk_subsys 400 1067}
+    {fset_core_wr_*         fset_core_wr_*         tk_subsys 400 1067}
     {core_sched_start_ready core_sched_start_ready tk_core   400 1067}
     {core_sched_busy        core_sched_busy        tk_core   400 1067}
     {core_out_done_valid    core_out_done_valid    tk_core   400 1067}
