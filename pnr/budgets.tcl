@@ -18,10 +18,10 @@ namespace eval budget {
   # Measured on the routed block, as make pnr prints them.
   variable insertion
   array set insertion {
-    tk_core,WC,early   348
-    tk_core,WC,late    409
-    tk_core,BC,early   204
-    tk_core,BC,late    244
+    tk_core,WC,early   354
+    tk_core,WC,late    411
+    tk_core,BC,early   208
+    tk_core,BC,late    251
     tk_subsys,WC,early 281
     tk_subsys,WC,late  342
     tk_subsys,BC,early 173
@@ -31,11 +31,13 @@ namespace eval budget {
   # Crossings: port of tk_core, port of tk_subsys, driving block, driver part,
   # receiver part
   # The channel-buffer and set-image writes leave flip-flops in tk_subsys and
-  # fan out to a row decode in tk_core, so the core gets the larger part.
+  # fan out to a row decode in tk_core, so the core gets the larger part. The
+  # start strobe is one compare deep in tk_subsys and loads every job register
+  # of tk_core, so it gives the core 50 ps of the subsystem's usual part.
   variable crossings {
     {rst_n                  rst_sync_n             tk_subsys 400 1067}
     {flush                  regs_all_flush         tk_subsys 400 1067}
-    {sched_core_start_valid sched_core_start_valid tk_subsys 600  867}
+    {sched_core_start_valid sched_core_start_valid tk_subsys 550  917}
     {sched_core_job*        sched_core_job*        tk_subsys 600  867}
     {rrec_core_wr_*         rrec_core_wr_*         tk_subsys 400 1067}
     {fset_core_wr_*         fset_core_wr_*         tk_subsys 400 1067}
