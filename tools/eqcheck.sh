@@ -10,14 +10,14 @@
 #
 # Environment: EQCHECK_CMD (eqcheck), EQCHECK_BUDGET_S (3600),
 # EQCHECK_THREADS (3), EQCHECK_MEM_GB (budget_rss_gb; none when empty),
-# EQCHECK_IGNORED (cell name patterns to drop, such as the routed netlist's
-# tap and fill cells), EQCHECK_GOLDEN_NETLIST (a netlist, such as the one the
-# layout started from, proved against in place of the RTL, register by
-# register and without hints), EQCHECK_CONTROL_RULE_OFF (tops
-# whose job drops the check for pulses on clocks and clears when proved whole;
-# the pass line then says so), EQCHECK_BOXES (modules of a netlist that keeps
-# its hierarchy, taken as black boxes on both sides and compared at their pins
-# only).
+# EQCHECK_OUT (where the work folders go, build/eqcheck), EQCHECK_IGNORED
+# (cell name patterns to drop, such as the routed netlist's tap and fill
+# cells), EQCHECK_GOLDEN_NETLIST (a netlist, such as the one the layout started
+# from, proved against in place of the RTL, register by register and without
+# hints), EQCHECK_CONTROL_RULE_OFF (tops whose job drops the check for pulses
+# on clocks and clears when proved whole against the RTL; the pass line then
+# says so), EQCHECK_BOXES (modules of a netlist that keeps its hierarchy, taken
+# as black boxes on both sides and compared at their pins only).
 set -uo pipefail
 
 name=${1:?job name}
@@ -33,8 +33,15 @@ mem_gb=${EQCHECK_MEM_GB:-}
 ignored=${EQCHECK_IGNORED:-}
 golden_net=${EQCHECK_GOLDEN_NETLIST:-}
 boxes=(${EQCHECK_BOXES:-})
+PYTHON=${PYTHON:-python3}
+
+# Keep the control rule for a proof against a netlist
+# Paired registers give the reset synchronizer's flip-flop its namesake as
+# partner, so the rule needs no exception there.
 control_rule=
-for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && ((${#boxes[@]} == 0)) && control_rule=off; done
+if [[ -z $golden_net ]] && ((${#boxes[@]} == 0)); then
+  for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && control_rule=off; done
+fi
 
 fail() { echo "FAIL eqcheck $name: $*"; exit 1; }
 
@@ -84,8 +91,9 @@ expand "$flist"
 # Make the work folder
 # The checker refuses paths through symbolic links and inputs in its own
 # folder, so it runs in the resolved folder with every input copied below it.
-root=$(pwd -P)
-work=$root/build/eqcheck/$name
+out=${EQCHECK_OUT:-build/eqcheck}
+mkdir -p "$out" || fail "cannot make $out"
+work=$(cd "$out" && pwd -P)/$name
 rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v" || fail "cannot copy $netlist"
@@ -196,16 +204,37 @@ grep -h 'Verdict:' "$work/run.log" | sed 's/^.*Verdict: /  /'
 if grep -q 'ended by signal 9' "$work/run.log"; then
   echo "  the checker was killed from outside (signal 9), as the kernel does when the machine runs out of memory"
 fi
+
+# Read the checker's own figures
+# A pass states the registers paired and the peak memory, so a report that
+# cannot be read fails the job.
+figures=$("$PYTHON" - "$work/report.json" <<'PY' 2>/dev/null
+import json, sys
+report = json.load(open(sys.argv[1]))
+resources = report["resources"]
+registers = report.get("registers") or {}
+counted = report.get("counted") or {}
+unpaired = [len(n) if isinstance(n, list) else n for n in registers.get("unpaired", [0, 0])]
+dropped = [len(n) if isinstance(n, list) else n for n in counted.get("instances_dropped", [0, 0])]
+print(f"{resources['peak_rss_mb'] / 1024:.1f} {registers.get('paired', 0)} {unpaired[0]} {unpaired[1]}"
+      f" {registers.get('renamed_count', 0)} {dropped[0]} {dropped[1]}")
+PY
+)
+read -r peak_gb paired unpaired_golden unpaired_net renamed dropped_golden dropped_net <<<"$figures"
+
 boxed=
 ((${#boxes[@]})) && boxed=", ${#boxes[@]} modules boxed"
 [[ -n $control_rule ]] && boxed="$boxed, control rule off"
+((rc == 0)) && [[ -z $figures ]] && { echo "FAIL eqcheck $name: $verdict, but no readable $work/report.json"; exit 1; }
 if ((rc == 0)); then
   if [[ -n $golden_net ]]; then
-    echo "PASS eqcheck $name: $verdict to $golden_net, registers paired, $seconds s"
+    echo "  registers: $paired paired, $renamed of them under another name; unpaired $unpaired_golden in" \
+      "the golden and $unpaired_net in the netlist; instances dropped $dropped_golden and $dropped_net"
+    echo "PASS eqcheck $name: $verdict to $golden_net, registers paired, $seconds s, peak $peak_gb GB"
   else
-    echo "PASS eqcheck $name: $verdict, golden_x $golden_x$boxed, $seconds s"
+    echo "PASS eqcheck $name: $verdict, golden_x $golden_x$boxed, $seconds s, peak $peak_gb GB"
   fi
 else
-  echo "FAIL eqcheck $name: $verdict, $seconds s (see $work/run.log)"
+  echo "FAIL eqcheck $name: $verdict, $seconds s${peak_gb:+, peak $peak_gb GB} (see $work/run.log)"
   exit 1
 fi

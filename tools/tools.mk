@@ -26,7 +26,8 @@ PNR_CMD     ?= laypnr
 EQCHECK_CMD ?= eqcheck
 PNR         := bash tools/pnr.sh
 # Timing of tk_top from the routed blocks: a netlist of tk_top from Yosys with
-# the blocks as black boxes, then OpenSTA; see tools/top_timing.sh.
+# the blocks as black boxes, then OpenSTA on the routed netlists, or with
+# PNR_TOP_MODELS=1 on OpenSTA's timing models of them; see tools/top_timing.sh.
 STA_CMD     ?= sta
 PNR_TOP     := bash tools/top_timing.sh
 
@@ -49,9 +50,10 @@ EQCHECK_ROUTED := EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" bash tools/eqcheck
 
 # tk_subsys clears its registers from its own reset synchronizer, whose flop
 # the control rule wants paired one to one and leaves the proof of the whole
-# subsystem without an answer. The rule is off for that top when it is proved
-# whole, so pulses on clears go unchecked there. With its units boxed
-# (EQCHECK_BOXES) the rule stays on.
+# subsystem against the RTL without an answer. The rule is off for that top
+# when it is proved whole against the RTL, so pulses on clears go unchecked
+# there. With its units boxed (EQCHECK_BOXES), and against a netlist, where
+# registers are paired by name, the rule stays on.
 EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 
 # Gate-level simulation: Poppy with the ASAP7 cell models, the macro models
