@@ -106,7 +106,9 @@ synth:
 # Layout of tk_core and tk_subsys from their synthesis netlists, outside CI
 # (runs in build/pnr/). PNR_BLOCK=tk_core or tk_subsys picks one. With both
 # blocks (the default), tk_top is then timed from the two routed blocks;
-# make pnr-top times it alone from the layouts in build/pnr/.
+# make pnr-top times it alone from the layouts in build/pnr/. With
+# PNR_TOP_MODELS=1, or as make pnr-top-models, tk_top is timed from a timing
+# model of each routed block at each corner (build/pnr/tk_top_models/).
 # Synthesis is called without $(MAKE), so that make -n runs nothing: a line
 # that names $(MAKE) runs even then, and the layout starts by deleting its
 # earlier run.
@@ -118,22 +120,28 @@ SUBSYS_UNITS := tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
 CORE_UNITS   := tk_walk tk_llrpe tk_psum tk_sort tk_crc
 PNR_KEEP_tk_subsys := $(SUBSYS_UNITS)
 PNR_KEEP_tk_core   := $(CORE_UNITS)
-.PHONY: pnr pnr-top
+PNR_TOP_MODELS     ?= 0
+.PHONY: pnr pnr-top pnr-top-models
 pnr:
 	@rc=0; \
 	$(foreach b,$(PNR_BLOCK),echo "RUN  pnr $(b)"; \
 	  SYNTH_STAGES=1 SYNTH_KEEP="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
 	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) || rc=1; ) \
-	$(if $(filter-out $(PNR_BLOCK),$(PNR_BLOCKS)),,echo "RUN  pnr tk_top"; $(PNR_TOP) || rc=1; ) \
+	$(if $(filter-out $(PNR_BLOCK),$(PNR_BLOCKS)),,echo "RUN  pnr tk_top"; \
+	  PNR_TOP_MODELS=$(PNR_TOP_MODELS) $(PNR_TOP) || rc=1; ) \
 	exit $$rc
 
 pnr-top:
-	@$(PNR_TOP)
+	@PNR_TOP_MODELS=$(PNR_TOP_MODELS) $(PNR_TOP)
+
+pnr-top-models:
+	@PNR_TOP_MODELS=1 $(PNR_TOP)
 
 # Equivalence of each synthesized netlist with its RTL, outside CI. A top is
 # synthesized again with its stages when build/synth/TOP/stages is missing or
-# the netlist kept other modules. tk_subsys keeps its units as modules: each
-# unit is proved alone, then the subsystem with the units as black boxes.
+# the netlist kept other modules. tk_core and tk_subsys keep their units as
+# modules, as make pnr synthesizes them: each unit is proved alone, then the
+# block with the units as black boxes.
 EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
              tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
 eqcheck:
@@ -161,8 +169,10 @@ eqcheck:
 # e.g. ROUTED_CORE=.../6_final.v. A block whose netlist is not named is listed
 # as not run and counted as skipped, a named netlist that is missing fails,
 # and naming none fails. ROUTED_AGAINST=synth proves each one against the
-# synthesis netlist build/synth/TOP/TOP.v that the layout started from, in
-# place of the RTL, register by register. Against the RTL, units of tk_subsys
+# synthesis netlist that the layout started from, in place of the RTL,
+# register by register. That is the 1_2_yosys.v beside the routed netlist, or
+# build/synth/TOP/TOP.v when the folder has none, and the job says whether it
+# is the netlist that make eqcheck proves. Against the RTL, units of tk_subsys
 # that the routed netlist holds as modules are proved alone and boxed in the
 # proof of the subsystem.
 ROUTED_CORE    ?=
@@ -184,7 +194,13 @@ eqcheck-routed:
 	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	  done; \
 	  if [ "$(ROUTED_AGAINST)" = synth ]; then \
-	    EQCHECK_GOLDEN_NETLIST=build/synth/$$t/$$t.v $(EQCHECK_ROUTED) $${t}_routed_synth $$t $$net; \
+	    golden=$$(dirname $$net)/1_2_yosys.v; [ -s $$golden ] || golden=build/synth/$$t/$$t.v; \
+	    if cmp -s $$golden build/synth/$$t/$$t.v; then \
+	      echo "eqcheck $${t}_routed_synth: $$golden is build/synth/$$t/$$t.v, which make eqcheck proves"; \
+	    else \
+	      echo "eqcheck $${t}_routed_synth: $$golden differs from build/synth/$$t/$$t.v, so make eqcheck does not cover it"; \
+	    fi; \
+	    EQCHECK_GOLDEN_NETLIST=$$golden $(EQCHECK_ROUTED) $${t}_routed_synth $$t $$net; \
 	  else \
 	    EQCHECK_BOXES="$$keep" $(EQCHECK_ROUTED) $${t}_routed $$t $$net "$$hints" $(SYNTH_FLIST); \
 	  fi && passed=$$((passed + 1)) || failed=$$((failed + 1)); \

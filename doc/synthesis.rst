@@ -315,18 +315,40 @@ An annotated delay on the crossing nets would replace the routed wires of both b
 
 The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pins of each core, recovery at WC and removal at BC, like any other crossing. The raw ``rst_n`` keeps its cut.
 
-``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction (core 0 to the subsystem, the subsystem to core 0, and the same for core 1) at each judged corner. It fails on a missing report, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
+``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction at each judged corner, setup at WC and hold at BC. The directions are core 0 to the subsystem, the subsystem to core 0, and the reset into core 0 (every path through the core's ``rst_n`` pin, so recovery and removal), and the same three for core 1. The reset is listed apart, because the data crossings would crowd it out of the five worst paths into the core. The script also prints the run time and the peak memory of the timer. It fails on a missing report, a report without a slack line, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
 
 =========================================== ==============================================
 File                                        Contents
 =========================================== ==============================================
 ``tk_top.v``                                Netlist of ``tk_top`` with the blocks as boxes
 ``timing.log``                              Output of the timer
-``top_figures.rpt``                         Slack per corner and worst crossing paths
+``top_figures.rpt``                         Slack per corner, worst crossing paths, run
+                                            time and peak memory of the timer
 ``<from>-<to>.<corner>.<check>.rpt``        Worst crossing path of a direction in full
+                                            (``reset-core0.WC.setup.rpt`` for the reset)
 ``setup_WC.rpt``, ``hold_BC.rpt``           Worst paths of the whole design
 ``annotation.rpt``                          Drivers without parasitics
 =========================================== ==============================================
+
+Timing of ``tk_top`` from block models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing of ``tk_top`` as one design needs about 10 GB and 40 minutes or more. When it cannot finish, you time ``tk_top`` from timing models of the routed blocks instead::
+
+  make pnr-top-models                       # the same as make pnr-top PNR_TOP_MODELS=1
+  make pnr PNR_TOP_MODELS=1                 # both blocks, then tk_top from their models
+
+``pnr/block_model.tcl`` reads each routed block (``6_final.v``, ``6_final.spef`` and the flow's final constraints ``6_final.sdc``, in which recovery and removal are timed) and has the timer write one Liberty model of the block at WC and one at BC. The same ``pnr/top_timing.tcl`` then links the netlist of ``tk_top`` with the two models of each corner in place of the routed netlists, and applies the same clocks, allowances, crossings, reports and pass criteria. The run leaves the files of the table above in ``build/pnr/tk_top_models/``, with the models in ``models/`` (``tk_core_WC.lib``, ``tk_core_BC.lib``, ``tk_subsys_WC.lib``, ``tk_subsys_BC.lib``) and the output of each extraction in ``model_<block>.log``, which ends with its run time and peak memory.
+
+A model holds, for each port, the timing that a crossing needs: a setup and a hold time at each input against the block's clock pin, a delay from the clock pin to each output, and the delay of any path from an input to an output. The insertion delay of the block's clock tree and the routed wires inside the block are folded into these values. The models leave out or simplify the following:
+
+* Paths between two registers of one block are not in the model. They are covered by the block's own timing (section "Pass criteria"), so the whole-design slacks of a run from models cover only the crossings and the ports of ``tk_top``.
+* The setup and the hold time of an input are each one value, the worst over every register behind that input. Recovery and removal at the core's ``rst_n`` are folded into the setup and hold times of that pin. Neither depends on the slew at the input.
+* The delay from the clock pin to an output is the latest path of the block at the model's corner, and the model at BC uses it for hold as well. A hold slack from the models can therefore be larger than the slack of the full timing, by up to the spread between the earliest and the latest path to that output. A negative hold slack from the models is a real miss, but a positive one does not sign off hold. Hold across a crossing then rests on the minimum port delays that each block met in its own layout (section "Port budgets between the blocks"), and the pass line of a run from models says so.
+* A crossing path starts or ends at a pin of the model (for instance ``g_core[0].u_core/rst_n``), not at the register inside the block. The registers are named in the block's own reports.
+* A path that a block's constraints cut, such as the raw ``rst_n`` into the subsystem's synchronizer, has no arc in the model.
+
+The two cores share one model, as they share one routed netlist and its parasitics in the full timing.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -9,10 +9,14 @@ from pathlib import Path
 CORNERS = ["WC", "BC"]
 CHECKS = ["setup", "hold"]
 JUDGED = [("WC", "setup"), ("BC", "hold")]
-DIRECTIONS = ["core0-subsys", "subsys-core0", "core1-subsys", "subsys-core1"]
+DIRECTIONS = ["core0-subsys", "subsys-core0", "reset-core0",
+              "core1-subsys", "subsys-core1", "reset-core1"]
+WHOLE_REPORTS = ["setup_WC.rpt", "hold_BC.rpt"]
 SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
 CROSSING = re.compile(r"^crossing (\S+) (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
+RESOURCES = re.compile(r"^run_time_s (\d+) peak_memory_gb ([0-9.]+)$")
 UNANNOTATED = re.compile(r"^Found (\d+) unannotated drivers\.$")
+REPORT_SLACK = re.compile(r"^\s*-?[0-9.]+\s+slack \((MET|VIOLATED)\)$")
 
 
 class Missing(Exception):
@@ -22,13 +26,15 @@ class Missing(Exception):
 def read_figures(path):
     if not path.is_file():
         raise Missing(f"no figures {path}")
-    slack, crossings = {}, {}
+    slack, crossings, resources = {}, {}, None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if m := SLACK.match(line):
             slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
         elif m := CROSSING.match(line):
             key = (m.group(1), m.group(2), m.group(3))
             crossings.setdefault(key, []).append((float(m.group(4)), m.group(5), m.group(6)))
+        elif m := RESOURCES.match(line):
+            resources = (int(m.group(1)), float(m.group(2)))
         else:
             raise Missing(f"unparsed line {number} of {path}: {line!r}")
     for corner in CORNERS:
@@ -39,7 +45,20 @@ def read_figures(path):
         for corner, check in JUDGED:
             if (direction, corner, check) not in crossings:
                 raise Missing(f"no {check} crossing {direction} at {corner} in {path}")
-    return slack, crossings
+    if resources is None:
+        raise Missing(f"no run time and memory in {path}")
+    return slack, crossings, resources
+
+
+def check_reports(reports):
+    names = [f"{direction}.{corner}.{check}.rpt"
+             for direction in DIRECTIONS for corner, check in JUDGED] + WHOLE_REPORTS
+    for name in names:
+        path = reports / name
+        if not path.is_file():
+            raise Missing(f"no report {path}")
+        if not any(REPORT_SLACK.match(line) for line in path.read_text().splitlines()):
+            raise Missing(f"no slack line in {path}")
 
 
 def read_annotation(path):
@@ -55,25 +74,30 @@ def read_annotation(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", default="build/pnr/tk_top", help="folder of the top timing")
+    parser.add_argument("--models", action="store_true", help="the blocks were timing models")
     args = parser.parse_args()
     reports = Path(args.reports)
+    name = "pnr tk_top from models" if args.models else "pnr tk_top"
 
     # Read the reports
     try:
-        slack, crossings = read_figures(reports / "top_figures.rpt")
+        slack, crossings, resources = read_figures(reports / "top_figures.rpt")
         unannotated = read_annotation(reports / "annotation.rpt")
+        check_reports(reports)
     except (Missing, ValueError) as error:
-        print(f"FAIL pnr tk_top: {error}")
+        print(f"FAIL {name}: {error}")
         return 1
 
     # Print the figures
-    print("tk_top from the routed blocks (clock 1667 ps)")
+    source = "timing models of the routed blocks" if args.models else "the routed blocks"
+    print(f"tk_top from {source} (clock 1667 ps)")
     for corner in CORNERS:
         for check in CHECKS:
             worst, total = slack[corner, check]
             print(f"  {check:5} {corner}  WNS {min(worst, 0.0):9.1f} ps  TNS {total:11.1f} ps"
                   f"  (worst slack {worst:.1f} ps)")
     print(f"  drivers without parasitics  {unannotated}  (top-level nets, covered by the wire allowance)")
+    print(f"  timer run time {resources[0]} s, peak memory {resources[1]:.2f} GB")
     print("  worst crossings (direction, corner, check, slack ps, start -> end):")
     for direction in DIRECTIONS:
         for corner, check in JUDGED:
@@ -87,9 +111,16 @@ def main():
         if worst < 0:
             misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
     if misses:
-        print("FAIL pnr tk_top: " + ", ".join(misses))
+        print(f"FAIL {name}: " + ", ".join(misses))
         return 1
-    print("PASS pnr tk_top")
+
+    # A model's clock-to-output delay is its latest path, so its hold slack is
+    # only an upper bound: a miss is real, but a pass is not a hold sign-off.
+    if args.models:
+        print(f"PASS {name}: setup at WC; hold at BC not contradicted, but the models"
+              " overstate hold slack, which rests on the blocks' port budgets")
+        return 0
+    print(f"PASS {name}")
     return 0
 
 

@@ -1,10 +1,26 @@
 # Timing of tk_top from the routed blocks
 
-foreach name {TK_ROOT LIB_DIR TOP_NETLIST CORE_RESULTS SUBSYS_RESULTS TOP_REPORTS} {
+foreach name {TK_ROOT LIB_DIR TOP_NETLIST TOP_REPORTS} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "top_timing: $name is not set"
   }
   set $name $::env($name)
+}
+set start [clock seconds]
+
+# Take the blocks from their routed netlists, or from their timing models
+# when TOP_MODELS names the folder of the models
+set models ""
+if {[info exists ::env(TOP_MODELS)]} {
+  set models $::env(TOP_MODELS)
+}
+if {$models eq ""} {
+  foreach name {CORE_RESULTS SUBSYS_RESULTS} {
+    if {![info exists ::env($name)] || $::env($name) eq ""} {
+      error "top_timing: $name is not set"
+    }
+    set $name $::env($name)
+  }
 }
 source $TK_ROOT/pnr/budgets.tcl
 
@@ -36,8 +52,22 @@ foreach corner {WC BC} process {SS FF} {
   }
 }
 
-# Link tk_top with the routed blocks
-foreach file [list $CORE_RESULTS/6_final.v $SUBSYS_RESULTS/6_final.v $TOP_NETLIST] {
+# Link tk_top with the routed blocks or their models
+if {$models eq ""} {
+  set netlists [list $CORE_RESULTS/6_final.v $SUBSYS_RESULTS/6_final.v $TOP_NETLIST]
+} else {
+  foreach corner {WC BC} {
+    foreach block {tk_core tk_subsys} {
+      set model $models/${block}_$corner.lib
+      if {![file exists $model]} {
+        error "top_timing: no model $model"
+      }
+      read_liberty -corner $corner $model
+    }
+  }
+  set netlists [list $TOP_NETLIST]
+}
+foreach file $netlists {
   if {![file exists $file]} {
     error "top_timing: no netlist $file"
   }
@@ -61,16 +91,20 @@ set core_instances [lsort $core_instances]
 puts "top_timing: cores $core_instances, subsystem $subsys_instance"
 
 # Read the parasitics of each block
-# Both cores take the SPEF of the one routed core.
-foreach file [list $CORE_RESULTS/6_final.spef $SUBSYS_RESULTS/6_final.spef] {
-  if {![file exists $file]} {
-    error "top_timing: no parasitics $file"
+# Both cores take the SPEF of the one routed core. The models hold the
+# parasitics of their blocks already.
+if {$models eq ""} {
+  foreach file [list $CORE_RESULTS/6_final.spef $SUBSYS_RESULTS/6_final.spef] {
+    if {![file exists $file]} {
+      error "top_timing: no parasitics $file"
+    }
+  }
+  read_spef -path $subsys_instance $SUBSYS_RESULTS/6_final.spef
+  foreach core $core_instances {
+    read_spef -path $core $CORE_RESULTS/6_final.spef
   }
 }
-read_spef -path $subsys_instance $SUBSYS_RESULTS/6_final.spef
-foreach core $core_instances {
-  read_spef -path $core $CORE_RESULTS/6_final.spef
-}
+puts "top_timing: linked after [expr {[clock seconds] - $start}] s"
 
 # Constrain the ports of tk_top as synthesis does, and time the resets
 # The cut on the asynchronous pins only served placement, so its line is left
@@ -134,6 +168,8 @@ foreach corner {WC BC} {
 }
 
 # List the worst crossing paths in each direction
+# The reset from the subsystem's synchronizer into each core is listed on its
+# own, because the data crossings would crowd it out of the worst five.
 set path_count 5
 foreach core $core_instances index {0 1} {
   set inputs {}
@@ -148,7 +184,9 @@ foreach core $core_instances index {0 1} {
       lappend outputs $pin
     }
   }
-  foreach {direction pins} [list core$index-subsys $outputs subsys-core$index $inputs] {
+  set crossings [list core$index-subsys $outputs subsys-core$index $inputs \
+    reset-core$index [block_pin $core rst_n]]
+  foreach {direction pins} $crossings {
     foreach {corner check min_max} {WC setup max BC hold min} {
       set ends [find_timing_paths -through $pins -scenes $corner -path_delay $min_max \
         -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
@@ -173,6 +211,16 @@ report_checks -scenes WC -path_delay max -group_path_count 10 -format end > $TOP
 report_checks -scenes BC -path_delay min -group_path_count 10 -format end > $TOP_REPORTS/hold_BC.rpt
 report_checks -scenes WC -path_delay max -format full_clock_expanded >> $TOP_REPORTS/setup_WC.rpt
 report_checks -scenes BC -path_delay min -format full_clock_expanded >> $TOP_REPORTS/hold_BC.rpt
+
+# Report the run time and the memory that the timer took
+set status [open /proc/[pid]/status]
+set peak_kb 0
+foreach line [split [read $status] "\n"] {
+  regexp {^VmHWM:\s+(\d+) kB} $line -> peak_kb
+}
+close $status
+puts $figures [format "run_time_s %d peak_memory_gb %.2f" [expr {[clock seconds] - $start}] \
+  [expr {$peak_kb / 1048576.0}]]
 
 close $figures
 puts "top_timing: figures written to $TOP_REPORTS/top_figures.rpt"
