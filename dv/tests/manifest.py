@@ -100,6 +100,15 @@ COCOTB_TESTS = [
     # Scheduler window rules under random triggers, on fixed seeds.
     dict(name="sched_random", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched_random", seed=24, timeout=1800),
+    # Scheduler window rules around a plan's commit or DEADLINE decision.
+    dict(name="sched_window", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
+         module="test_tk_sched_window", seed=25, timeout=600),
+    # Saturated REJECT_COUNT and plan rejections of lists that pinned no set.
+    dict(name="sched_limits", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
+         module="test_tk_sched_limits", seed=25, timeout=1800),
+    # Scheduler across the wrap of the cycle counter, deposited a few thousand cycles before it.
+    dict(name="sched_wrap", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
+         module="test_tk_sched_wrap", seed=27, timeout=600),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
     dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=111,
          timeout=1500),
