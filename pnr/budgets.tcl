@@ -18,10 +18,10 @@ namespace eval budget {
   # Measured on the routed block, as make pnr prints them.
   variable insertion
   array set insertion {
-    tk_core,WC,early   354
-    tk_core,WC,late    411
-    tk_core,BC,early   208
-    tk_core,BC,late    251
+    tk_core,WC,early   394
+    tk_core,WC,late    446
+    tk_core,BC,early   226
+    tk_core,BC,late    268
     tk_subsys,WC,early 281
     tk_subsys,WC,late  342
     tk_subsys,BC,early 173
