@@ -38,6 +38,11 @@ export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.05
 
+# Repair hold with a margin
+# The crossings into tk_core see that block's late clock at BC, and the
+# paths to the ports lost a few picoseconds of hold after routing.
+export HOLD_SLACK_MARGIN = 20
+
 # Hooks
 export PRE_CTS_TCL           = $(TK_ROOT)/pnr/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(TK_ROOT)/pnr/final_figures.tcl
