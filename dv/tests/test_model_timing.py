@@ -262,6 +262,22 @@ def test_shrink_and_reuse():
         (0, 5992, 6000, 0)]
 
 
+def test_deadline_gives_back_at_its_plan():
+    # A blind list of four attempts, one valid, rejected by its plan in its commit cycle
+    check, deadline = 1000, 1000 + 72 + ADMIT_LEAD + 2
+    commit = cached_commit(check, 0, 4, 1)
+    assert commit == check + 72
+    plan = Plan().admit(commit + DISPATCH_LEAD, deadline, [(300, 8, 512, True)], 4)
+    assert settle(deadline, commit, plan.reason or "admitted") == ("DEADLINE", commit)
+
+    release = Release()
+    assert release.check(0, check, deadline, 4) is None
+    assert release.reject_after_check(0, commit) == deadline
+    assert release.check(1, commit, deadline + 5, 1) == "WINDOW"
+    assert release.check(2, commit + 1, deadline + 5, 1) is None
+    assert release.check(3, commit + 2, deadline + 2, 1) == "WINDOW"
+
+
 def test_list_and_check_rejection_before_a_handover():
     release = Release()
     assert release.check(2, 1000, 3000, 3) is None

@@ -8,20 +8,20 @@ import random
 import cocotb
 from cocotb.triggers import Timer
 
-from test_tk_sched import (CARRIERS, CHECK_DELAY, CHECK_REASONS, MODE_BCAST,
-                           MODE_BLIND, MODE_KNOWN, OUT_PREP, cand, expand, start)
+from test_tk_sched import (CARRIERS, CHECK_DELAY, CHECK_REASONS, DISPATCH_LEAD, DONE_PROMPT,
+                           FLAG_LAG, LIST_REJECT_LAG, MODE_BCAST, MODE_BLIND, MODE_KNOWN,
+                           OUT_PREP, REASONS, cand, expand, start)
 from tkmodel.timing import (ADMIT_LEAD, MASK32, RECORD_BEATS, Plan, before, cached_commit,
-                            overlap)
+                            lead_cycle, overlap, settle)
 
 # Seeds of the runs with the sink always ready, and of the runs with sink stalls
 SEEDS = (2401, 2402, 2403)
 STALL_SEEDS = (2411, 2412)
 
-# Rounds of one slot each per seed, about 25 triggers a round
-ROUNDS = int(os.environ.get("TK_RANDOM_ROUNDS", 15))
+# Rounds of one slot each per seed, about 45 triggers a round
+ROUNDS = int(os.environ.get("TK_RANDOM_ROUNDS", 24))
 
-# Cycles after its last record's window in which a list may still leave
-LEAVE_MARGIN = 8
+# Cycles after its window in which a record may still be released under sink stalls
 STALL_LEAVE_MARGIN = 96
 
 # Share of the triggers of a carrier with a list in flight that are sent
@@ -34,8 +34,37 @@ FAR = 1200
 # Cycles before a check by which every earlier list must be decided for a lone list
 QUIET_BEFORE = 32
 
-# Same-carrier checks closer than this would meet the previous one's in-flight flag update
+# Same-carrier checks two or three cycles apart come only while a list of the carrier is
+# surely in flight, because the bench does not judge a check within FLAG_LAG cycles of a
+# rejection notice or a list leaving
 CHECK_SPACING = 4
+
+# Cycles in which a cache hit's prediction is answered, as the fixed commit cycle of a lone
+# list assumes
+CACHED_ANSWER = 2
+
+# Share of bursts that send a carrier's triggers in consecutive cycles, of lists timed at the
+# lead that get a check of another carrier in their give-back cycle or the one after, and of
+# rounds with a flush
+REPEAT_P = 0.25
+PROBE_P = 0.8
+FLUSH_P = 0.35
+
+# Share of steps that aim a stray trigger at a list whose records are about to leave
+LEAVING_P = 0.2
+
+# Chance per cycle that the list-rejection note's ready goes low, and the longest run of low
+# cycles. The output unit writes a held note within 8 cycles, so a run is followed by a
+# ready cycle.
+NOTE_LOW_P = (0.0, 0.2, 0.5)
+NOTE_LOW_RUN = 7
+
+# Kept below 1.0, so that the bench allows a list-rejection note taken late
+NOTE_READY = 0.999999
+
+
+def later_cycle(first, second):
+    return second if before(first, second) else first
 
 
 def random_table(rng):
@@ -67,8 +96,7 @@ class Stress:
     def __init__(self, bench, stalls):
         self.bench = bench
         self.stalls = stalls
-        self.margin = STALL_LEAVE_MARGIN if stalls else LEAVE_MARGIN
-        self.last_check = [None] * CARRIERS
+        self.recent_checks = [[] for _ in range(CARRIERS)]
         self.triggers = 0
         self.records = 0
         self.outcomes = collections.Counter()
@@ -76,15 +104,29 @@ class Stress:
         self.seen = collections.Counter()
         self.stall_left = 0
         self.base_ready = 1.0
+        self.note_low_p = 0.0
+        self.note_low_left = 0
+        self.fast = False
         self.rng = random.Random(0)
-        if stalls:
-            step = bench.step
+        self.note_rng = random.Random(1)
+        bench.pred_latency = lambda hit: CACHED_ANSWER if self.fast else bench.rng.randint(2, 12)
+        step = bench.step
+        run_checks = bench.run_checks
 
-            async def stalled_step():
+        async def stepped():
+            if stalls:
                 self.stall_cycle()
-                await step()
+            self.note_cycle()
+            await step()
+            self.after_cycle(bench.now)
 
-            bench.step = stalled_step
+        def checked(now):
+            self.cut_at_note(now)
+            run_checks(now)
+
+        bench.step = stepped
+        bench.run_checks = checked
+        bench.check_done_timing = self.done_timing(bench.check_done_timing)
 
     # -- sink stalls
 
@@ -97,6 +139,115 @@ class Stress:
         bench.release_ready_p = self.base_ready
         if self.rng.random() < 1 / 250:
             self.stall_left = self.rng.randint(4, 40)
+
+    # -- list-rejection notes
+
+    def note_cycle(self):
+        """Ready of the list-rejection note for the next cycle."""
+        bench = self.bench
+        cycle = (bench.now + 1) & MASK32
+        ready = NOTE_READY
+        if self.note_low_left:
+            self.note_low_left -= 1
+            ready = 0.0 if self.note_low_left else NOTE_READY
+        elif self.note_rng.random() < self.note_low_p:
+            self.note_low_left = self.note_rng.randint(1, NOTE_LOW_RUN)
+            ready = 0.0
+
+        # Keep it high from a lead on, because the bench wants the note of a list left
+        # undecided at its lead within LIST_REJECT_LAG cycles
+        if any(lst.checked and lst.outcome is None and lst.resolved is None
+               and not lst.flushed and not before(cycle, lst.lead)
+               and not before((lst.lead + LIST_REJECT_LAG) & MASK32, cycle)
+               for lst in bench.lists):
+            ready = NOTE_READY
+        bench.list_reject_ready_p = ready
+
+    def cut_at_note(self, now):
+        """Give back the window of a DEADLINE list that met other work, whose decision is
+        known only from its note, ahead of the checks of the note's first cycle."""
+        bench = self.bench
+        if not bench.get("sched_out_list_reject_valid"):
+            return
+        carrier = bench.get("sched_out_list_reject_carrier")
+        lst = next((other for other in bench.lists
+                    if other.carrier == carrier and not other.flushed and other.checked
+                    and other.resolved is None and other.outcome is None), None)
+        if lst is None:
+            return
+        if getattr(lst, "noted", None) is None:
+            lst.noted = now
+        if lst.shrunk or bench.get("sched_out_list_reject_reason") != REASONS["DEADLINE"]:
+            return
+        previous = getattr(self, "note_seen", None)
+        if previous is not None and previous[0] == (now - 1) & MASK32 and previous[1] is not lst:
+            self.seen["DEADLINE note behind another note"] += 1
+        bench.release.reject_after_check(carrier, (now - 1) & MASK32)
+        lst.shrunk = True
+        lst.cut = (now - 1) & MASK32
+        self.seen["DEADLINE window given back at its note"] += 1
+
+    def done_timing(self, check_done_timing):
+        """List-done of a list rejected after its check, judged against its decision,
+        because its note may still be held when the list-done comes."""
+        bench = self.bench
+
+        def judged(lst, now):
+            decided = self.cut_cycle(lst, pending=True)
+            if lst.resolved is not None or lst.outcome is not None or decided is None:
+                check_done_timing(lst, now)
+                return
+            self.seen["list-done ahead of a held note"] += 1
+            if before(now, decided) or (now - decided) & MASK32 > DONE_PROMPT + 1:
+                bench.error(f"list-done for {lst.name()} at {now}, its window given back at "
+                            f"{decided}, expected at once")
+
+        return judged
+
+    def after_cycle(self, now):
+        bench = self.bench
+        if bench.get("sched_out_list_reject_valid"):
+            carrier = bench.get("sched_out_list_reject_carrier")
+            self.note_seen = (now, next((lst for lst in bench.lists if lst.carrier == carrier
+                                         and not lst.flushed and lst.resolved is None
+                                         and lst.outcome is None and lst.checked), None))
+            if not bench.list_reject_ready:
+                self.seen["list rejection note held"] += 1
+        self.cut_at_plan(now)
+
+    def cut_at_plan(self, now):
+        """Give back the window of a lone DEADLINE list in its commit cycle, so that the
+        checks of the next cycle see the part given back."""
+        bench = self.bench
+        passed = [lst for lst in bench.lists
+                  if lst.checked and lst.outcome is None and not lst.flushed]
+        for lst in passed:
+            if lst.resolved is not None or lst.shrunk or not lst.valid:
+                continue
+            commit = self.timed_commit(lst)
+            if commit != now:
+                continue
+            if not all(self.quiet(other, lst, commit) for other in passed if other is not lst):
+                continue
+            plan = copy.deepcopy(bench.plan)
+            result = plan.admit((commit + DISPATCH_LEAD) & MASK32, lst.deadline,
+                                bench.plan_inputs(lst), len(lst.attempts))
+            outcome, decided = settle(lst.deadline, commit, result.reason or "admitted")
+            if outcome != "DEADLINE":
+                continue
+            bench.release.reject_after_check(lst.carrier, decided)
+            lst.shrunk = True
+            lst.cut = commit
+            self.seen["DEADLINE window given back at its plan"] += 1
+
+    def timed_commit(self, lst):
+        """Commit cycle of a list whose sets were all answered as cache hits, or None while a
+        prediction is missing or was answered later."""
+        if len(lst.predictions) != len(lst.valid):
+            return None
+        if any((p["answer"] - p["at"]) & MASK32 != CACHED_ANSWER for p in lst.predictions):
+            return None
+        return cached_commit(lst.check, lst.cfg["mode"], len(lst.attempts), len(lst.valid))
 
     # -- carrier state
 
@@ -120,18 +271,53 @@ class Stress:
         return None
 
     def check_allowed(self, carrier, check):
-        last = self.last_check[carrier]
-        if last is not None and (check - last) & MASK32 < CHECK_SPACING:
-            return False
-
-        # Keep the check clear of the cycles in which the running list may leave
-        running = self.bench.open_list(carrier)
+        bench = self.bench
+        running = bench.open_list(carrier)
+        for last in self.recent_checks[carrier]:
+            gap = (check - last) & MASK32
+            if gap == 0 or (1 < gap < CHECK_SPACING and not self.held(running, check)):
+                return False
         if running is None:
             return True
-        count = running.count or 1
-        first = (running.deadline - 2) & MASK32
-        last_end = (running.deadline + RECORD_BEATS * count + self.margin) & MASK32
-        return before(check, first) or before(last_end, check)
+        return self.clear_of_leaving(running, check)
+
+    def held(self, running, check):
+        # A list past its check that cannot leave before the check's flag lag has passed
+        return running is not None and running.checked and running.outcome is None \
+            and before((check + FLAG_LAG + RECORD_BEATS) & MASK32, running.deadline)
+
+    def clear_of_leaving(self, running, check):
+        """Whether a check of the running list's carrier stays off the cycle in which the
+        list leaves and the FLAG_LAG cycles after it, which the bench does not judge."""
+        bench = self.bench
+        left = None
+        for cycle, (carrier, lst) in bench.out_done_at.items():
+            if lst is running:
+                left = cycle
+        for record in bench.out_queue:
+            if record["list"] is running and record["ends_list"] and "start" in record:
+                left = (record["start"] + RECORD_BEATS) & MASK32
+        if left is not None:
+            return before(check, left) or before((left + FLAG_LAG) & MASK32, check)
+
+        # Not yet leaving: the last record starts on its window at the earliest
+        records = len(running.attempts) if running.resolved == "admitted" else 1
+        first = later_cycle((bench.now + 1) & MASK32,
+                            (running.deadline + RECORD_BEATS * (records - 1)) & MASK32)
+        if before(check, (first + RECORD_BEATS) & MASK32):
+            return True
+        if self.stalls:
+            return False
+
+        # With the sink always ready every record leaves on its window
+        count = max(running.count, 1)
+        if running.resolved not in (None, "admitted"):
+            count = 1
+        last = (running.deadline + RECORD_BEATS * count) & MASK32
+        short = (running.deadline + RECORD_BEATS) & MASK32
+        if running.resolved is None and not before((short + FLAG_LAG) & MASK32, check):
+            return False
+        return before((last + FLAG_LAG) & MASK32, check)
 
     # -- deadlines
 
@@ -149,14 +335,22 @@ class Stress:
         elif kind == "tight":
             deadline = self.tight(carrier, cfg, trigger, check)
 
-        # A list without valid attempts commits a fixed time after its check when alone, so
-        # its check is placed to commit just before, on or just after its lead
+        # A lone list commits a fixed time after its check when its sets are answered as
+        # cached, so its check is placed to commit just before, on or just after its lead
         if kind == "near":
             _, attempts = expand(cfg, self.bench.table[carrier])
-            if 0 < len(attempts) <= 48 and all(a.get("key") is None for a in attempts):
-                offset = (cached_commit(0, cfg["mode"], len(attempts), 0) + ADMIT_LEAD
+            valid = sum(1 for a in attempts if a.get("key") is not None)
+            if 0 < len(attempts) <= 48 and (not valid or self.fast):
+                offset = (cached_commit(0, cfg["mode"], len(attempts), valid) + ADMIT_LEAD
                           + rng.choice([-1, 0, 0, 1]))
-                return (check + offset) & MASK32, "lead commit"
+                deadline = (check + offset) & MASK32
+                if not valid:
+                    return deadline, "lead commit"
+
+                # As for tight deadlines, only one that an idle plan from the trigger misses
+                if not self.admitted_idle(attempts, trigger, deadline):
+                    return deadline, "lead plan"
+                deadline = None
 
         # A plan verdict close to the deadline would depend on when the list is planned, so
         # such deadlines are moved next to the check's lead, where none is planned in time
@@ -176,15 +370,20 @@ class Stress:
         valid = [a for a in attempts if a.get("key") is not None]
         if not valid or len(attempts) > 48:
             return None
+        return None if self.admitted_idle(attempts, trigger, deadline) else deadline
+
+    def admitted_idle(self, attempts, trigger, deadline):
+        # Verdict of an idle plan from the trigger with every set cached
+        valid = [a for a in attempts if a.get("key") is not None]
         plan = Plan(keep_core_started=True)
-        result = plan.admit((trigger + 4) & MASK32, deadline,
+        result = plan.admit((trigger + DISPATCH_LEAD) & MASK32, deadline,
                             [(a["cycles"], a["al"], a["n_code"], True) for a in valid],
                             len(attempts))
-        return None if result.admitted else deadline
+        return result.admitted
 
     # -- stimulus
 
-    async def burst(self, carriers, kinds):
+    async def burst(self, carriers, kinds, stray_p=STRAY_P):
         """Open the regions of the carriers, then trigger them in consecutive cycles."""
         bench = self.bench
         rng = self.rng
@@ -195,30 +394,46 @@ class Stress:
                 continue
 
             # Keep some stray triggers, so that the other rules still get checks
-            if bench.open_list(carrier) is not None and rng.random() > STRAY_P:
+            if bench.open_list(carrier) is not None and rng.random() > stray_p:
                 continue
             picked.append((carrier, bank))
-        if not picked:
-            await bench.step()
-            return
 
-        # Regions from the next cycle on, then the triggers back to back
-        base = bench.now
-        chosen = []
-        for index, (carrier, bank) in enumerate(picked):
-            trigger = (base + len(picked) + 1 + index) & MASK32
-            check = (trigger + CHECK_DELAY) & MASK32
-            if not self.check_allowed(carrier, check):
-                continue
-            chosen.append((carrier, bank))
+            # Both banks free: sometimes trigger the carrier twice in a row
+            other = [lst for lst in self.lists_of(carrier) if lst.bank == bank ^ 1]
+            if all(lst.done for lst in other) and rng.random() < REPEAT_P:
+                picked.append((carrier, bank ^ 1))
+
+        # Drop triggers whose checks the bench cannot judge, until the rest fit back to back
+        chosen = list(picked)
+        while chosen:
+            base = bench.now
+            checks = [(base + len(chosen) + 1 + index + CHECK_DELAY) & MASK32
+                      for index in range(len(chosen))]
+            saved = [list(item) for item in self.recent_checks]
+            bad = None
+            for index, ((carrier, _), check) in enumerate(zip(chosen, checks)):
+                if not self.check_allowed(carrier, check):
+                    bad = index
+                    break
+                self.recent_checks[carrier] = (self.recent_checks[carrier] + [check])[-3:]
+            self.recent_checks = saved
+            if bad is None:
+                break
+            chosen.pop(bad)
         if not chosen:
             await bench.step()
             return
+
+        base = bench.now
+        timed = []
         for index, (carrier, bank) in enumerate(chosen):
             trigger = (base + len(chosen) + 1 + index) & MASK32
             check = (trigger + CHECK_DELAY) & MASK32
             stray = bench.open_list(carrier) is not None
-            if self.settled(carrier) and bench.slot_seen:
+            repeat = index and chosen[index - 1][0] == carrier
+            if repeat:
+                kind = "repeat"
+            elif self.settled(carrier) and bench.slot_seen:
                 kind = rng.choice(kinds)
                 mode = rng.choices([MODE_BLIND, MODE_KNOWN, MODE_BCAST], [7, 2, 1])[0]
                 cfg = copy.deepcopy(bench.cfg[carrier])
@@ -226,29 +441,128 @@ class Stress:
                 deadline, kind = self.deadline_for(kind, carrier, cfg, trigger, check)
                 bench.set_cfg(carrier, mode=mode,
                               deadline_offset=(deadline - bench.slot_cycle) & MASK32)
+                if kind == "lead plan" and not stray:
+                    timed.append((carrier, check, deadline))
             elif not bench.slot_seen:
                 kind = "no slot"
             else:
                 kind = "same"
-            self.kinds["stray" if stray else kind] += 1
-            self.last_check[carrier] = check
+            if stray and self.leaving(bench.open_list(carrier), check):
+                self.kinds["stray while records leave"] += 1
+            self.kinds["stray" if stray and not repeat else kind] += 1
+            self.recent_checks[carrier] = (self.recent_checks[carrier] + [check])[-3:]
+        opened = set()
         for carrier, _ in chosen:
-            await bench.region(carrier)
-        for carrier, bank in chosen:
+            if carrier in opened:
+                await bench.step()
+            else:
+                await bench.region(carrier)
+                opened.add(carrier)
+        for index, (carrier, bank) in enumerate(chosen):
+            # The second region of a carrier belongs to the same slot as the first
+            bench.region_open[carrier] = True
             await bench.trigger(carrier, bank=bank)
             self.triggers += 1
+        for carrier, check, deadline in timed:
+            if rng.random() < PROBE_P and await self.probe(carrier, check, deadline):
+                break
 
-    async def wander(self, cycles, kinds, burst_p, gap):
+    def leaving(self, running, check):
+        # The check falls in the running list's records
+        return running is not None and not before(check, running.deadline)
+
+    async def probe(self, carrier, check, deadline):
+        """Check another carrier, whose window starts on the second record of a list timed
+        at its lead, in the cycle in which that list gives back its window or the one after."""
+        bench = self.bench
+        rng = self.rng
+        lst = next((other for other in reversed(bench.lists)
+                    if other.carrier == carrier and other.check == check), None)
+        if lst is None:
+            return False
+        _, attempts = expand(lst.cfg, lst.table, lst.window)
+        valid = sum(1 for a in attempts if a.get("key") is not None)
+        if len(attempts) < 2:
+            return False
+        commit = cached_commit(check, lst.cfg["mode"], len(attempts), valid)
+        lead = lead_cycle(deadline)
+        given_back = lead if before(lead, commit) else commit
+        target = (given_back + rng.choice([0, 1])) & MASK32
+        trigger = (target - CHECK_DELAY) & MASK32
+        if not before((bench.now + 2) & MASK32, trigger):
+            return False
+        others = [c for c in range(CARRIERS) if c != carrier and self.settled(c)
+                  and self.free_bank(c) is not None and bench.open_list(c) is None
+                  and self.check_allowed(c, target)]
+        counted = [c for c in others if 0 < self.count_of(c) <= 48]
+        known = [c for c in others if self.count_of(c, MODE_KNOWN)]
+        if not counted and not known:
+            return False
+        other = rng.choice(counted or known)
+        if not counted:
+            bench.set_cfg(other, mode=MODE_KNOWN)
+        bench.set_cfg(other, deadline_offset=(deadline + RECORD_BEATS - bench.slot_cycle)
+                      & MASK32)
+        bank = self.free_bank(other)
+        bench.log(f"carrier {other} checked at {target} against the window of carrier "
+                  f"{carrier}, given back at {given_back}")
+        await bench.trigger(other, bank=bank, at=trigger)
+        self.triggers += 1
+        self.recent_checks[other] = (self.recent_checks[other] + [target])[-3:]
+        self.kinds["give-back probe"] += 1
+        return True
+
+    def count_of(self, carrier, mode=None):
+        bench = self.bench
+        cfg = dict(bench.cfg[carrier])
+        if mode is not None:
+            cfg["mode"] = mode
+        return len(expand(cfg, bench.table[carrier])[1])
+
+    async def wander(self, cycles, kinds, burst_p, gap, flush_at=None):
         bench = self.bench
         rng = self.rng
         stop = (bench.now + cycles) & MASK32
         while before(bench.now, stop):
+            if flush_at is not None and not before(bench.now, flush_at):
+                flush_at = await self.flush()
+            leaving = [c for c in range(CARRIERS) if bench.open_list(c) is not None
+                       and before(bench.open_list(c).deadline, (bench.now + 40) & MASK32)]
+            if leaving and rng.random() < LEAVING_P:
+                await self.burst([rng.choice(leaving)], kinds, stray_p=1.0)
+                await bench.run(rng.randint(0, 8))
+                continue
             if rng.random() < burst_p:
                 carriers = rng.sample(range(CARRIERS), rng.randint(2, CARRIERS))
             else:
                 carriers = [rng.randrange(CARRIERS)]
             await self.burst(carriers, kinds)
             await bench.run(rng.randint(0, gap))
+
+    async def flush(self):
+        """Flush with lists under way; returns a later cycle to try again when none is."""
+        bench = self.bench
+        rng = self.rng
+        busy = [lst for lst in bench.lists if not lst.flushed
+                and (lst.resolved is None or not lst.done or bench.open_list(lst.carrier) is lst)]
+        if not busy:
+            return (bench.now + 40) & MASK32
+        self.invariants(final=False)
+        kept = [timer.time for timer in bench.plan.core_free + bench.plan.core_started
+                + [bench.plan.rrec_free, bench.plan.set_free] if timer.busy]
+        bench.log(f"flush with {len(busy)} lists under way")
+        await bench.flush()
+        self.kinds["flush"] += 1
+        self.seen["lists cut by a flush"] += len(busy)
+        bench.region_open = [False] * CARRIERS
+
+        # A flush is not known to clear the plan's stored times, so the next trigger waits
+        # until every one of them has passed
+        for time in kept:
+            while before(bench.now, time):
+                await bench.step()
+        await bench.run(rng.randint(2, 12))
+        return None
 
     async def no_slot(self):
         """Triggers before the first slot start, one of them with its region opened then
@@ -271,7 +585,7 @@ class Stress:
         await bench.region(carrier)
         await bench.slot_start(0x7F0)
         await bench.trigger(carrier, bank=bank)
-        self.last_check[carrier] = (bench.now + CHECK_DELAY) & MASK32
+        self.recent_checks[carrier] = [(bench.now + CHECK_DELAY) & MASK32]
         self.triggers += 1
         self.kinds["no slot"] += 1
         await bench.drain(20000, "the lists before the first slot")
@@ -291,25 +605,33 @@ class Stress:
         if self.stalls:
             self.base_ready = rng.choice([0.5, 0.7, 0.9, 1.0])
         self.cluster = (bench.slot_cycle + rng.randint(1700, 2400)) & MASK32
+        self.fast = number % 2 == 1
+        self.note_low_p = self.note_rng.choice(NOTE_LOW_P)
+        flush_at = None
+        if rng.random() < FLUSH_P:
+            flush_at = (self.cluster - rng.randint(200, 1500)) & MASK32
 
         # Lists that meet around one deadline, then checks near their own lead and the
         # cluster's lead
         early = (self.cluster - bench.now - 1300) & MASK32
         await self.wander(early, ["equal", "equal", "packed", "packed", "packed", "spread",
-                                  "tight"], burst_p=0.35, gap=120)
+                                  "tight"], burst_p=0.35, gap=120, flush_at=flush_at)
         late = (self.cluster - bench.now + 40) & MASK32
         await self.wander(late, ["near", "near", "tight", "equal", "packed"], burst_p=0.3,
-                          gap=90)
+                          gap=90, flush_at=flush_at)
         await bench.drain(40000, f"the lists of round {number}")
         bench.log(f"round {number} done, {self.triggers} triggers so far, "
                   f"outcomes {dict(self.outcomes + self.tally())}")
 
     def tally(self):
-        return collections.Counter(lst.resolved for lst in self.bench.lists if not lst.flushed)
+        return collections.Counter(lst.resolved for lst in self.bench.lists
+                                   if not lst.flushed and lst.resolved is not None)
 
     # -- invariants of the window rules
 
-    def invariants(self):
+    def invariants(self, final=True):
+        """Window invariants over the lists of the bench. Ahead of a flush (final False)
+        only what has already left is judged."""
         bench = self.bench
         log = bench.release_log
         lists = [lst for lst in bench.lists if not lst.flushed]
@@ -323,7 +645,7 @@ class Stress:
 
         # Each list that passed its check has its records exactly once, on its window
         for lst in lists:
-            if lst.outcome is not None:
+            if lst.outcome is not None or (not final and lst.left is None):
                 continue
             mine = [r for r in log if r["list"] is lst and r["kind"] != "entry"]
             if lst.resolved == "admitted":
@@ -354,9 +676,14 @@ class Stress:
         entries = [r for r in log if r["kind"] == "entry"]
         handed = sorted((h.carrier, h.release) for h in bench.release.handovers)
         issued = sorted((r["carrier"], r["cycle"]) for r in entries)
+        if not final:
+            # Commands still to come when the flush clears them are left out
+            settled = (bench.now - STALL_LEAVE_MARGIN - OUT_PREP) & MASK32
+            handed = [item for item in handed if before(item[1], settled)]
+            issued = [item for item in issued if before(item[1], settled)]
         if handed != issued:
             bench.error(f"entry records {issued[:8]}, the model hands over {handed[:8]}")
-        for carrier in range(CARRIERS):
+        for carrier in range(CARRIERS) if final else ():
             rejected = sum(1 for lst in lists if lst.carrier == carrier and lst.checked
                            and lst.outcome in CHECK_REASONS)
             counted = sum(1 + r["count"] for r in entries if r["carrier"] == carrier)
@@ -365,29 +692,52 @@ class Stress:
                             f"entry records")
         self.records += len(log)
         self.outcomes += self.tally()
-        self.lone_lists(lists)
+        self.lone_lists([lst for lst in lists if final or lst.resolved is not None])
         self.cover(lists, log)
 
     def lone_lists(self, lists):
-        """Lists without valid attempts that passed their check with every earlier list
-        decided well before it, so their decision cycle is the one of the list sequence."""
+        """Lists that passed their check with every earlier list decided well before it and
+        with every set answered as a cache hit, so their decision cycle is fixed."""
         bench = self.bench
         passed = [lst for lst in lists if lst.checked and lst.outcome is None]
         for lst in passed:
-            if lst.valid or not lst.attempts:
+            if not lst.attempts:
                 continue
-            commit = cached_commit(lst.check, lst.cfg["mode"], len(lst.attempts), 0)
+            commit = self.timed_commit(lst) if lst.valid else \
+                cached_commit(lst.check, lst.cfg["mode"], len(lst.attempts), 0)
+            if commit is None and lst.valid and lst.resolved == "UNDECIDED" \
+                    and len(lst.predictions) < len(lst.valid):
+                # Predictions that the lead cut short were all answered as cached so far
+                if all((p["answer"] - p["at"]) & MASK32 == CACHED_ANSWER
+                       for p in lst.predictions):
+                    commit = cached_commit(lst.check, lst.cfg["mode"], len(lst.attempts),
+                                           len(lst.valid))
+            if commit is None:
+                continue
             if not all(self.quiet(other, lst, commit) for other in passed if other is not lst):
                 continue
-            self.seen["lone list timed"] += 1
+            label = "with valid attempts" if lst.valid else "without valid attempts"
+            self.seen[f"lone list timed, {label}"] += 1
             if before(lst.lead, commit):
                 if lst.resolved != "UNDECIDED":
                     bench.error(f"{lst.name()} {lst.resolved} at {lst.event}, expected "
                                 f"UNDECIDED at its lead {lst.lead}, since it commits at "
                                 f"{commit}")
+                else:
+                    self.seen[f"lone UNDECIDED, {label}"] += 1
                 continue
             if commit == lst.lead:
-                self.seen["commit in the lead cycle"] += 1
+                self.seen[f"commit in the lead cycle, {label}"] += 1
+            if lst.resolved == "DEADLINE":
+                noted = getattr(lst, "noted", None)
+                if getattr(lst, "cut", None) != commit or noted is None \
+                        or not before(commit, noted):
+                    bench.error(f"{lst.name()} DEADLINE with its note at {noted}, window given "
+                                f"back at {getattr(lst, 'cut', None)}, expected its plan to "
+                                f"reject it at {commit} (lead {lst.lead})")
+                else:
+                    self.seen["lone DEADLINE"] += 1
+                continue
             if lst.resolved != "admitted" or lst.event != commit:
                 bench.error(f"{lst.name()} {lst.resolved} at {lst.event}, expected its commit "
                             f"at {commit} (lead {lst.lead})")
@@ -435,13 +785,33 @@ class Stress:
         seen["command taken late"] += sum(1 for r in log
                                           if before((r["cycle"] - OUT_PREP) & MASK32, r["at"]))
 
-    def cut_cycle(self, lst):
-        # Decision cycle of a list rejected after its check
-        if lst.resolved == "UNDECIDED":
-            return lst.lead
-        if lst.resolved == "DEADLINE" and lst.event is not None:
-            return (lst.event - 1) & MASK32
-        return None
+        # Checks against a window given back, in its cycle and the one after
+        for earlier in passed:
+            cut = self.cut_cycle(earlier)
+            if cut is None or earlier.count < 2:
+                continue
+            tail = ((earlier.deadline + RECORD_BEATS) & MASK32,
+                    (earlier.deadline + RECORD_BEATS * earlier.count) & MASK32)
+            for lst in lists:
+                if lst is earlier or lst.carrier == earlier.carrier or not lst.checked \
+                        or lst.count == 0 or lst.count > 48 or not lst.slot_seen:
+                    continue
+                window = (lst.deadline, (lst.deadline + RECORD_BEATS * lst.count) & MASK32)
+                if not overlap(window, tail):
+                    continue
+                if lst.check == cut:
+                    seen[f"check in the give-back cycle of {earlier.resolved}"] += 1
+                elif lst.check == (cut + 1) & MASK32:
+                    seen[f"check a cycle after the give-back of {earlier.resolved}"] += 1
+
+    def cut_cycle(self, lst, pending=False):
+        # Cycle in which a list rejected after its check gave back its window
+        if lst.resolved not in ("DEADLINE", "UNDECIDED") and not pending:
+            return None
+        cut = getattr(lst, "cut", None)
+        if cut is None and lst.shrunk:
+            cut = lst.lead
+        return cut
 
 
 async def run_seeds(dut, name, seeds, stalls):
@@ -452,7 +822,7 @@ async def run_seeds(dut, name, seeds, stalls):
             await Timer(1, unit="ns")
             await bench.reset()
         stress.rng = random.Random(seed)
-        stress.last_check = [None] * CARRIERS
+        stress.recent_checks = [[] for _ in range(CARRIERS)]
         bench.log(f"seed {seed}: {ROUNDS} rounds")
         await stress.no_slot()
         for index in range(ROUNDS):
@@ -466,15 +836,30 @@ async def run_seeds(dut, name, seeds, stalls):
               f"outcomes {dict(stress.outcomes)}, stimulus {dict(stress.kinds)}, "
               f"seen {dict(stress.seen)}")
 
+    new = {kind: stress.kinds[kind] for kind in ("repeat", "stray while records leave",
+                                                 "flush", "give-back probe")}
+    new["list rejection note held"] = stress.seen["list rejection note held"]
+    bench.log(f"new stimulus per run: {new}")
+
     # A case that the seeds never reached is a failure, not a pass
     wanted = ["consecutive checks", "check at the lead", "check a cycle before the lead",
               "stray IN_FLIGHT", "list rejection record", "entry with a count",
               "entry moved past its earliest cycle", "entry behind a lower carrier",
-              "window given back and taken", "lone list timed",
-              "commit in the lead cycle"] + (["command taken late"] if stalls else [])
+              "window given back and taken", "lone list timed, without valid attempts",
+              "lone list timed, with valid attempts", "lone UNDECIDED, with valid attempts",
+              "lone DEADLINE", "commit in the lead cycle, without valid attempts",
+              "DEADLINE window given back at its plan", "DEADLINE window given back at its note",
+              "check in the give-back cycle of DEADLINE",
+              "check a cycle after the give-back of DEADLINE",
+              "check a cycle after the give-back of UNDECIDED",
+              "list rejection note held", "lists cut by a flush"] + \
+        (["command taken late"] if stalls else [])
     for name in wanted:
         if not stress.seen[name]:
             bench.error(f"the seeds never reached: {name}")
+    for kind in new:
+        if not new[kind]:
+            bench.error(f"the seeds never sent: {kind}")
     for reason in CHECK_REASONS + ("DEADLINE", "UNDECIDED", "admitted"):
         if not stress.outcomes[reason]:
             bench.error(f"the seeds never reached the outcome {reason}")

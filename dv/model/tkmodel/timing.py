@@ -269,7 +269,12 @@ class Release:
 
     def reject_after_check(self, carrier, now):
         """DEADLINE or UNDECIDED on cycle now: keep [D, D + 5) and give the rest back.
-        Returns the release cycle D. The list stays in flight until list_left."""
+        Returns the release cycle D. The list stays in flight until list_left.
+
+        now is the decision cycle, the lead for UNDECIDED and for DEADLINE the cycle in
+        which an admitted plan would have committed (settle with cached_commit for a list
+        that meets nothing else). A check in that cycle still sees the whole window, and
+        one from the next cycle on sees only the kept record."""
         self.advance(now)
         window = self.lists[carrier]
         start, end = window
