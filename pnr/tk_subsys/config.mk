@@ -41,7 +41,7 @@ export PLACE_DENSITY_LB_ADDON = 0.05
 # Repair hold with a margin
 # The crossings into tk_core see that block's late clock at BC, and the
 # paths to the ports lost a few picoseconds of hold after routing.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 40
 
 # Hooks
 export PRE_CTS_TCL           = $(TK_ROOT)/pnr/reset_timing.tcl
