@@ -142,4 +142,7 @@ COCOTB_TESTS = [
     # A window given back at the lead and taken by the next check, and a check at a plan's end.
     dict(name="top_window_cover", toplevel="tk_top", filelist=SIM, module="test_top_window_cover",
          seed=151, timeout=900),
+    # EMPTY and TOO_MANY from the attempt count of each mode.
+    dict(name="top_window_audit", toplevel="tk_top", filelist=SIM, module="test_top_window_audit",
+         seed=161, timeout=900),
 ]
