@@ -145,4 +145,7 @@ COCOTB_TESTS = [
     # EMPTY and TOO_MANY from the attempt count of each mode.
     dict(name="top_window_audit", toplevel="tk_top", filelist=SIM, module="test_top_window_audit",
          seed=161, timeout=900),
+    # A waiting rejection record that counts 256 and exactly 255 further check rejections.
+    dict(name="top_reject_count", toplevel="tk_top", filelist=SIM, module="test_top_reject_count",
+         seed=181, timeout=900),
 ]
