@@ -148,4 +148,7 @@ COCOTB_TESTS = [
     # A waiting rejection record that counts 256 and exactly 255 further check rejections.
     dict(name="top_reject_count", toplevel="tk_top", filelist=SIM, module="test_top_reject_count",
          seed=181, timeout=900),
+    # Lists, a held swap and late records across the wrap of the cycle counter.
+    dict(name="top_wrap", toplevel="tk_top", filelist=SIM, module="test_top_wrap", seed=171,
+         timeout=900),
 ]
