@@ -494,8 +494,16 @@ module tk_sched_check
     (expanding_list & ~sched_regs_expanding) == '0);
 
   // Release commands in time order and never early
+  // Forget the last release cycle once it lies between 2^30 and 2^31 cycles back. After an
+  // idle gap of 2^31 cycles it would compare as ahead of every new release cycle.
+  localparam logic [CYCLE_W-1:0] ForgetLow = 32'h4000_0000;
+  localparam logic [CYCLE_W-1:0] ForgetHigh = 32'h8000_0000;
+
   logic release_seen_q;
   logic [CYCLE_W-1:0] release_last_q;
+  logic [CYCLE_W-1:0] release_age;
+
+  assign release_age = now - release_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -506,6 +514,8 @@ module tk_sched_check
     end else if (release_fire) begin
       release_seen_q <= 1'b1;
       release_last_q <= sched_out_release_cycle;
+    end else if (release_age >= ForgetLow && release_age < ForgetHigh) begin
+      release_seen_q <= 1'b0;
     end
   end
 

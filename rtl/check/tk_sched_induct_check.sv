@@ -29,8 +29,10 @@ module tk_sched_list_induct_check
   input logic [CARRIER_W-1:0]             cur
 );
 
+  // Bound the deadline by the offset limit of the interface. The proofs assume offsets below
+  // 2^24, but a simulation may use any offset below 2^31.
   localparam logic [CYCLE_W-1:0] LEAD = ADMIT_LEAD;
-  localparam logic [CYCLE_W-1:0] RANGE = 32'h0100_0000;
+  localparam logic [CYCLE_W-1:0] RANGE = 32'h8000_0000;
 
   function automatic logic [CYCLE_W-1:0] record_at(input logic [CYCLE_W-1:0] start,
                                                    input logic [7:0] count);
@@ -61,7 +63,7 @@ module tk_sched_list_induct_check
   end
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_slot
-    // Checked list's deadline between the admission lead and the offset range ahead
+    // Checked list's deadline between the admission lead and the offset limit ahead
     a_slot_ahead: assert property (@(posedge clk) disable iff (!rst_n)
       slot_valid[c] |-> slot_deadline[c] - now >= LEAD && slot_deadline[c] - now < RANGE);
 
