@@ -22,10 +22,10 @@ namespace eval budget {
     tk_core,WC,late    446
     tk_core,BC,early   226
     tk_core,BC,late    268
-    tk_subsys,WC,early 281
-    tk_subsys,WC,late  342
-    tk_subsys,BC,early 173
-    tk_subsys,BC,late  214
+    tk_subsys,WC,early 273
+    tk_subsys,WC,late  345
+    tk_subsys,BC,early 170
+    tk_subsys,BC,late  205
   }
 
   # Crossings: port of tk_core, port of tk_subsys, driving block, driver part,
