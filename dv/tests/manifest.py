@@ -143,7 +143,7 @@ COCOTB_TESTS = [
     dict(name="top_window_cover", toplevel="tk_top", filelist=SIM, module="test_top_window_cover",
          seed=151, timeout=900),
     # EMPTY and TOO_MANY from the attempt count of each mode.
-    dict(name="top_window_audit", toplevel="tk_top", filelist=SIM, module="test_top_window_audit",
+    dict(name="top_attempt_count", toplevel="tk_top", filelist=SIM, module="test_top_attempt_count",
          seed=161, timeout=900),
     # A waiting rejection record that counts 256 and exactly 255 further check rejections.
     dict(name="top_reject_count", toplevel="tk_top", filelist=SIM, module="test_top_reject_count",
