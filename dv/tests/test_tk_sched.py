@@ -228,6 +228,7 @@ class List:
         self.held_request = False
         self.count = 0               # attempt count of the trigger check
         self.shrunk = False          # window cut to the first record in the model
+        self.cut = None              # cycle in which a DEADLINE list gave its window back
         self.flag_low = []           # cycles before the check with the in-flight flag low
 
     def name(self):
@@ -761,6 +762,7 @@ class Bench:
         lst.check = (now + CHECK_DELAY) & MASK32
 
     def run_checks(self, now):
+        self.cut_at_note(now)
         for lst in self.lists:
             if lst.checked or lst.flushed or lst.check != now:
                 continue
@@ -786,6 +788,26 @@ class Bench:
             self.log(f"check carrier {carrier} bank {lst.bank}: D={lst.deadline}, "
                      f"{count} attempts, {len(lst.valid)} valid, expect {lst.outcome or 'plan'}")
 
+    def cut_at_note(self, now):
+        # Give a DEADLINE window back in the cycle before its note shows, whether or not the
+        # note is taken, because the checks of the note's first cycle already see it free
+        if not self.get("sched_out_list_reject_valid") \
+                or self.get("sched_out_list_reject_reason") != REASONS["DEADLINE"]:
+            return
+        carrier = self.get("sched_out_list_reject_carrier")
+        lst = next((other for other in self.lists
+                    if other.carrier == carrier and not other.flushed and other.checked
+                    and other.resolved is None and other.outcome is None), None)
+        if lst is None or lst.shrunk:
+            return
+        if self.release.lists[carrier] != (lst.deadline, (lst.deadline + RECORD_BEATS
+                                                           * lst.count) & MASK32):
+            self.error(f"{lst.name()}: the model holds no window of the list to cut")
+            return
+        lst.cut = (now - 1) & MASK32
+        self.release.reject_after_check(carrier, lst.cut)
+        lst.shrunk = True
+
     def hand_over(self, now):
         # A hand-over needs the output unit ready and no list command on the port
         due = any(r["kind"] != "entry" and not before(now, (min(r["cycles"]) - OUT_PREP) & MASK32)
@@ -809,6 +831,12 @@ class Bench:
         for lst in self.lists:
             if lst.flushed or not lst.checked or lst.outcome is not None \
                     or lst.resolved is not None or lst.lead_missed:
+                continue
+            if lst.cut is not None:
+                if before(lst.lead, lst.cut):
+                    lst.lead_missed = True
+                    self.error(f"{lst.name()} gave its window back at {lst.cut}, past "
+                               f"D - ADMIT_LEAD = {lst.lead}")
                 continue
             if before((lst.lead + LIST_REJECT_LAG) & MASK32, now):
                 lst.lead_missed = True
@@ -1298,6 +1326,11 @@ class Bench:
         self.error(f"list-done for carrier {carrier} bank {bank} with no list open")
 
     def check_done_timing(self, lst, now):
+        if lst.resolved is None and lst.outcome is None and lst.cut is not None:
+            if before(now, lst.cut) or (now - lst.cut) & MASK32 > DONE_PROMPT + 1:
+                self.error(f"list-done for {lst.name()} at {now}, its window given back at "
+                           f"{lst.cut}, expected at once")
+            return
         if lst.resolved is None and lst.outcome is None:
             self.error(f"list-done for {lst.name()} at {now} before it was admitted or rejected")
             return
@@ -1504,6 +1537,11 @@ class Bench:
             if lst.event is None or lst.flushed:
                 continue
             first = lst.done[0]
+            if lst.cut is not None:
+                if before(first, lst.cut) or (first - lst.cut) & MASK32 > DONE_PROMPT + 1:
+                    self.error(f"list-done for {lst.name()} at {first}, window given back at "
+                               f"{lst.cut}, expected at once")
+                continue
             early = before(first, lst.event)
             if before(first, lst.cycle) or (early and lst.outcome is None) \
                     or (not early and (first - lst.event) & MASK32 > DONE_PROMPT):

@@ -228,3 +228,58 @@ async def test_deadline_without_pins(dut):
     if unpins:
         bench.error(f"{unpins} unpins, expected none from lists that pinned no set")
     bench.finish()
+
+
+@cocotb.test()
+async def test_deadline_far_ahead(dut):
+    """A list due 2^24 + 5000 cycles after its slot start is admitted, and a flush clears it"""
+    bench = await start(dut, "far", 303, 60000)
+    offset = (1 << 24) + 5000
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
+                         cand(first_cce=4, al_code=5, size_mask=0b0001)])
+    bench.set_cfg(0, deadline_offset=offset)
+    await bench.settle_tables()
+    await slot(bench, 0xE00)
+
+    # Decision, starts and list-done, with every record still 16.8 M cycles away
+    far = await trigger(bench, 0)
+    await bench.run_until(lambda: far.resolved, 4000, "the decision")
+    bench.log(f"{far.name()} {far.resolved} at {far.event}, D = {far.deadline}")
+    if far.resolved != "admitted":
+        bench.error(f"{far.name()} resolved {far.resolved}, expected admission")
+        bench.finish()
+    if far.deadline != (bench.slot_cycle + offset) & MASK32:
+        bench.error(f"{far.name()}: D {far.deadline}, expected the slot start plus {offset}")
+    await bench.run_until(lambda: far.done and all(i.start is not None for i in far.items),
+                          4000, "every start and the list-done")
+    window = (far.deadline, (far.deadline + RECORD_BEATS * far.count) & MASK32)
+    if bench.release.lists[0] != window or bench.release_log:
+        bench.error(f"window {bench.release.lists[0]} and {len(bench.release_log)} release "
+                    f"commands before the flush, expected {window} and none")
+    await bench.run(40)
+    await flush_and_check(bench)
+
+    # Same carrier and deadline again, which needs the window and the in-flight state cleared
+    again = await bench.trigger(0, bank=0)
+    await bench.run_until(lambda: again.done and all(i.start is not None for i in again.items),
+                          4000, "the second list's starts and list-done")
+    if again.resolved != "admitted" or again.deadline != far.deadline:
+        bench.error(f"{again.name()} resolved {again.resolved} for D {again.deadline}, "
+                    f"expected admission for {far.deadline}")
+    await bench.run(40)
+    await flush_and_check(bench)
+    bench.finish()
+
+
+async def flush_and_check(bench):
+    """Flush, then expect no list, window, record or list-done left."""
+    await bench.flush()
+    await bench.run(400)
+    held = int(bench.dut.dut.u_release.held_q.value)
+    flags = bench.get("sched_regs_in_flight")
+    if held or flags:
+        bench.error(f"after the flush: windows held {held:#x}, sched_regs_in_flight {flags:#x}, "
+                    f"expected none")
+    if bench.release_log or bench.get("sched_out_release_valid"):
+        bench.error("release command after the flush")
+    bench.log("flush cleared the list and its window")

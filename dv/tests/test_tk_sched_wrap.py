@@ -284,3 +284,53 @@ async def test_deadline_across_wrap(dut):
         bench.error(f"record of {reuse.name()} for {record_cycles(bench, reuse)}, "
                     f"expected {cycle(205)}")
     bench.finish()
+
+
+@cocotb.test()
+async def test_release_after_long_gap(dut):
+    """A release more than 2^31 cycles after the last one is in order"""
+    bench = await start(dut, "wrap-gap", 305, 80000)
+    bench.load_table(0, [PAIR, FILLER2])
+    await bench.settle_tables()
+
+    # Release every record of one list
+    await slot(bench, 0x60)
+    bench.set_cfg(0, deadline_offset=6000)
+    await bench.run(2)
+    first = await bench.trigger(0)
+    await bench.drain(20000)
+    expect(bench, first, "admitted")
+    released = record_cycles(bench, first)
+    want = [(first.deadline + RECORD_BEATS * j) & MASK32 for j in range(first.count)]
+    if released != want:
+        bench.error(f"records of {first.name()} for {released}, expected {want}")
+    last = released[-1] if released else bench.now
+    bench.log(f"last release cycle {last}")
+    bench.final_checks()
+    await bench.idle(2000)
+
+    # Count across the age of 2^30 cycles, at which the last release cycle is dropped, instead
+    # of jumping over it. The deposit helper drops it for any jump that passes that age.
+    await jump(bench, last + (1 << 30) - 200)
+    bench.log("idle across 2^30 cycles after the last release")
+    await bench.idle(400)
+
+    # Move to just before the wrap, more than 2^31 cycles after the last release
+    await jump(bench, cycle(-3000))
+    age = (bench.now - last) & MASK32
+    bench.log(f"counter {age} cycles after the last release")
+    if age <= 1 << 31:
+        bench.error(f"scenario needs more than 2^31 cycles since the last release, got {age}")
+
+    # One list after the gap, released past the wrap
+    await slot(bench, 0x61)
+    second = await bench.trigger(0)
+    await bench.drain(20000)
+    expect(bench, second, "admitted")
+    released = record_cycles(bench, second)
+    want = [(second.deadline + RECORD_BEATS * j) & MASK32 for j in range(second.count)]
+    if released != want:
+        bench.error(f"records of {second.name()} for {released}, expected {want}")
+    if not before(released[0] if released else 0, last):
+        bench.error(f"scenario needs a release cycle that compares before {last}, got {released}")
+    bench.finish()
