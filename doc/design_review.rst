@@ -40,8 +40,8 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - DR-6
      - The admission recurrence (core choice, maximum of three 32-bit times, two additions) does not close in one 1.667 ns cycle.
      - Medium
-     - Planning takes up to four cycles per attempt and the budget counts it.
-     - ``make synth SYNTH_TOP=tk_sched`` (the planner meets 1,667 ps). The worst-case carrier test that would measure the admission latency is not written yet.
+     - Planning takes up to four cycles per attempt and the budget counts it. The worst-case carrier test has since been written as ``top_latency`` (``worst_case_carrier``), which checks that a 48-attempt list at ``K`` = 164 on idle cores, with ``D`` at most 32,000 cycles after ``TLAST``, is admitted, that its 48 decodes end within 32,000 cycles of ``TLAST`` and that every record leaves on its release cycle.
+     - ``make synth SYNTH_TOP=tk_sched`` (the planner meets 1,667 ps)., and ``top_latency`` (``worst_case_carrier``).
    * - DR-7
      - Comparing a detection with up to 47 kept ones from a RAM needs 47 reads in one five-cycle record time.
      - Medium
@@ -51,7 +51,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - After seconds of idle time the stored free cycles of idle cores lie far in the past. A wrap-safe compare then sees them as 2^31 cycles ahead and rejects every list, and a plain compare fails at the wrap.
      - High
      - Every stored time has a busy flag that clears when the counter reaches it, and a resource with a clear flag counts as free now.
-     - ``sched`` (``test_idle_gap``, two idle gaps of 300,000 cycles) and ``top_idle`` (``idle_gap``, 20,000 cycles). The wrap itself is not reached in simulation.
+     - ``sched`` (``test_idle_gap``, two idle gaps of 300,000 cycles), ``top_idle`` (``idle_gap``, 20,000 cycles), ``sched_wrap`` (``test_idle_resource_across_wrap``, the counter deposited before the wrap, the resources idle across it and later moved 2^31 cycles past their stored times) and ``top_wrap`` (``lists_across_the_wrap``).
    * - R2-2
      - A trigger while the carrier's list is in flight is expanded into the carrier's only context before the in-flight check rejects it, so the running list's later records and attempts take the new slot's settings.
      - High
@@ -98,7 +98,7 @@ A review of the CRC-bit rule, the complete flags and the latched tables added fi
      - A 2-bit Rate-1 node holds payload bit ``p`` and then CRC bit ``c`` with root LLRs (+5, -2) at ``L`` = 8. Leaf by leaf the ``p`` = 0 child costs 2 and its CRC bit follows its own LLR, but inside the node that codeword is a flip of ``x_1``, which changes ``c``. Node and leaf rules then give different paths and metrics.
      - High
      - A node holding both CRC and payload bits is never a fast node and is split. A REP or Rate-1 node whose information bits are all CRC bits stays fast with no split step, decided from its hard decisions, and ties at an LLR of 0 decide 0 with no erasure.
-     - ``core`` (``crc_nodes``), ``fset`` (every image word and the four decode lengths against the model) and ``top_corner`` (``crc_fast_nodes``).
+     - ``core`` (``crc_nodes``), ``fset`` (``random_images`` and ``boundary_predictions``, every image word and the four decode lengths against the model) and ``top_corner`` (``crc_fast_nodes``).
    * - CR-2
      - Carrier 2's swap is held behind carrier 0's expansion, and firmware writes carrier 2's shadow tables for the next slot right after the strobe. The held swap then makes a half-old, half-new table active with no error.
      - High
@@ -139,7 +139,7 @@ Three weaknesses found in the design after that (T-2 to T-4) have fixes and test
    * - T-3
      - A rejection window opened within about 13 cycles of the carrier's previous release command took over its table entry, so the old window left the table before its end and a later admission could overlap it.
      - Medium
-     - A carrier's next rejection waits, before its gap search, until its previous rejection window has ended.
+     - A carrier's next rejection waits, before its gap search, until its previous rejection window has ended. Rows WO-1 to WO-4 replaced the gap search, because a list now takes its window at its trigger check and a check rejection takes one only at its hand-over to the output queue.
      - ``sched`` (``test_reject_window_kept``, and a window-table check in every scheduler test).
    * - T-4
      - The list-done merge relied on rate-recovery dones never coming on consecutive cycles. A release read of the result store had no check that the attempt had written its entry.
@@ -161,13 +161,13 @@ A review of the change that registers the sort's candidate metrics, moves the sh
    * - AD-1
      - The lead was only given an upper bound, so a short lead was allowed. A list still undecided at ``D - ADMIT_LEAD`` is rejected in that cycle, and its gap search starts at ``D``. When the record then needs more cycles to reach the output queue than the lead leaves, it misses its own window at ``D`` and leaves late.
      - High
-     - ``REJECT_LATENCY`` (64) is a constant that bounds the time from any rejection decision to its record in the output queue, and ``ADMIT_LEAD`` is at least ``REJECT_LATENCY``. A rejection's gap search starts at the later of ``D`` and its decision cycle plus ``REJECT_LATENCY``.
-     - ``top_admission`` (``boundaries``, ``undecided_held``) and ``sched`` (``test_rejections``, ``test_lead_allocation``).
+     - ``REJECT_LATENCY`` (64) is a constant that bounds the time from any rejection decision to its record in the output queue, and ``ADMIT_LEAD`` is at least ``REJECT_LATENCY``. A rejection's gap search starts at the later of ``D`` and its decision cycle plus ``REJECT_LATENCY``. Rows WO-1 to WO-4 replaced the gap search at the decision, because a list now takes its window at its trigger check and a check rejection takes one only at its hand-over to the output queue.
+     - ``top_admission`` (``boundaries``, ``undecided_held``) and ``sched`` (``test_rejections``, ``test_lead_rejections``).
    * - AD-2
      - A commit and the lead rejections of other carriers fall in one cycle. Each searched the window table as it stood at the start of the cycle and wrote its window, so two of them could take overlapping windows and two records were due on one cycle.
      - High
-     - The window table has one allocation port. Allocations follow the decision cycles, and within a cycle the commit goes first and the rejections follow in ascending carrier order, each seeing every window allocated before it.
-     - ``top_admission`` (``four_at_the_lead``, ``window_taken``, ``commit_at_lead``) and ``sched`` (``test_lead_allocation``).
+     - The window table has one allocation port. Allocations follow the decision cycles, and within a cycle the commit goes first and the rejections follow in ascending carrier order, each seeing every window allocated before it. Rows WO-1 to WO-4 replaced allocation in decision order, because a list now takes its window at its trigger check and a check rejection takes one only at its hand-over to the output queue, so a commit or a lead rejection takes no window.
+     - ``top_admission`` (``four_at_the_lead``, ``window_taken``, ``commit_at_lead``) and ``sched_window`` (``test_lead_rejection_at_plan_end``, ``test_handover_at_commit``).
    * - AD-3
      - A list commits in the very cycle in which the counter reaches its ``D - ADMIT_LEAD``. The commit and the lead rejection then both act on the same list, which could be admitted and rejected at once.
      - Medium
@@ -199,7 +199,7 @@ A review of the release windows, after the admission rework, added rows WO-1 to 
      - A list with ``D`` = 10,000 is checked at 9,999, inside the admission lead. It passes its trigger check, and nothing it does after that can leave its records on time.
      - High
      - The trigger check waits for no prediction. A check at or after ``D - ADMIT_LEAD`` is rejected ``LATE_TRIGGER``. A list that passes and is undecided at ``D - ADMIT_LEAD`` is rejected ``UNDECIDED`` in that cycle. A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) keeps ``[D, D + 5)`` for its record, which leaves on ``D``, and gives the rest of its window back.
-     - ``top_window_own_checks_at_the_lead`` (``checks_at_the_lead``, checks at ``D - 145``, ``D - 144`` and ``D - 1`` with ``D`` = 10,000 for the last), ``top_window_own_rejected_after_check`` (``rejected_after_check``) and ``top_admission`` (``boundaries``).
+     - ``top_window_own_checks_at_the_lead`` (``checks_at_the_lead``, checks at ``D - 145``, ``D - 144`` and ``D - 1`` with ``D`` = 10,000 for the last), ``top_window_own_rejected_after_check`` (``rejected_after_check``), ``top_admission`` (``boundaries``) and ``sched_window`` (``test_checks_at_deadline_rejection``, the rest of the window free from the cycle after the ``DEADLINE`` decision).
    * - WO-3
      - Deadlines are packed back to back (``D1 = D0 + 240``, ``D2 = D1 + 240``) and carrier 0's 48-attempt list owns ``[D0, D0 + 240)``. A stray of carrier 0, a late trigger or a window conflict rejected before carrier 1's check takes the first free gap at ``D0 + 240``, which is ``D1``, and carrier 1's list is then rejected ``WINDOW``.
      - High
@@ -210,6 +210,31 @@ A review of the release windows, after the admission rework, added rows WO-1 to 
      - Medium
      - A list is admitted only when its last planned end plus ``RESULT_LATENCY`` (16) is not after ``D``. Otherwise it is rejected ``DEADLINE``, and its record leaves on ``D``.
      - ``top_window_own_result_latency`` (``result_latency``, the end plus ``RESULT_LATENCY`` exactly on ``D`` is admitted and detects on ``D``, one cycle later is rejected ``DEADLINE``).
+
+Review of the cycle counter's wrap
+----------------------------------
+
+Every cycle comparison in the scheduler units, the output unit, the registers, the LLR buffer, rate recovery and the frozen-set generator was read for the wrap of the cycle counter. No rule of the design breaks at the wrap for spans below 2^31 cycles, but two bound checkers did (WR rows). Both are false failures in simulation with no effect on the design. The tests reach the wrap by depositing the cycle counter and its per-cycle copies into the simulator's state from the testbench a few thousand cycles before 2^32, so the design needs no port or switch for it (``sched_wrap``, ``top_wrap``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR-1
+     - The scheduler checker kept the cycle of the last release command for ever and asserted that each new one is later. With the counter near 2^32 - 3,000 and the last release more than 2^31 cycles back, a correct release compared as earlier and the assertion fired.
+     - Low
+     - The checker forgets the last release cycle once it lies between 2^30 and 2^31 cycles back.
+     - ``sched_wrap`` (``test_release_after_long_gap``, which counts through the age of 2^30 cycles instead of jumping over it and then releases a record whose cycle compares as earlier than the last release).
+   * - WR-2
+     - The simulation twin of the induction invariants required a checked list's ``D`` to lie less than 2^24 cycles ahead, which is what the proofs assume, while the interface allows deadline offsets below 2^31. A list with an offset of 2^24 + 5,000 fired it in every cycle before its admission.
+     - Low
+     - The twin checker takes the interface's limit, and the proofs keep their assumption of 2^24.
+     - ``sched_limits`` (``test_deadline_far_ahead``).
 
 Readings not taken
 ------------------

@@ -219,6 +219,7 @@ What is not proved
 * The end of an attempt is the end of the core model. That each core runs exactly the predicted length is checked in simulation by ``a_core_busy`` and ``a_core_done`` in ``tk_sched_check``.
 * Only the safety halves are proved. That every trigger ends and every admitted attempt is started and released in the end is not, because a safety proof cannot state it. The property "Held until started" is the part of it that a safety proof can state.
 * The private views and the scheduler rules are bounded. A list's first release command is prepared ``ADMIT_LEAD - RESULT_LATENCY`` (128) cycles before its window starts, which is at least ``ADMIT_LEAD + 1`` cycles after its check, so no bounded task reaches a list's release command. In 6 cycles the task ``release`` reaches windows taken, cut and admitted and the first hand-overs, and in 11 cycles the task ``list`` reaches the first checks and their windows. The rules on list commands ("One command per attempt" for lists, "Release cycle" for lists, and "Released once") and every longer counterexample are checked in simulation only, until ``make formal-induct`` closes.
+* The k-induction of ``make formal-induct`` has been attempted twice and has not closed. The first attempt had the list controller's helper invariants alone, at depth 2 in every task. The second added the window table's invariants, and its base case passed at depth 3 in ``release`` and depth 2 in ``list`` and ``dispatch``. In ``release`` and ``list`` the induction step was still undecided after 30 minutes, and its last counterexamples before that pointed to a missing invariant on the order of the prepared commands of two windows. In ``dispatch`` the step fails on "Released once", because the watched attempt is not tied to the entries of dispatch's queues.
 * No time constant of the scheduler is shortened in the small build. ``ADMIT_LEAD``, ``REJECT_LATENCY``, ``OUT_PREP`` and the other constants are fixed in the package for every build, so a bounded proof would need about 150 cycles to reach a list's release command.
 * The pointer proofs fix the code length at 32, so the F and G operations of several chunks in larger builds are covered only by simulation.
 

@@ -179,18 +179,17 @@ Each valid attempt's decode length ``C`` is predicted from its frozen set (see `
 * ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
 * ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
 
-The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D``. A list with no valid attempt is always admitted. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``. The plan decides only the deadline: the list's window was taken at its check, and a commit takes no window. A rejected list leaves every stored time as it was. Planning takes at most four cycles per attempt, and the stored times are committed only on admission (see `Admission lead`_ for a list that is not decided in time). Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit.
+The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D``. A list with no valid attempt is always admitted. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``. The plan decides only the deadline: the list's window was taken at its check, and a commit takes no window. A rejected list leaves every stored time as it was. Planning takes at most four cycles per attempt, and the stored times are committed only on admission (see `Admission lead`_ for a list that is not decided in time). Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit. The plan is done in the cycle before the commit cycle.
 
 Admission lead
 ~~~~~~~~~~~~~~
 
 A list is decided when it is admitted or rejected. A list that has passed its trigger checks and is still undecided in the first cycle in which the cycle counter is at or past ``D - ADMIT_LEAD`` is rejected with reason ``UNDECIDED`` in that cycle, whether it is waiting for its expansion, expanding or being planned. Its expansion and planning stop, its predictions are dropped and its pinned cache entries are released. A list that is admitted in that same cycle stays admitted, and a list rejected by its plan in that cycle keeps the reason of its plan, so the lead rejects only lists that are still undecided.
 
-Two constants bound ``ADMIT_LEAD`` (144):
+Three rules bound ``ADMIT_LEAD`` (144):
 
 * ``REJECT_LATENCY`` (64) is the longest time from a rejection decision to its record being ready for the output queue, in the list's first result-store entry or in the carrier's rejection entry. ``REJECT_LATENCY`` is at most ``ADMIT_LEAD``, so the record of a list rejected by its plan or by the lead, which is decided at or before ``D - ADMIT_LEAD``, is ready by ``D - OUT_PREP`` and leaves on ``D``.
 * The shortest possible planned span from a commit to ``D`` is ``DISPATCH_LEAD + SET_LOAD + C_min + RESULT_LATENCY`` = 4 + 64 + 60 + 16 = 144 cycles, where ``C_min`` = 60 is the shortest decode length of any valid attempt (broadcast mode, ``A`` = 84, AL 1, ``L`` = 1, ``N`` = 128). ``ADMIT_LEAD`` is at most this span, so a list that commits after ``D - ADMIT_LEAD`` would miss ``D`` anyway and no list that could have been admitted is lost.
-
 * ``OUT_PREP`` (8) plus one record (5) is at most ``ADMIT_LEAD``. A check rejection's record is handed to the output queue ``OUT_PREP`` cycles before its release cycle ``G``, and a list checked after that hand-over has ``D`` at least ``ADMIT_LEAD`` cycles after its check, beyond ``G + 5``, so it can never meet that record.
 
 A one-attempt list of that shortest kind, with its set in the cache and both cores idle, that commits exactly at ``D - ADMIT_LEAD`` plans its end at ``D - RESULT_LATENCY`` and is admitted, and its record leaves on ``D``.
@@ -701,6 +700,8 @@ Where requests meet
      - The entry leaves with the count it had before that cycle, and the rejection opens a new entry.
    * - A check rejection decided in the cycle in which another list's plan is done
      - The plan is not affected and the list commits on the cycle given in `Admission lead`_.
+   * - A lead rejection (``UNDECIDED``) of a list waiting for its expansion, in the cycle in which another list's plan is done or in that list's commit cycle
+     - The waiting list is rejected with reason ``UNDECIDED`` in that cycle, and the other list commits on the cycle given in `Admission lead`_.
    * - LLR write and rate-recovery read of the same macro
      - Cannot happen, because a carrier's write bank and search bank differ, windows are whole quarters, and a window moves only when none of its moved quarters is in WRITE or SEARCH.
    * - Region's first beat and a slot start in the same cycle
