@@ -41,7 +41,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - The admission recurrence (core choice, maximum of three 32-bit times, two additions) does not close in one 1.667 ns cycle.
      - Medium
      - Planning takes up to four cycles per attempt and the budget counts it. The worst-case carrier test has since been written as ``top_latency`` (``worst_case_carrier``), which checks that a 48-attempt list at ``K`` = 164 on idle cores, with ``D`` at most 32,000 cycles after ``TLAST``, is admitted, that its 48 decodes end within 32,000 cycles of ``TLAST`` and that every record leaves on its release cycle.
-     - ``make synth SYNTH_TOP=tk_sched`` (the planner meets 1,667 ps)., and ``top_latency`` (``worst_case_carrier``).
+     - ``make synth SYNTH_TOP=tk_sched`` (the planner meets 1,667 ps) and ``top_latency`` (``worst_case_carrier``).
    * - DR-7
      - Comparing a detection with up to 47 kept ones from a RAM needs 47 reads in one five-cycle record time.
      - Medium
