@@ -214,7 +214,7 @@ A review of the release windows, after the admission rework, added rows WO-1 to 
 Review of the cycle counter's wrap
 ----------------------------------
 
-Every cycle comparison in the scheduler units, the output unit, the registers, the LLR buffer, rate recovery and the frozen-set generator was read for the wrap of the cycle counter. No rule of the design breaks at the wrap for spans below 2^31 cycles, but two bound checkers did (WR rows). Both are false failures in simulation with no effect on the design. The tests reach the wrap by depositing the cycle counter and its per-cycle copies into the simulator's state from the testbench a few thousand cycles before 2^32, so the design needs no port or switch for it (``sched_wrap``, ``top_wrap``).
+Every cycle comparison in the scheduler units, the output unit, the registers, the LLR buffer, rate recovery and the frozen-set generator was read for the wrap of the cycle counter. No rule of the design breaks at the wrap for spans below 2^31 cycles, but two bound checkers did (WR-1 and WR-2, false failures in simulation with no effect on the design), and a sink stall of 2^31 cycles was not bounded (WR-3). The tests reach the wrap by depositing the cycle counter and its per-cycle copies into the simulator's state from the testbench a few thousand cycles before 2^32, so the design needs no port or switch for it (``sched_wrap``, ``top_wrap``).
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +235,11 @@ Every cycle comparison in the scheduler units, the output unit, the registers, t
      - Low
      - The twin checker takes the interface's limit, and the proofs keep their assumption of 2^24.
      - ``sched_limits`` (``test_deadline_far_ahead``).
+   * - WR-3
+     - A record waits in the release queue or a rejection entry while the sink holds ``res_tready`` low. After 2^31 cycles (3.6 s) its release cycle compares as ahead of the counter, so the record is held back for up to another 2^31 cycles.
+     - Low
+     - The interface specification bounds a sink stall below 2^31 cycles, the limit that its comparison rule already sets for every pair of cycle values. No logic is added.
+     - Not simulated. A stall of 2^31 cycles cannot be run, and the testbenches deposit the counter only while no record waits.
 
 Readings not taken
 ------------------

@@ -88,7 +88,7 @@ After the soft reset, each carrier discards its beats up to and including its ne
 Timebase and cycle counter
 --------------------------
 
-A free-running 32-bit cycle counter starts at 0 when ``rst_n`` is released and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A carrier's deadline ``D`` is the slot start latched for its region (see `Bank ownership`_) plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets and plans must stay below 2^31 cycles.
+A free-running 32-bit cycle counter starts at 0 when ``rst_n`` is released and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A carrier's deadline ``D`` is the slot start latched for its region (see `Bank ownership`_) plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets, plans and any time for which the sink holds ``res_tready`` low must stay below 2^31 cycles, because a release cycle 2^31 cycles or more in the past compares as ahead of the counter.
 
 The counter value at the slot start of the triggering slot is not needed anywhere else. Records carry the slot count (``tb_count`` of that slot start), not the cycle.
 
