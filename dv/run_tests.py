@@ -58,6 +58,7 @@ LAST_SECONDS = {
     "rst_sync": 4, "test_tables": 3, "test_model_timing": 3, "ram_sp_flops": 3,
     "test_regs_header": 2, "test_model_records": 2, "top_wrap": 95, "sched_wrap": 60,
     "top_reject_count": 30, "sched_limits": 30, "top_attempt_count": 27, "sched_window": 10,
+    "out_wrap": 3,
 }
 
 

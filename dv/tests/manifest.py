@@ -109,6 +109,9 @@ COCOTB_TESTS = [
     # Scheduler across the wrap of the cycle counter, deposited a few thousand cycles before it.
     dict(name="sched_wrap", toplevel="tk_sched_tb", filelist=[SIM, "dv/tests/tk_sched_tb.f"],
          module="test_tk_sched_wrap", seed=27, timeout=600),
+    # Output unit's release and late records across the wrap of the cycle counter.
+    dict(name="out_wrap", toplevel="tk_out", filelist=SIM, module="test_tk_out_wrap",
+         seed=26, timeout=300),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
     dict(name="top_latency", toplevel="tk_top", filelist=SIM, module="test_top_latency", seed=111,
          timeout=1500),
