@@ -72,6 +72,20 @@ if [[ " ${srcs[*]} " == *" dv/tests/"* ]]; then
   printf 'public_flat_rd -module "*" -var "*"\n' >> "$model/ports.vlt"
 fi
 
+# Let the wrap tests deposit the cycle counter
+# dv/tests/tk_wrap.py writes the scheduler's counter and every register loaded
+# from it on each cycle, and reads the scheduler's state to see that it is idle.
+wrap_modules=()
+if [[ $top == tk_top || " ${srcs[*]} " == *" dv/tests/"* ]]; then
+  wrap_modules=(tk_sched tk_sched_base tk_sched_list tk_sched_plan tk_sched_reject
+                tk_sched_release tk_sched_dispatch tk_sched_check tk_out tk_out_stream)
+elif [[ $top == tk_out ]]; then
+  wrap_modules=(tk_out_stream)
+fi
+for wrap_module in "${wrap_modules[@]}"; do
+  printf 'public_flat_rw -module "%s" -var "*"\n' "$wrap_module" >> "$model/ports.vlt"
+done
+
 # Toggle coverage stays off: line coverage (blocks and branches of if and
 # case) and the checkers' cover properties are what the report reads.
 cmd=("$VERILATOR" --cc --exe --vpi -Mdir "$model" --prefix Vtop -o Vtop
