@@ -66,7 +66,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Results
 -------
 
-``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_top`` and ``tk_sched`` rows were measured after lists took their release window at the trigger check, and the ``tk_subsys`` row before that change. Synthesized with its units kept as levels for its layout (``make pnr PNR_BLOCK=tk_subsys``), the subsystem of the final RTL has an estimated slack of 27 ps. The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
+``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_top`` and ``tk_sched`` rows were measured after lists took their release window at the trigger check, and the ``tk_subsys`` row before that change. Synthesized for the earlier layout with its units kept as levels without fixed ports (``make pnr PNR_BLOCK=tk_subsys``), the subsystem of the final RTL had an estimated slack of 27 ps. The netlists that the layout now starts from are described in section "Layout". The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
 
 .. list-table::
    :header-rows: 1
@@ -182,12 +182,24 @@ Run it from the repository root::
   make pnr PNR_BLOCK=tk_subsys NUM_CORES=2  # on two threads
   make pnr-top                              # the timing of tk_top alone, from build/pnr/
 
-Each block is first synthesized by ``make synth SYNTH_TOP=<block>``, so the layout always starts from the RTL in the tree. For ``tk_subsys``, synthesis keeps the units as modules (``tk_rst_sync``, ``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched`` and ``tk_out``), and the flow keeps them through the layout, so the routed netlist has the instances ``u_rst_sync``, ``u_regs``, ``u_llrbuf``, ``u_rrec``, ``u_fset``, ``u_sched`` and ``u_out`` and can be proved unit by unit. Note that this netlist differs from that of ``make synth SYNTH_TOP=tk_subsys``, which is flat. The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set), and ``pnr/figures.py`` reads its reports, prints the figures and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
+Each block is first synthesized for its layout from the RTL in the tree. Its units are kept as modules with the ports of the RTL, no logic is moved across their borders, and synthesis also writes the inner stages that guide the equivalence checker (``SYNTH_KEEP`` and ``SYNTH_STAGES=1`` in the ``Makefile``):
+
+============= ==================================================================
+Block         Units kept as modules (``PNR_KEEP_<block>``)
+============= ==================================================================
+``tk_core``   ``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort``, ``tk_crc``
+``tk_subsys`` ``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched``,
+              ``tk_out``
+============= ==================================================================
+
+The logic between the units, and in ``tk_subsys`` the reset synchronizer ``tk_rst_sync``, stays at the level of the block. The netlist and its stages are written to ``build/synth/<block>/``, where ``make eqcheck`` finds them, so the netlist that the layout starts from is the one that ``make eqcheck`` proves unit by unit (section "Equivalence check"). The flow copies it into its results as ``1_2_yosys.v``. Note that ``make synth SYNTH_TOP=<block>`` writes a flat netlist to the same folder and replaces it.
+
+The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set). The layout of ``tk_subsys`` keeps the units as levels of the routed netlist (``u_regs``, ``u_llrbuf``, ``u_rrec``, ``u_fset``, ``u_sched`` and ``u_out``), and the router may add ports to them for the nets that it buffers across a border. The layout of ``tk_core`` is flat. ``pnr/figures.py`` reads the flow's reports, prints the figures with the run time of every stage and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
 
 =============================== ==============================================================
 File                            Contents
 =============================== ==============================================================
-``pnr/<block>/config.mk``       Floorplan, corners, macros and hooks of the block
+``pnr/<block>/config.mk``       Floorplan, corners, macros, hold margin and hooks of the block
 ``pnr/<block>/<block>.sdc``     Constraints of the block
 ``pnr/budgets.tcl``             Port budgets between the blocks and their insertion delays
 ``pnr/reset_timing.tcl``        Takes the reset cuts back at the clock tree stage
@@ -204,6 +216,7 @@ The run of a block leaves these files in ``build/pnr/<block>/``:
 File                                                Contents
 =================================================== ==============================================
 ``flow.log``                                        Output of the flow
+``results/asap7/<block>/base/1_2_yosys.v``          Synthesis netlist that the layout started from
 ``results/asap7/<block>/base/6_final.gds``          Layout, macros left empty
 ``results/asap7/<block>/base/6_final.v``            Routed netlist
 ``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, failing paths, insertion delays,
@@ -211,7 +224,9 @@ File                                                Contents
 ``results/asap7/<block>/base/6_final.spef``         Parasitics of the routed block
 ``reports/asap7/<block>/base/6_finish.rpt``         Final timing report of the flow
 ``reports/asap7/<block>/base/5_route_drc.rpt``      Violations left by the router
-``logs/asap7/<block>/base/``                        Log and metrics of every stage
+``logs/asap7/<block>/base/``                        Log and metrics of every stage, with the
+                                                    run time and peak memory of the stage in
+                                                    each log
 =================================================== ==============================================
 
 Blocks
@@ -232,6 +247,8 @@ Blocks
      - Square, 50 % of the core area in cells and macros, macros placed by the flow with a 2 µm halo
 
 The macros have one Liberty view, which is used at both corners, and no GDS, so they are empty boxes in the final GDS.
+
+``tk_subsys`` repairs hold to a margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``pnr/tk_subsys/config.mk``), and ``tk_core`` keeps the flow's default. The crossings of the subsystem into the core see the late clock of the core at BC, and the write ports to the core lost up to 24 ps of hold between the repair after global routing and the final report. With no margin they missed by 7.7 ps and with 20 ps by 4.2 ps.
 
 Constraints and resets
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -263,14 +280,21 @@ The four parts must fit in the period less the setup uncertainty, 1,667 − 50 =
      - Clock (ps)
      - Sum (ps)
      - Limit (ps)
-   * - Reset and flush, subsystem to core (``rst_sync_n`` to ``rst_n``, ``regs_all_flush`` to ``flush``)
+   * - Reset, flush and writes, subsystem to core (``rst_sync_n`` to ``rst_n``, ``regs_all_flush`` to ``flush``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
      - 400
      - 1,067
      - 100
      - 50
      - 1,617
      - 1,617
-   * - Starts and writes, subsystem to core (``sched_core_start_valid``, ``sched_core_job``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
+   * - Start strobe, subsystem to core (``sched_core_start_valid``)
+     - 550
+     - 917
+     - 100
+     - 50
+     - 1,617
+     - 1,617
+   * - Job, subsystem to core (``sched_core_job``)
      - 600
      - 867
      - 100
@@ -285,9 +309,9 @@ The four parts must fit in the period less the setup uncertainty, 1,667 − 50 =
      - 1,617
      - 1,617
 
-The reset, the flush and every output of the core leave a flip-flop, so their driver's part holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The scheduler's start strobe is formed from its fill state and a compare with the cycle counter, so the starts and writes give the driver 200 ps more. For hold at BC, each side keeps at least 25 ps, and the two together cover the clock allowance of 50 ps, because the top-level wire may be short enough to count as none.
+The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 600 ps that the job word leaves its driver. The writes and the strobe had the job word's split in the earlier layouts (section "Layout results"), and every sum stayed the same when they moved. For hold at BC, each side keeps at least 25 ps, and the two together cover the clock allowance of 50 ps, because the top-level wire may be short enough to count as none.
 
-A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The minimum delays use the insertion delays at BC in the same way. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures, and are kept in ``pnr/budgets.tcl``. ``pnr/budgets.tcl`` refuses a crossing whose four parts do not fit.
+A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The minimum delays use the insertion delays at BC in the same way. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those of the final layout of ``tk_core`` and those of the layout of ``tk_subsys`` on the RTL before the scheduler's rework (section "Layout results"), and it refuses a crossing whose four parts do not fit.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -353,18 +377,79 @@ The two cores share one model, as they share one routed netlist and its parasiti
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below come from one round of layouts with the port budgets of this section, made side by side on the shared eight-core machine, ``tk_core`` on four threads and ``tk_subsys`` on two, while other jobs kept the load between 20 and 50. The run times are therefore several times those of an idle machine. ``tk_core`` was laid out on the final RTL, whose core did not change in this round. ``tk_subsys`` was laid out first on the RTL before the scheduler's last rework and then on the final RTL. The second run started when the machine was less loaded.
+Both blocks are laid out on the final RTL from their netlists with the units kept, with the port budgets of this section. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
 
-Before either clock tree existed, each block's port delays were set from estimated insertion delays of the other block: ``tk_core`` 300 to 400 ps at WC and 150 to 200 ps at BC, ``tk_subsys`` 250 to 350 ps and 125 to 175 ps. The layout of ``tk_subsys`` on the final RTL took the measured values of the first ``tk_subsys`` layout for its own clock and the estimates for ``tk_core``. The measured values of ``tk_core`` and of the first ``tk_subsys`` layout are now held in ``pnr/budgets.tcl``. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Figure
+     - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
+     - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
+   * - Die area
+     - 121,208 µm²
+     - 92,549 µm²
+   * - Cell area, macros included
+     - 71,745 µm²
+     - 48,098 µm²
+   * - Utilization of the core area
+     - 60.6 %
+     - 53.4 %
+   * - Standard cells (taps included, fillers not)
+     - 560,766, no macro
+     - 223,900 and 11 macros
+   * - Setup at WC, WNS / TNS
+     - 0 / 0 ps (worst slack 12.0 ps)
+     - 0 / 0 ps (worst slack 44.0 ps)
+   * - Hold at BC, WNS / TNS
+     - 0 / 0 ps (worst slack 28.2 ps)
+     - 0 / 0 ps (worst slack 1.5 ps)
+   * - Setup at BC, WNS / TNS
+     - 0 / 0 ps (worst slack 332.0 ps)
+     - 0 / 0 ps (worst slack 419.3 ps)
+   * - Hold at WC, WNS / TNS
+     - 0 / 0 ps (worst slack 65.9 ps)
+     - 0 / 0 ps (worst slack 68.7 ps)
+   * - Clock insertion delay, first to last register
+     - 394.3 to 446.2 ps at WC, 225.5 to 268.4 ps at BC
+     - 272.7 to 344.5 ps at WC, 170.1 to 205.2 ps at BC
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Run time of the flow
+     - 20.0 min (placement 3.5 min, clock tree 8.2 min, global routing 3.4 min, routing 1.3 min, final report 0.8 min, GDS merge 1.7 min)
+     - 6.2 min (placement 1.3 min, clock tree 1.6 min, global routing 0.7 min, routing 0.8 min, final report 0.4 min, GDS merge 0.8 min)
+   * - Run time and peak memory of the target, synthesis included
+     - 24.8 min, 7.3 GB
+     - 7.6 min, 3.6 GB
+   * - Result
+     - Pass
+     - Pass
+
+Each block ran alone on the eight-core machine, on eight threads. The peak memory is that of the largest process of the target. ``tk_core`` took the insertion delays of the ``tk_subsys`` layout of the round before (281 to 342 ps at WC, 173 to 214 ps at BC), which differ from the final ones by at most 9 ps and by 3 ps on the figures that its port delays use (the latest at WC, the earliest at BC). ``tk_subsys`` took those of the final ``tk_core`` layout. Both sets are now held in ``pnr/budgets.tcl``.
+
+The figures are from the second run of each block in this round. The first run of ``tk_core``, with the start strobe still on the split of 600 and 867 ps, missed setup at WC by 14.9 ps from ``sched_core_start_valid`` into the RNTI registers of ``u_crc`` (18.8 min, 7.3 GB). The strobe is formed in ``tk_sched_dispatch`` from one compare of the turnaround time with the cycle counter and loads every job register of the core, so it now gives the core 50 ps of the subsystem's part. The earlier runs of ``tk_subsys`` missed hold at BC on the write ports to the core, by 7.7 ps with no margin and by 4.2 ps with a margin of 20 ps (each about 6 min, 3.6 GB).
+
+Synthesized with its units kept, ``tk_core`` misses the timing report by about 1,032 ps and meets the layout estimate by 2 ps (the synthesis step of ``make pnr PNR_BLOCK=tk_core``). The worst paths run inside ``u_sort`` from ``free_before_q`` into ``norm_q`` through one AND4 gate that drives 144 loads without a buffer. Its output is a bit of the sorter's output ``sort_core_parent_hot``, so the loads lie on both sides of the unit's border. The flat netlist of the same RTL (``make synth SYNTH_TOP=tk_core``) misses the timing report by 54.3 ps (section "Results"). The layout buffers the net, and the routed core meets setup at WC.
+
+Earlier layouts
+^^^^^^^^^^^^^^^
+
+The table below is from the layouts of the round before, in a flow that no longer runs. ``tk_core`` was synthesized flat, ``tk_subsys`` kept its units as levels without fixed ports, the writes and the start strobe had the split of 600 and 867 ps, and ``tk_subsys`` repaired hold without a margin. The layouts ran side by side on the shared eight-core machine, ``tk_core`` on four threads and ``tk_subsys`` on two, while other jobs kept the load between 20 and 50, so the run times are several times those of an idle machine. Peak memory was not recorded. ``tk_core`` was laid out on the final RTL. ``tk_subsys`` was laid out first on the RTL before the scheduler's last rework and then on the final RTL, when the machine was less loaded.
+
+Before either clock tree existed, each block's port delays were set from estimated insertion delays of the other block (``tk_core`` 300 to 400 ps at WC and 150 to 200 ps at BC, ``tk_subsys`` 250 to 350 ps and 125 to 175 ps). The layout of ``tk_subsys`` on the final RTL took the measured values of the first ``tk_subsys`` layout for its own clock and the estimates for ``tk_core``.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 24 24 24
 
    * - Figure
-     - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
-     - ``tk_subsys``, final RTL (``make pnr PNR_BLOCK=tk_subsys``)
-     - ``tk_subsys``, RTL before the scheduler's rework (``make pnr PNR_BLOCK=tk_subsys``)
+     - ``tk_core``, final RTL, flat (``make pnr PNR_BLOCK=tk_core``)
+     - ``tk_subsys``, final RTL, units as levels (``make pnr PNR_BLOCK=tk_subsys``)
+     - ``tk_subsys``, RTL before the scheduler's rework, units as levels (``make pnr PNR_BLOCK=tk_subsys``)
    * - Die area
      - 121,633 µm²
      - 92,853 µm²
@@ -418,19 +503,46 @@ Before either clock tree existed, each block's port delays were set from estimat
      - Pass
      - Fail, setup at WC
 
-``tk_subsys`` on the final RTL passes, and its routed netlist keeps the seven unit modules. ``tk_core`` and the first ``tk_subsys`` miss setup at WC on paths from their ports. Every failing path of the first ``tk_subsys`` starts at an input, and so do the ten worst of ``tk_core``. In ``tk_core`` they run from the channel-buffer writes (``rrec_core_wr_row`` and ``rrec_core_wr_data``) into ``u_llrpe.chan_q`` and from the set-image writes (``fset_core_wr_data``) into ``u_crc.u_set.pow_index_q``. The core needs up to 45 ps more than the receiver's part of 867 ps for the row decode that fans out to the channel buffer. Both ports leave a flip-flop in the subsystem (``tk_rrec`` registers its write port, and ``tk_fset`` drives its write port from its last write stage), so giving these crossings the split of the reset and the flush (400 and 1,067 ps) would let both blocks meet without changing the sum. In the first ``tk_subsys`` the failing paths ran from ``core_out_done_valid[0]`` into the FIFO entries of ``tk_out`` (−8.6 ps) and from the external input ``llr_tuser[7]`` into the window and bank counters of ``tk_llrbuf`` (−4.3 ps). ``tk_core`` has not been laid out again with such a split in this round.
+``tk_core`` and the first ``tk_subsys`` missed setup at WC on paths from their ports. Every failing path of the first ``tk_subsys`` started at an input, and so did the ten worst of ``tk_core``. In ``tk_core`` they ran from the channel-buffer writes (``rrec_core_wr_row`` and ``rrec_core_wr_data``) into ``u_llrpe.chan_q`` and from the set-image writes (``fset_core_wr_data``) into ``u_crc.u_set.pow_index_q``, and the core needed up to 45 ps more than the receiver's part of 867 ps for the row decode that fans out to the channel buffer. This is why the writes now have the split of the reset and the flush. In the first ``tk_subsys`` the failing paths ran from ``core_out_done_valid[0]`` into the FIFO entries of ``tk_out`` (−8.6 ps) and from the external input ``llr_tuser[7]`` into the window and bank counters of ``tk_llrbuf`` (−4.3 ps). In both blocks placement repaired the paths that miss in the timing report of synthesis.
 
-The paths that miss in the timing report of synthesis (section "Results") are repaired by placement in both blocks. The earlier layouts of the final RTL, with port delays taken from the ideal clock at the port (500 and 30 ps on every port), passed with 20.8 ps (``tk_core``) and 135.5 ps (``tk_subsys``) of setup slack at WC. Those port delays did not compose, so they are no longer used.
+Layouts of the final RTL made before the port budgets, with port delays taken from the ideal clock at every port (500 and 30 ps), passed with 20.8 ps (``tk_core``) and 135.5 ps (``tk_subsys``) of setup slack at WC. Those port delays did not compose.
 
 Timing of ``tk_top`` results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing of ``tk_top`` was started twice and has not reported a slack, so the assembled slacks are not known. The first run took ``tk_core`` and the first ``tk_subsys`` layout, on the RTL before the scheduler's rework (``make pnr-top`` with ``SUBSYS_RESULTS`` naming that layout). It linked the three blocks and read their parasitics, 5,005 drivers with no parasitics and 1,222 with them in part, the latter being the crossing nets, whose two halves come from two files. It was stopped after about 30 minutes, before its reports. The second run took the layouts of the final RTL of both blocks (``make pnr-top``). It linked them and read the parasitics in 18 minutes (4,964 drivers with none and 1,222 with them in part), and 20 minutes into the timing update the kernel ended it at 10.1 GB, when the shared machine ran out of memory with the CI checks running beside it. The timer needs about 10 GB and 40 minutes or more for the 1.7 million cells of ``tk_top``, so the run must have the machine nearly to itself.
+``tk_top`` meets 600 MHz as assembled from the routed blocks of the final RTL, with no negative slack on any path at either corner (``make pnr-top``). The run took the two layouts of section "Layout results" and ran alone on the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - WC
+     - BC
+   * - Setup, WNS / TNS (worst slack)
+     - 0 / 0 ps (33.3 ps)
+     - 0 / 0 ps (645.2 ps)
+   * - Hold, WNS / TNS (worst slack)
+     - 0 / 0 ps (65.8 ps)
+     - 0 / 0 ps (26.8 ps)
+   * - Worst crossing, ``tk_subsys`` to a core, setup / hold
+     - 88.9 ps, set-image write (``write_word_c2`` of ``tk_fset`` into ``pow_index_q`` of the core's CRC unit)
+     - 173.1 ps, set-image write into the walk's class registers
+   * - Worst crossing, a core to ``tk_subsys``, setup / hold
+     - 493.2 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
+     - 134.8 ps, a decided bit into the result FIFO
+   * - Reset from the subsystem's synchronizer into each core, recovery / removal
+     - 107.9 ps
+     - 216.9 ps
+
+The two cores give the same crossing figures to within a picosecond, and the table gives the lower. The timer linked the three blocks in 322 s and left 4,378 drivers without parasitics, the top-level nets between the blocks, which the wire allowance of 100 ps covers, and 1,222 with them in part, the crossing nets whose two halves come from two files. The whole run took 2,441 s (40.7 min) with a peak of 16.6 GB.
+
+Two earlier runs gave no slack. The first, on the ``tk_subsys`` layout of the RTL before the scheduler's rework, was stopped before its reports. The second, on the earlier layouts of the final RTL, was ended by the kernel at 10.1 GB when the shared machine ran out of memory with the CI checks running beside it.
 
 Equivalence and gate-level simulation
 -------------------------------------
 
-Two checks compare the netlists of synthesis with the RTL. An equivalence proof shows that a netlist computes what its RTL computes on every cycle, and gate-level simulation runs the synthesized ``tk_top`` through a short test against the reference model. Both run outside CI. The tools are listed in the Tools page.
+Two checks compare the netlists with the RTL. An equivalence proof shows that a netlist of synthesis or of the layout computes what its RTL computes on every cycle, and gate-level simulation runs the synthesized ``tk_top`` through a short test against the reference model. Both run outside CI. The tools are listed in the Tools page.
 
 Equivalence check
 ~~~~~~~~~~~~~~~~~
@@ -438,92 +550,119 @@ Equivalence check
 You run the proofs from the repository root::
 
   make eqcheck                                  # tk_core and tk_subsys
-  make eqcheck EQ_TOPS="tk_regs tk_out"         # chosen tops
-  make eqcheck-routed ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
-  make eqcheck-routed ROUTED_CORE=PATH           # one block
+  make eqcheck EQ_TOPS=tk_core                  # one block
+  make eqcheck EQ_TOPS="tk_regs tk_out"         # single units, each synthesized alone
+  make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
+  make eqcheck-routed ROUTED_CORE=PATH          # against the RTL
 
-``make eqcheck`` proves each netlist ``build/synth/<top>/<top>.v`` against its top in ``rtl/tk_top.f``. The checker is guided by the inner stages that synthesis writes on request, so a top whose netlist has no stages folder beside it is synthesized again first. Delete ``build/synth/<top>`` after an RTL change, because a netlist that is present is proved as it stands.
+A routed block is proved equal to its RTL in two steps, which meet at the synthesis netlist that the layout started from:
 
-``tk_subsys`` is proved unit by unit. For the proof, synthesis keeps each of its six units (``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched``, ``tk_out``) as a module of its own with the ports of the RTL, and moves no logic across their borders. Each unit module of the netlist is proved against its RTL module, and then ``tk_subsys`` is proved with the six units as black boxes on both sides, compared at their pins like the macros. That last proof covers the wiring between the units and the reset synchronizer ``tk_rst_sync``, which stays flat in ``tk_subsys``. Together the seven proofs cover the whole subsystem. ``make eqcheck-routed`` proves the routed netlists of place and route (for instance the flow's ``6_final.v``) against the same RTL, with the same stages as hints. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. ``make eqcheck`` ends with a line ``N passed, N failed`` and ``make eqcheck-routed`` with ``N passed, N failed, N skipped``.
+1. ``make eqcheck EQ_TOPS=<block>`` proves ``build/synth/<block>/<block>.v``, the netlist that ``make pnr`` wrote with the units kept (section "Running the layout"). Each unit module of the netlist is proved against its RTL module, the five units of ``tk_core`` or the six of ``tk_subsys``. The block is then proved with its units as black boxes on both sides, compared at their pins like the macros. That last proof covers the logic and wiring between the units, and in ``tk_subsys`` the reset synchronizer ``tk_rst_sync``.
+2. ``make eqcheck-routed ROUTED_AGAINST=synth`` proves each named routed netlist (the flow's ``6_final.v``) against the ``1_2_yosys.v`` beside it, register by register, with every register paired to its namesake. The routed ``tk_core`` is flat and the routed ``tk_subsys`` keeps its units as levels, and both are proved whole. The job prints whether ``1_2_yosys.v`` is the same file as ``build/synth/<block>/<block>.v``. Only then does the first step cover it.
+
+The checker is guided by the inner stages that synthesis writes on request. ``make eqcheck`` synthesizes a top again when its netlist is missing, has no stages folder beside it, or kept other modules than the target expects (``keep.txt``), so after ``make pnr`` it proves the netlist of the layout as it stands. Delete ``build/synth/<top>`` after an RTL change, because a netlist that is present is proved as it stands. A unit named alone in ``EQ_TOPS`` is synthesized flat and proved whole.
+
+Without ``ROUTED_AGAINST=synth``, ``make eqcheck-routed`` proves a routed netlist against the RTL, with the stages as hints. Units of ``tk_subsys`` that it holds as modules are then proved alone and boxed in the proof of the subsystem, and the checker refuses a unit whose ports the layout has changed. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. Every result line gives the run time and the checker's peak memory, and a pass whose report cannot be read fails. ``make eqcheck`` ends with a line ``N passed, N failed`` and ``make eqcheck-routed`` with ``N passed, N failed, N skipped``.
 
 A routed netlist holds more cells than the synthesized one. Tie cells, clock-tree buffers, hold buffers and resized gates are library cells with a function, so they stay in the proof like any other gate. Tap, fill and decap cells have no logic pins and no Liberty view and cannot change a value. The flow writes ``6_final.v`` without them, and the job drops them by name in case a netlist still holds some. The result line names the cells dropped and counts the instances.
 
 A proof passes only when the checker finds the two designs equal. A difference, no answer within the budget (``EQCHECK_BUDGET_S``, 3,600 s by default), or a refused input fails it. What a pass states:
 
-* Every power-up state of the netlist behaves, at every output and on every cycle, like some power-up state of the RTL. Registers are matched freely, so moved or merged registers are allowed.
+* Every power-up state of the netlist behaves, at every output and on every cycle, like some power-up state of the RTL. Against the RTL, registers are matched freely, so moved or merged registers are allowed. Against a netlist, every register is paired by name, and the result line counts the registers paired and left unpaired.
 * The memory macros are black boxes in both designs and are compared at their pins.
 * Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted. The RTL of ``tk_core``, ``tk_subsys``, ``tk_fset``, ``tk_sched`` and ``tk_out`` holds such x, and the target prints each finding with the result.
 * Glitches and clock crossings are not judged. The block has one clock.
-* A proof of ``tk_subsys`` as a whole leaves out the check for pulses on clocks and clears. The subsystem clears its registers from its own reset synchronizer, and with the check on, the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer. The unit-by-unit proof keeps the check on.
+* The check for pulses on clocks and clears is on in every proof of the chain above: the units, the blocks with their units boxed, and every proof against a netlist, where pairing gives the synchronizer's flip-flop its partner. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
 
-The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
+The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the flat proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
+
+The results of the chain on the layouts of the final RTL with the units kept:
+
+.. FIGURE: result, run time and peak memory of each of the five core units and of tk_core with the units boxed, on the netlist that the layout of tk_core started from, make eqcheck EQ_TOPS=tk_core
+
+.. FIGURE: result, run time and peak memory of each of the six subsystem units and of tk_subsys with the units boxed, on the netlist that the layout of tk_subsys started from, make eqcheck EQ_TOPS=tk_subsys
+
+.. FIGURE: routed tk_core against its 1_2_yosys.v (result, registers paired and unpaired, whether it is the netlist that make eqcheck proved, run time, peak memory), make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH
+
+.. FIGURE: routed tk_subsys against its 1_2_yosys.v (the same figures), make eqcheck-routed ROUTED_AGAINST=synth ROUTED_SUBSYS=PATH
+
+Earlier results
+^^^^^^^^^^^^^^^
+
+The table below comes from the earlier flow, in which ``make eqcheck`` proved ``tk_core`` flat and ``tk_subsys`` unit by unit, and the layouts started from other netlists (section "Layout results"). The run times were measured with three checker threads on a shared machine. Peak memory was not recorded, except where the kernel killed the checker.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 38 20 22
+   :widths: 20 30 20 16 14
 
    * - Netlist
      - Measured by
      - Result
      - Run time
-   * - ``tk_core``, synthesized, final RTL
+     - Peak memory
+   * - ``tk_core``, synthesized flat, final RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - not proved, no answer (killed when the machine ran out of memory)
      - killed after 792 s and 1,339 s
-   * - ``tk_core``, synthesized, earlier RTL
+     - 13.5 GB and 8.4 GB in use when killed
+   * - ``tk_core``, synthesized flat, earlier RTL
      - ``make eqcheck``
      - equal, x as don't care
      - 2,569 s
-   * - ``tk_regs`` in the ``tk_subsys`` netlist
+     - not recorded
+   * - ``tk_regs`` in the ``tk_subsys`` netlist, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
      - 436 s
-   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist
+     - not recorded
+   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal
      - 37 s
-   * - ``tk_rrec`` in the ``tk_subsys`` netlist
+     - not recorded
+   * - ``tk_rrec`` in the ``tk_subsys`` netlist, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal
      - 209 s
-   * - ``tk_fset`` in the ``tk_subsys`` netlist
+     - not recorded
+   * - ``tk_fset`` in the ``tk_subsys`` netlist, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
      - 468 s
-   * - ``tk_sched`` in the ``tk_subsys`` netlist
+     - not recorded
+   * - ``tk_sched`` in the ``tk_subsys`` netlist, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
      - 220 s
-   * - ``tk_out`` in the ``tk_subsys`` netlist
+     - not recorded
+   * - ``tk_out`` in the ``tk_subsys`` netlist, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
      - 190 s
-   * - ``tk_subsys`` with the six units boxed
+     - not recorded
+   * - ``tk_subsys`` with the six units boxed, final RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal
      - 16 s
-   * - ``tk_core``, routed, against its synthesis netlist
+     - not recorded
+   * - ``tk_core``, routed from the flat netlist, final RTL, against that netlist
      - ``make eqcheck-routed ROUTED_CORE=PATH ROUTED_AGAINST=synth``
      - equal, register by register
      - 56 s
-   * - ``tk_core``, routed, against the final RTL
-     - ``make eqcheck-routed``
-     - not run
-     - 
-   * - ``tk_subsys``, routed, its six units and the units boxed
+     - not recorded
+   * - ``tk_subsys``, routed with its units as levels, final RTL, its six units and the units boxed against the RTL
      - ``make eqcheck-routed ROUTED_SUBSYS=PATH``
      - not proved, all seven refused
      - 22 s
+     - not recorded
 
-The run times were measured with three checker threads on a shared machine. On the final RTL (commit ``f1b8ad4``, whose ``tk_core`` is the final core) the proof of ``tk_core`` gave no answer in three runs. In the first two the checker did not run out of its own budget. Each time the kernel killed it when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s with 13.5 GB in use. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s on the loaded machine, and the run without the stages was killed at 1,339 s with 8.4 GB in use. Neither run reached a comparison. A third run, with the checker's memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The netlist was synthesized from the same commit and is the one that the layout of ``tk_core`` started from. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
+The final RTL of ``tk_core`` is that of commit ``f1b8ad4``, and that of ``tk_subsys`` that of commit 523b125, which holds the scheduler's release windows taken at the trigger check. Neither has changed since. The flat proof of ``tk_core`` gave no answer on the final RTL in three runs, each on the netlist that the earlier layout of ``tk_core`` started from. In the first two the kernel killed the checker when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s, and the run without the stages was killed at 1,339 s. Neither run reached a comparison. A third run, with the memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
 
-The routed netlist of ``tk_core`` is the flow's ``6_final.v`` from that synthesis netlist (``make pnr PNR_BLOCK=tk_core``). It holds 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair. The flow wrote it without tap, fill and decap cells, so the job dropped nothing. It was proved equal to the synthesis netlist in 56 s, with every register paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. The routed netlist is therefore equal to the synthesis netlist, but, as long as that netlist has no proof on the final RTL, it is not proved equal to the final RTL. The direct proof against the RTL (``make eqcheck-routed ROUTED_CORE=PATH``) was not run, because the routed netlist was ready too late for a run as long as the synthesized proof.
+The routed ``tk_core`` of the earlier flow held 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair, and the job dropped no cell. Every register was paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. Because its synthesis netlist had no proof on the final RTL, the routed core was not proved equal to the RTL, and the direct proof against the RTL was not run.
 
-The first proof of ``tk_subsys`` stopped on that check after 1,192 s. The second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation, so ``tk_subsys`` rests on the proofs of its units. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port). It is part of ``tk_subsys``.
+``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs on the final RTL in 31.5 minutes, of which 4.8 were synthesis, with the machine loaded about four times over its eight cores. On the RTL before the scheduler change the same seven proofs passed in 532 s. Two proofs of ``tk_subsys`` as one flat netlist gave no answer. The first stopped on the pulse check after 1,192 s, and the second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port), and is covered by the boxed proof of ``tk_subsys``.
 
-The run times were measured with three checker threads on a shared machine. The ``tk_subsys`` rows are from the final RTL (commit 523b125, which holds the scheduler's release windows taken at the trigger check). ``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs in 31.5 minutes, of which 4.8 were synthesis. The machine was loaded about four times over its eight cores during that run, and on the RTL before the scheduler change the same seven proofs had passed in 532 s. Two earlier proofs of ``tk_subsys`` as one flat netlist gave no answer, the first stopped on the pulse check after 1,192 s and the second ended from outside after 784 s.
-
-``make eqcheck-routed`` proves a routed ``tk_subsys`` unit by unit when its netlist holds the units as modules, and whole otherwise. The routed ``tk_subsys`` of the final RTL (``6_final.v`` of ``make pnr PNR_BLOCK=tk_subsys``) holds the six units as modules, but their borders have moved. Its synthesis kept the units without fixed borders, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 101 extra ports in ``tk_rrec`` to 688 in ``tk_sched``). The checker therefore refused every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. The layout of the RTL before the scheduler change gave the same result. No proof of the routed subsystem as a whole has been made, and none of the synthesized subsystem as one flat netlist has reached an answer. A routed ``tk_subsys`` can be proved unit by unit only if its layout starts from the netlist that ``make eqcheck`` proves, in which every unit has the ports of the RTL, and keeps those ports. The routed netlist holds no tap, fill or decap cells. Its tie cells and its clock-tree and hold buffers are library cells with a function, which the checker reads like any other cell, so nothing was removed from it.
+The routed ``tk_subsys`` of the earlier flow held the six units as levels whose borders had moved. Its synthesis kept the units without fixed ports, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 101 extra ports in ``tk_rrec`` to 688 in ``tk_sched``). The checker therefore refused every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. The layout of the RTL before the scheduler change gave the same result. This led to the present chain, in which the layout starts from the netlist that ``make eqcheck`` proves and the routed netlist is proved against that netlist.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -560,11 +699,15 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
      - pass, the rejection and both records equal to the model
      - 2,982 s, of which 2,255 s after the reset
 
-Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was repeated on the synthesized ``tk_top`` netlist of the final RTL (commit 523b125, ``make synth SYNTH_TOP=tk_top``, 1,125,961 cells) and passed, with no output x on any of 305 edges, in 429 s, of which 302 s simulating. ``make gls`` was not run on that netlist, because the shared machine never had the 16 GB free that the run needs before the time set for it ran out. The search test itself passes on the final RTL in the RTL simulator, in 1,186 cycles, with its expected records and release cycles taken from the model's window rules. The netlist built from the routed blocks was not tried, because no routed blocks of the final RTL were available.
+Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was repeated on the synthesized ``tk_top`` netlist of the final RTL (commit 523b125, ``make synth SYNTH_TOP=tk_top``, 1,125,961 cells) and passed, with no output x on any of 305 edges, in 429 s, of which 302 s simulating. ``make gls`` was not run on that netlist, because the shared machine never had the 16 GB free that the run needs before the time set for it ran out. The search test itself passes on the final RTL in the RTL simulator, in 1,186 cycles, with its expected records and release cycles taken from the model's window rules. The netlist built from the routed blocks was not simulated.
 
 The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.6 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
 
 What has not been run
 ---------------------
 
-``tk_top`` has not been laid out as a whole, its timing from the routed blocks has not reported a slack (section "Timing of tk_top results"), and ``tk_core`` has not been laid out again with the split of the write crossings that would let it meet (section "Layout"). The routed netlists have not been proved equal to the RTL, although the routed ``tk_core`` is proved equal to its synthesis netlist, and no DRC or LVS run beyond the router's own check has been made on them. The proof of the synthesized ``tk_core`` gave no answer on the final RTL in three runs, and its last passing proof was made on the RTL before the sort's compare stage, the admission lead and the retiming of the frozen-set generator. ``make gls`` was not run on the final RTL. The unit-by-unit proof of ``tk_subsys`` and ``make gls-reset`` were repeated on it.
+``tk_top`` has not been laid out as a whole, and its timing from the routed blocks is given in section "Timing of tk_top results". No DRC or LVS run beyond the router's own check has been made on the routed blocks. The routed netlists are proved equal to the RTL only through the chain of section "Equivalence check", and the direct proof of a routed netlist against the RTL (``make eqcheck-routed`` without ``ROUTED_AGAINST=synth``) has not been run on the layouts with the units kept. The wires between the blocks inside ``tk_top`` have no proof.
+
+.. FIGURE: which proofs of the chain were run on the layouts of the final RTL with the units kept and which were not, make eqcheck EQ_TOPS=tk_core, make eqcheck EQ_TOPS=tk_subsys and make eqcheck-routed ROUTED_AGAINST=synth
+
+``make gls`` was not run on the final RTL, and the netlist built from the routed blocks was not simulated. ``make gls-reset`` was repeated on the synthesized ``tk_top`` of the final RTL.
