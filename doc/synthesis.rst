@@ -357,7 +357,7 @@ File                                        Contents
 Timing of ``tk_top`` from block models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing of ``tk_top`` as one design needs about 10 GB and 40 minutes or more. When it cannot finish, you time ``tk_top`` from timing models of the routed blocks instead::
+The timing of ``tk_top`` as one design took 41 minutes and 16.6 GB alone on the machine. When it cannot finish, you time ``tk_top`` from timing models of the routed blocks instead::
 
   make pnr-top-models                       # the same as make pnr-top PNR_TOP_MODELS=1
   make pnr PNR_TOP_MODELS=1                 # both blocks, then tk_top from their models
@@ -578,13 +578,76 @@ The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` 
 
 The results of the chain on the layouts of the final RTL with the units kept:
 
-.. FIGURE: result, run time and peak memory of each of the five core units and of tk_core with the units boxed, on the netlist that the layout of tk_core started from, make eqcheck EQ_TOPS=tk_core
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 20 16
 
-.. FIGURE: result, run time and peak memory of each of the six subsystem units and of tk_subsys with the units boxed, on the netlist that the layout of tk_subsys started from, make eqcheck EQ_TOPS=tk_subsys
+   * - Proof
+     - Measured by
+     - Result
+     - Run time, peak memory
+   * - ``tk_walk`` in the ``tk_core`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal, x as don't care
+     - 36 s, 1.0 GB
+   * - ``tk_llrpe`` in the ``tk_core`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - no answer within the budget, 104 compare points undecided
+     - 3,594 s, 2.8 GB
+   * - ``tk_psum`` in the ``tk_core`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal
+     - 110 s, 0.9 GB
+   * - ``tk_sort`` in the ``tk_core`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal, x as don't care
+     - 70 s, 0.8 GB
+   * - ``tk_crc`` in the ``tk_core`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - no answer, the checker's memory budget ran out (6 GB, then 18 GB)
+     - 216 s at 5.6 GB, then 196 s at 16.8 GB
+   * - ``tk_core`` with the five units boxed
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal
+     - 8 s, 0.1 GB
+   * - ``tk_regs`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 30 s, 0.8 GB
+   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 3 s, 0.7 GB
+   * - ``tk_rrec`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 19 s, 0.8 GB
+   * - ``tk_fset`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 49 s, 0.8 GB
+   * - ``tk_sched`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 24 s, 0.8 GB
+   * - ``tk_out`` in the ``tk_subsys`` netlist
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 23 s, 0.9 GB
+   * - ``tk_subsys`` with the six units boxed
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 2 s, 0.6 GB
+   * - Routed ``tk_core`` against its ``1_2_yosys.v``, which is the netlist of the rows above
+     - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH``
+     - equal, 75,675 registers paired by name, 81 of the synthesis netlist absent from the routed one
+     - 25 s, 1.6 GB
+   * - Routed ``tk_subsys`` against its ``1_2_yosys.v``, which is the netlist of the rows above
+     - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_SUBSYS=PATH``
+     - equal, 42,991 registers paired by name, 215 of the synthesis netlist absent from the routed one, the 11 macros compared at their pins
+     - 12 s, 0.9 GB
 
-.. FIGURE: routed tk_core against its 1_2_yosys.v (result, registers paired and unpaired, whether it is the netlist that make eqcheck proved, run time, peak memory), make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH
-
-.. FIGURE: routed tk_subsys against its 1_2_yosys.v (the same figures), make eqcheck-routed ROUTED_AGAINST=synth ROUTED_SUBSYS=PATH
+Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` ran alone on the machine (``make eqcheck EQ_TOPS=tk_subsys``, 2.6 min in all). The unit proofs do not use the synthesis stages as hints, because the stages are written for the ports of the whole block, so each unit is searched without them. The proofs of ``tk_core`` are the jobs of ``make eqcheck EQ_TOPS=tk_core``. ``tk_walk`` and ``tk_llrpe`` ran in that target, the second beside the CI checks. ``tk_psum``, ``tk_sort``, ``tk_crc`` and the boxed core ran as its remaining jobs side by side on one thread each with a memory budget of 6 GB. ``tk_crc`` was then run again alone on the machine with six threads and 18 GB and ran out of that memory too. A proof of ``tk_llrpe`` or ``tk_crc`` therefore needs hints of its own, or a split of the unit, which has not been tried. The proofs of both routed netlists against their synthesis netlists ran alone.
 
 Earlier results
 ^^^^^^^^^^^^^^^
@@ -708,6 +771,6 @@ What has not been run
 
 ``tk_top`` has not been laid out as a whole, and its timing from the routed blocks is given in section "Timing of tk_top results". No DRC or LVS run beyond the router's own check has been made on the routed blocks. The routed netlists are proved equal to the RTL only through the chain of section "Equivalence check", and the direct proof of a routed netlist against the RTL (``make eqcheck-routed`` without ``ROUTED_AGAINST=synth``) has not been run on the layouts with the units kept. The wires between the blocks inside ``tk_top`` have no proof.
 
-.. FIGURE: which proofs of the chain were run on the layouts of the final RTL with the units kept and which were not, make eqcheck EQ_TOPS=tk_core, make eqcheck EQ_TOPS=tk_subsys and make eqcheck-routed ROUTED_AGAINST=synth
+On the layouts of the final RTL with the units kept, every link of the chain was run. All passed except the proofs of ``tk_llrpe`` and ``tk_crc`` in the ``tk_core`` netlist, which gave no answer (section "Equivalence check"), so the routed ``tk_core`` is tied to the RTL for its other three units and its wiring only.
 
-``make gls`` was not run on the final RTL, and the netlist built from the routed blocks was not simulated. ``make gls-reset`` was repeated on the synthesized ``tk_top`` of the final RTL.
+``make gls`` was not run on the final RTL, because the layouts, the timing of ``tk_top`` and the proofs took the time that the machine could give to runs alone, and the netlist built from the routed blocks was not simulated. ``make gls-reset`` passed on the synthesized ``tk_top`` of the final RTL in an earlier round, and the synthesizable RTL has not changed since.
