@@ -1,6 +1,5 @@
 """tk_top across the cycle counter wrap"""
 
-import heapq
 import os
 import pathlib
 import random
@@ -12,8 +11,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiResp
 
-from tk_env import (ACTIVE, CCE_BEATS, CHECK, CTRL, CYCLE, DECIDED, DECODE_COUNT, DETECT_COUNT,
-                    FIRST_BEAT_MIN, IRQ_LATE, IRQ_STATUS, LATE_COUNT, LEFT, PLAN_LEAD,
+from tk_env import (ACTIVE, CCE_BEATS, CTRL, CYCLE, DECODE_COUNT, DETECT_COUNT,
+                    FIRST_BEAT_MIN, IRQ_LATE, IRQ_STATUS, LATE_COUNT, PLAN_LEAD,
                     RECORD_BEATS, RECORD_COUNT, SEND_GAP, STATUS_REG, SYMBOLS, THRESHOLD_OFF,
                     Candidate, Expected, Planner, Settings, TopEnv, Trigger, blocks_region,
                     cand_offset, carrier_base, check_sent, expand, expect_list, list_work, predict,
@@ -134,67 +133,6 @@ async def check_slot(env, slot, counter, what):
                  wrapped(slot.dut_cycle), slot.count)
 
 
-def model_across(triggers, slot_value, bound=0):
-    """Outcomes of the window model run on counter values from slot_value on.
-
-    Events are ordered by their cycle from the slot start, because counter values do not
-    sort across the wrap. Releases and decisions are given back from the slot start.
-    """
-    def counter(cycle):
-        return (slot_value + cycle) & MASK32
-
-    def relative(value):
-        return (value - slot_value) & MASK32
-
-    release = timing.Release()
-    events = [(item.check, CHECK, index) for index, item in enumerate(triggers)]
-    heapq.heapify(events)
-    outcomes = [None] * len(triggers)
-    opened = {}
-    last = 0
-    while events:
-        cycle, kind, index = heapq.heappop(events)
-        last = max(last, cycle)
-        item = triggers[index]
-        deadline = counter(item.due)
-        if kind == LEFT:
-            release.advance(counter(cycle))
-            release.list_left(item.carrier)
-            continue
-        if kind == DECIDED:
-            assert release.reject_after_check(item.carrier, counter(cycle)) == deadline
-            heapq.heappush(events, (item.due + RECORD_BEATS, LEFT, index))
-            continue
-
-        # Trigger check
-        reason = release.check(item.carrier, counter(cycle), deadline, item.count)
-        if reason is not None:
-            outcomes[index] = [reason, cycle, None, 0]
-            if release.entries[item.carrier].check == counter(cycle):
-                opened[item.carrier, counter(cycle)] = index
-            continue
-        plan, decided = item.plan, None
-        if plan == "UNDECIDED":
-            decided = timing.lead_cycle(deadline)
-        elif item.decided is not None:
-            plan, decided = timing.settle(deadline, counter(item.decided[bound]), item.plan)
-        decided = cycle if decided is None else relative(decided)
-        outcomes[index] = [plan, decided, item.due, 0]
-        if plan == "admitted":
-            heapq.heappush(events, (item.due + RECORD_BEATS * item.count, LEFT, index))
-        else:
-            heapq.heappush(events, (decided, DECIDED, index))
-
-    # Hand every waiting entry over
-    release.advance(counter(last + (1 << 20)))
-    for handover in release.handovers:
-        index = opened.pop((handover.carrier, handover.entry.check))
-        outcomes[index][2] = relative(handover.release)
-        outcomes[index][3] = handover.entry.count
-    assert not opened, f"entries never handed over: {opened}"
-    return [tuple(o) for o in outcomes]
-
-
 def region_groups(triggers, label):
     """Regions in the order of their first beats, back to back where they touch."""
     ordered = sorted(triggers, key=lambda t: t.first)
@@ -228,7 +166,8 @@ async def cross_round(env, triggers, wrap_at, label, tasks=()):
     outcomes = predict(triggers)
     slot_value = -wrap_at & MASK32
     for bound in (0, 1):
-        across = model_across(triggers, slot_value, bound)
+        across = [(o.reason, o.decided, o.release, o.count)
+                  for o in predict_at(triggers, bound, origin=slot_value)]
         plain = [(o.reason, o.decided, o.release, o.count) for o in predict_at(triggers, bound)]
         assert across == plain, (
             f"{label}: the model gives {across} across the wrap, {plain} from the slot start")

@@ -1153,7 +1153,19 @@ def predict(triggers):
     return early
 
 
-def predict_at(triggers, bound):
+def predict_at(triggers, bound, origin=0):
+    """Model outcome of each trigger with the plan decisions taken at bound 0 or 1.
+
+    The model runs on counter values origin + cycle modulo 2^32, and its cycles are given
+    back from the slot start. Events stay ordered by their cycle from the slot start,
+    because counter values do not sort across the wrap.
+    """
+    def counter(cycle):
+        return (origin + cycle) & MASK32
+
+    def relative(value):
+        return (value - origin) & MASK32
+
     checks = [item.check for item in triggers]
     assert len(set(checks)) == len(checks), "two triggers checked in one cycle"
     release = timing.Release()
@@ -1166,42 +1178,43 @@ def predict_at(triggers, bound):
         cycle, kind, index = heapq.heappop(events)
         last = max(last, cycle)
         item = triggers[index]
-        deadline = item.due
+        deadline = counter(item.due)
         if kind == LEFT:
-            release.advance(cycle)
+            release.advance(counter(cycle))
             release.list_left(item.carrier)
             continue
         if kind == DECIDED:
-            assert release.reject_after_check(item.carrier, cycle) == deadline
-            heapq.heappush(events, (deadline + RECORD_BEATS, LEFT, index))
+            assert release.reject_after_check(item.carrier, counter(cycle)) == deadline
+            heapq.heappush(events, (item.due + RECORD_BEATS, LEFT, index))
             continue
 
         # Trigger check
-        reason = release.check(item.carrier, cycle, deadline, item.count)
+        reason = release.check(item.carrier, counter(cycle), deadline, item.count)
         if reason is not None:
             outcomes[index] = Outcome(reason, cycle, None)
-            if release.entries[item.carrier].check == cycle:
-                opened[item.carrier, cycle] = index
+            if release.entries[item.carrier].check == counter(cycle):
+                opened[item.carrier, counter(cycle)] = index
             continue
         plan, decided = item.plan, None
         if plan == "UNDECIDED":
             decided = timing.lead_cycle(deadline)
-            assert item.decided is None or timing.before(decided, item.decided[0]), (
+            assert item.decided is None or timing.before(decided, counter(item.decided[0])), (
                 f"{item.label}: could be decided before its lead")
         elif item.decided is not None:
-            plan, decided = timing.settle(deadline, item.decided[bound], item.plan)
+            plan, decided = timing.settle(deadline, counter(item.decided[bound]), item.plan)
         assert plan == "admitted" or decided is not None, f"{item.label}: no decision cycle"
-        outcomes[index] = Outcome(plan, cycle if decided is None else decided, deadline)
+        decided = cycle if decided is None else relative(decided)
+        outcomes[index] = Outcome(plan, decided, item.due)
         if plan == "admitted":
-            heapq.heappush(events, (deadline + RECORD_BEATS * item.count, LEFT, index))
+            heapq.heappush(events, (item.due + RECORD_BEATS * item.count, LEFT, index))
         else:
             heapq.heappush(events, (decided, DECIDED, index))
 
     # Hand every waiting entry over
-    release.advance(last + (1 << 20))
+    release.advance(counter(last + (1 << 20)))
     for handover in release.handovers:
         index = opened.pop((handover.carrier, handover.entry.check))
-        outcomes[index].release = handover.release
+        outcomes[index].release = relative(handover.release)
         outcomes[index].count = handover.entry.count
     assert not opened, f"entries never handed over: {opened}"
     return outcomes
