@@ -9,23 +9,8 @@ foreach name {LIB_DIR BLOCK BLOCK_RESULTS MODEL_DIR} {
 set start [clock seconds]
 
 # Read the libraries of both corners
-set cell_libs {
-  asap7sc7p5t_AO_RVT_%s_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_%s_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_%s_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_%s_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_%s_nldm_211120.lib.gz
-}
-set macro_libs {fakeram_256x128.lib fakeram7_256x256.lib fakeram_256x64.lib}
-define_corners WC BC
-foreach corner {WC BC} process {SS FF} {
-  foreach pattern $cell_libs {
-    read_liberty -corner $corner [file join $LIB_DIR [format $pattern $process]]
-  }
-  foreach lib $macro_libs {
-    read_liberty -corner $corner [file join $LIB_DIR $lib]
-  }
-}
+source [file join [file dirname [info script]] corner_libs.tcl]
+read_corner_libraries $LIB_DIR
 
 # Read the routed block
 foreach file {6_final.v 6_final.spef 6_final.sdc} {

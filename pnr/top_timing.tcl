@@ -32,25 +32,8 @@ proc find_scene_named {name} {
 }
 
 # Read the libraries of both corners
-# Setup is judged at WC (SS cells) and hold at BC (FF cells). The macros have
-# one view, which serves both.
-set cell_libs {
-  asap7sc7p5t_AO_RVT_%s_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_%s_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_%s_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_%s_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_%s_nldm_211120.lib.gz
-}
-set macro_libs {fakeram_256x128.lib fakeram7_256x256.lib fakeram_256x64.lib}
-define_corners WC BC
-foreach corner {WC BC} process {SS FF} {
-  foreach pattern $cell_libs {
-    read_liberty -corner $corner [file join $LIB_DIR [format $pattern $process]]
-  }
-  foreach lib $macro_libs {
-    read_liberty -corner $corner [file join $LIB_DIR $lib]
-  }
-}
+source $TK_ROOT/pnr/corner_libs.tcl
+read_corner_libraries $LIB_DIR
 
 # Link tk_top with the routed blocks or their models
 if {$models eq ""} {
