@@ -7,7 +7,7 @@ from test_tk_sched import (CHECK_DELAY, MODE_KNOWN, OUT_PREP, cand, check_idle_s
                            commands, slot, start)
 from tk_wrap import deposit_cycle_sched_tb, read_cycle
 from tkmodel.timing import (DISPATCH_LEAD, MASK32, RECORD_BEATS, REJECT_LATENCY, TURNAROUND,
-                            before)
+                            before, release_cycles)
 
 # Invalid filler (AL_CODE 5) that lengthens a list's window without decoding
 FILLER4 = cand(first_cce=0, al_code=5, size_mask=0b1111)
@@ -60,6 +60,15 @@ def expect(bench, lst, outcome):
 
 def record_cycles(bench, lst):
     return [r["cycle"] for r in bench.release_log if r["list"] is lst]
+
+
+def check_released(bench, lst):
+    # Check that the list's records left on D + 5j and return their cycles
+    released = record_cycles(bench, lst)
+    want = release_cycles(lst.deadline, lst.count)
+    if released != want:
+        bench.error(f"records of {lst.name()} for {released}, expected {want}")
+    return released
 
 
 @cocotb.test()
@@ -300,10 +309,7 @@ async def test_release_after_long_gap(dut):
     first = await bench.trigger(0)
     await bench.drain(20000)
     expect(bench, first, "admitted")
-    released = record_cycles(bench, first)
-    want = [(first.deadline + RECORD_BEATS * j) & MASK32 for j in range(first.count)]
-    if released != want:
-        bench.error(f"records of {first.name()} for {released}, expected {want}")
+    released = check_released(bench, first)
     last = released[-1] if released else bench.now
     bench.log(f"last release cycle {last}")
     bench.final_checks()
@@ -327,10 +333,7 @@ async def test_release_after_long_gap(dut):
     second = await bench.trigger(0)
     await bench.drain(20000)
     expect(bench, second, "admitted")
-    released = record_cycles(bench, second)
-    want = [(second.deadline + RECORD_BEATS * j) & MASK32 for j in range(second.count)]
-    if released != want:
-        bench.error(f"records of {second.name()} for {released}, expected {want}")
+    released = check_released(bench, second)
     if not before(released[0] if released else 0, last):
         bench.error(f"scenario needs a release cycle that compares before {last}, got {released}")
     bench.finish()

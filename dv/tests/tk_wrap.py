@@ -76,6 +76,16 @@ def _passed(time, old, new):
     return (time - old) & MASK32 < (new - old) & MASK32
 
 
+def _clear_passed(flags, times, count, old, new, extra=0):
+    # Clear each set flag whose stored time plus extra the counter passes from old to new
+    busy = int(flags.value)
+    stored = _lanes(int(times.value), count)
+    for lane in range(count):
+        if busy >> lane & 1 and _passed(stored[lane] + extra, old, new):
+            busy &= ~(1 << lane)
+    flags.value = busy
+
+
 def _meets_band(age, distance, low, high):
     # Ages age to age + distance (modulo 2^32) meet [low, high)
     if low <= age < high:
@@ -165,29 +175,14 @@ async def _deposit(dut, value):
          for core in range(CORES)])
 
     # Clear busy flags whose stored time the counter passes on the way
-    plan = sched.u_plan
-    plan_busy = int(plan.busy_q.value)
-    plan_times = _lanes(int(plan.time_q.value), PLAN_RESOURCES)
-    for resource in range(PLAN_RESOURCES):
-        if plan_busy >> resource & 1 and _passed(plan_times[resource], old, value):
-            plan_busy &= ~(1 << resource)
-    plan.busy_q.value = plan_busy
-    turn_busy = int(dispatch.turn_busy_q.value)
-    turn_times = _lanes(int(dispatch.turn_time_q.value), CORES)
-    for core in range(CORES):
-        if turn_busy >> core & 1 and _passed(turn_times[core], old, value):
-            turn_busy &= ~(1 << core)
-    dispatch.turn_busy_q.value = turn_busy
+    _clear_passed(sched.u_plan.busy_q, sched.u_plan.time_q, PLAN_RESOURCES, old, value)
+    _clear_passed(dispatch.turn_busy_q, dispatch.turn_time_q, CORES, old, value)
 
     # Clear checker flags that counting would have cleared
     check = _child(sched, "u_sched_check")
     if check is not None:
-        held = int(check.reject_held_q.value)
-        starts = _lanes(int(check.reject_start_q.value), CARRIERS)
-        for carrier in range(CARRIERS):
-            if held >> carrier & 1 and _passed(starts[carrier] + RECORD_BEATS, old, value):
-                held &= ~(1 << carrier)
-        check.reject_held_q.value = held
+        _clear_passed(check.reject_held_q, check.reject_start_q, CARRIERS, old, value,
+                      RECORD_BEATS)
         age = (old - int(check.release_last_q.value)) & MASK32
         if _meets_band(age, (value - old) & MASK32, FORGET_LOW, FORGET_HIGH):
             check.release_seen_q.value = 0
