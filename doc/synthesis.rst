@@ -207,6 +207,8 @@ File                            Contents
                                 unrouted nets
 ``pnr/figures.py``              Reads the reports and judges the block
 ``pnr/top_timing.tcl``          Times ``tk_top`` from the routed blocks
+``pnr/block_model.tcl``         Writes a timing model of a routed block at each corner
+``pnr/corner_libs.tcl``         Reads the cell and macro libraries of both corners
 ``pnr/top_figures.py``          Reads the timing of ``tk_top`` and judges it
 =============================== ==============================================================
 
