@@ -182,6 +182,8 @@ Winner and done
 
 One cycle after ``walk_core_end``, when the last prune has been applied, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``. It keeps the decided bits in decoding order and converts the winner's bits to message order in the next cycle, and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum``, ``tk_sort`` and ``tk_crc``, including the node operands, and holds the selection idle.
 
+Two reads in ``tk_crc`` have indices wider than their arrays. Result bit ``m`` reads the winner's decided bits at ``set_crc_inverse[m]``, which holds an information index only for ``m < K``. The entries from ``K`` to 163 keep values of an earlier set, or none after reset, and the ``m < K`` term forces their bits to 0. The column banks of ``tk_crc_set`` have 12 rows, six per slot, and each read row is clamped to the last row of its slot, so no address passes the end. The clamp changes only rows that the node does not use, because a node never reaches past information bit ``K - 1``. The core checker asserts both conditions where the values are used.
+
 Shared units
 ------------
 

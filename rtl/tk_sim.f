@@ -13,6 +13,7 @@ rtl/check/tk_rrec_check.sv
 rtl/check/tk_fset_check.sv
 rtl/check/tk_out_check.sv
 rtl/check/tk_regs_check.sv
+rtl/check/tk_regs_settings_check.sv
 rtl/check/tk_sched_check.sv
 rtl/check/tk_sched_dispatch_check.sv
 rtl/check/tk_core_check.sv

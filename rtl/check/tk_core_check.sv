@@ -3,6 +3,9 @@
 module tk_core_check
   import tk_pkg::*;
 #(
+    localparam int CRC_ROWS = (K_MAX + FAST_SIZE_MAX - 1) / FAST_SIZE_MAX,
+    localparam int CRC_ROW_W = $clog2(CRC_ROWS + 1),
+    localparam int CRC_ADDR_W = $clog2(2 * CRC_ROWS),
     localparam int SORT_STATE_W = LIST_MAX * (1 + PM_W + 1 + FAST_SIZE_MAX) + NORM_W,
     localparam int CRC_STATE_W = LIST_MAX * (CRC_W + RNTIS + K_MAX)
 ) (
@@ -48,6 +51,14 @@ module tk_core_check
     input logic winner_pick,
     input logic [LIST_MAX-1:0] winner,
     input logic [SORT_STATE_W-1:0] sort_state,
+    input logic crc_column_read,
+    input logic [FAST_SIZE_MAX-1:0] crc_column_used,
+    input logic [FAST_SIZE_MAX-1:0][CRC_ROW_W-1:0] crc_column_row,
+    input logic [FAST_SIZE_MAX-1:0][CRC_ADDR_W-1:0] crc_column_raddr,
+    input logic [K_W-1:0] crc_set_k,
+    input logic [K_MAX-1:0][K_W-1:0] crc_inverse,
+    input logic crc_bits_load,
+    input logic crc_bits_found,
     input logic [CRC_STATE_W-1:0] crc_state
 );
 
@@ -312,6 +323,59 @@ module tk_core_check
   assert property (@(posedge clk) disable iff (reset_active)
     walk_step_hot == ((CODE_LOG_MAX + 1)'(1) << walk_step_stage));
 
+  // Keep array reads in range where their values are used. The indices are
+  // wider than the arrays, and a read past the end is x in simulation and any
+  // value after synthesis.
+
+  // Check the walk's child and parent lookups
+  a_walk_child_index :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (op_valid && op_last && (op_kind inside {OP_F, OP_G})) |->
+      ((op_stage >= 4'd1) && (op_stage <= 4'(CODE_LOG_MAX))));
+
+  a_walk_parent_index :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (op_valid && op_last && !(op_kind inside {OP_F, OP_G})) |-> (op_stage < 4'(CODE_LOG_MAX)));
+
+  // Check the CRC column reads of every bank
+  for (genvar b = 0; b < FAST_SIZE_MAX; b++) begin : g_column
+    a_crc_column_address :
+    assert property (@(posedge clk) disable iff (reset_active)
+      crc_column_read |-> (crc_column_raddr[b] < CRC_ADDR_W'(2 * CRC_ROWS)));
+
+    // Rows are clamped to the last one of the slot, which a used column must never need
+    a_crc_column_row :
+    assert property (@(posedge clk) disable iff (reset_active)
+      (crc_column_read && crc_column_used[b]) |-> (crc_column_row[b] < CRC_ROW_W'(CRC_ROWS)));
+
+    a_crc_column_below_k :
+    assert property (@(posedge clk) disable iff (reset_active)
+      (crc_column_read && crc_column_used[b]) |->
+        ((int'(crc_column_row[b]) * FAST_SIZE_MAX + b) < int'(crc_set_k)));
+  end
+
+  // Check the inverted marks that carry the result bits
+  function automatic logic inverse_below(input logic [K_W-1:0] k,
+                                         input logic [K_MAX-1:0][K_W-1:0] inverse,
+                                         input logic [K_W-1:0] limit);
+    logic below;
+    below = 1'b1;
+    for (int m = 0; m < K_MAX; m++) begin
+      if ((K_W'(m) < k) && ($isunknown(inverse[m]) || (inverse[m] >= limit))) begin
+        below = 1'b0;
+      end
+    end
+    return below;
+  endfunction
+
+  a_crc_inverse_index :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (crc_bits_load && crc_bits_found) |-> inverse_below(crc_set_k, crc_inverse, K_W'(K_MAX)));
+
+  a_crc_inverse_below_k :
+  assert property (@(posedge clk) disable iff (reset_active)
+    (crc_bits_load && crc_bits_found) |-> inverse_below(crc_set_k, crc_inverse, crc_set_k));
+
 `ifndef FORMAL
   // Every SPC codeword keeps even parity and leaves its first leaf frozen
   always_ff @(posedge clk) begin
@@ -373,5 +437,13 @@ bind tk_core tk_core_check u_core_check (
     .winner_pick(u_crc.end_d1_q),
     .winner(u_crc.winner),
     .sort_state({u_sort.live_q, u_sort.metric_q, u_sort.flipped_q, u_sort.x_q, u_sort.norm_q}),
+    .crc_column_read(u_crc.u_set.node_read),
+    .crc_column_used(u_crc.u_set.bank_used),
+    .crc_column_row(u_crc.u_set.bank_row),
+    .crc_column_raddr(u_crc.u_set.bank_raddr),
+    .crc_set_k(u_crc.set_crc_k),
+    .crc_inverse(u_crc.set_crc_inverse),
+    .crc_bits_load(u_crc.end_d2_q),
+    .crc_bits_found(u_crc.found_q),
     .crc_state({u_crc.syndrome_q, u_crc.mask_q, u_crc.decided_q})
 );
