@@ -96,7 +96,35 @@ mkdir -p "$out" || fail "cannot make $out"
 work=$(cd "$out" && pwd -P)/$name
 rm -rf "$work"
 mkdir -p "$work/in"
-cp "$netlist" "$work/in/net.v" || fail "cannot copy $netlist"
+
+# Keep only the top and the modules below it
+# A unit of a block netlist is then read without the rest of the block, which
+# would otherwise cost the checker memory and parse time.
+cut_to_top() {
+  awk -v top="$top" '
+    FNR == NR {
+      if ($1 == "module") { name = $2; sub(/[(;].*$/, "", name); defined[name] = 1; current = name; next }
+      if ($1 == "endmodule") { current = ""; next }
+      if (current != "" && $0 ~ /^[ \t]+[A-Za-z_\\]/) used[current SUBSEP $1] = 1
+      next
+    }
+    FNR == 1 {
+      if (!(top in defined)) { print "no module " top > "/dev/stderr"; exit 1 }
+      need[top] = 1
+      for (changed = 1; changed;) {
+        changed = 0
+        for (pair in used) {
+          split(pair, names, SUBSEP)
+          if ((names[1] in need) && (names[2] in defined) && !(names[2] in need)) { need[names[2]] = 1; changed = 1 }
+        }
+      }
+    }
+    /^module[ \t]/ { name = $2; sub(/[(;].*$/, "", name); inside = 1; skip = !(name in need) }
+    !inside || !skip { print }
+    /^endmodule/ { inside = 0; skip = 0 }
+  ' "$1" "$1" >"$2"
+}
+cut_to_top "$netlist" "$work/in/net.v" || fail "cannot copy module $top out of $netlist"
 
 # Cut the boxed modules out of the netlist copy
 # Their ports then come from the reference's boxes file, as for the macros.
@@ -120,7 +148,7 @@ libs_yaml=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
 # Both sides are library cells with the same register names, so the job pairs
 # registers one to one and needs neither a reference nor hints.
 if [[ -n $golden_net ]]; then
-  cp "$golden_net" "$work/in/golden.v" || fail "cannot copy $golden_net"
+  cut_to_top "$golden_net" "$work/in/golden.v" || fail "cannot copy module $top out of $golden_net"
   echo "eqcheck $name: golden is the netlist $golden_net, not the RTL; registers paired"
   {
     echo "input_paths: ['in/golden.v', 'in/net.v']"
@@ -221,6 +249,12 @@ print(f"{resources['peak_rss_mb'] / 1024:.1f} {registers.get('paired', 0)} {unpa
 PY
 )
 read -r peak_gb paired unpaired_golden unpaired_net renamed dropped_golden dropped_net <<<"$figures"
+
+# Say whether the stages served
+if [[ -n $hints && -z $golden_net ]]; then
+  "$PYTHON" -c 'import json, sys; print("  hints:", json.load(open(sys.argv[1])).get("hints", "none"))' \
+    "$work/report.json" 2>/dev/null | cut -c1-300
+fi
 
 boxed=
 ((${#boxes[@]})) && boxed=", ${#boxes[@]} modules boxed"
