@@ -141,27 +141,48 @@ pnr-top-models:
 # synthesized again with its stages when build/synth/TOP/stages is missing or
 # the netlist kept other modules. tk_core and tk_subsys keep their units as
 # modules, as make pnr synthesizes them: each unit is proved alone, then the
-# block with the units as black boxes.
+# block with the units as black boxes. The stages of a block have the block as
+# their top, so they cannot guide the proof of a unit. The units in
+# EQ_SPLIT_UNITS are therefore proved in two links through a synthesis of
+# their own (build/synth/UNIT): the RTL against that netlist with its own
+# stages (TOP.UNIT.rtl), then the block's module against that netlist with
+# registers paired (TOP.UNIT.net). Each link counts as a pass or a failure.
+# A unit in EQ_HINTED_UNITS is proved in one link instead, the block's module
+# against the RTL with the stages of the unit's own synthesis as hints
+# (TOP.UNIT.hints), for a unit whose two syntheses differ.
 EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
              tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
+EQ_SPLIT_UNITS ?= tk_llrpe tk_crc
+EQ_HINTED_UNITS ?=
 eqcheck:
 	@passed=0; failed=0; \
+	count() { if "$$@"; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; }; \
+	fresh() { [ -s build/synth/$$1/$$1.v ] && [ -f build/synth/$$1/stages/ladder.txt ] \
+	  && [ "$$(cat build/synth/$$1/keep.txt 2>/dev/null)" = "$$2" ]; }; \
 	for t in $(EQ_TOPS); do \
 	  keep=; case $$t in tk_subsys) keep="$(SUBSYS_UNITS)";; tk_core) keep="$(CORE_UNITS)";; esac; \
 	  net=build/synth/$$t/$$t.v; stages=build/synth/$$t/stages; \
-	  if [ ! -s $$net ] || [ ! -f $$stages/ladder.txt ] \
-	     || [ "$$(cat build/synth/$$t/keep.txt 2>/dev/null)" != "$$keep" ]; then \
-	    if ! SYNTH_STAGES=1 SYNTH_KEEP="$$keep" bash tools/synth.sh $$t $(SYNTH_FLIST); then \
-	      for u in $$keep $$t; do echo "FAIL eqcheck $$u: not run, no netlist of $$t"; failed=$$((failed + 1)); done; \
-	      continue; \
-	    fi; \
+	  if ! fresh $$t "$$keep" && ! SYNTH_STAGES=1 SYNTH_KEEP="$$keep" bash tools/synth.sh $$t $(SYNTH_FLIST); then \
+	    for u in $$keep $$t; do echo "FAIL eqcheck $$u: not run, no netlist of $$t"; failed=$$((failed + 1)); done; \
+	    continue; \
 	  fi; \
 	  for u in $$keep; do \
-	    if $(EQCHECK) $$t.$$u $$u $$net $$stages $(SYNTH_FLIST); \
-	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	    links=; \
+	    case " $(EQ_SPLIT_UNITS) " in *" $$u "*) links="rtl net";; esac; \
+	    case " $(EQ_HINTED_UNITS) " in *" $$u "*) links=hints;; esac; \
+	    if [ -z "$$links" ]; then count $(EQCHECK) $$t.$$u $$u $$net $$stages $(SYNTH_FLIST); continue; fi; \
+	    echo "eqcheck $$t.$$u: proved through the stages of build/synth/$$u ($$links)"; \
+	    if ! fresh $$u "" && ! SYNTH_STAGES=1 SYNTH_KEEP= bash tools/synth.sh $$u $(SYNTH_FLIST); then \
+	      for link in $$links; do echo "FAIL eqcheck $$t.$$u.$$link: not run, no netlist of $$u"; failed=$$((failed + 1)); done; \
+	      continue; \
+	    fi; \
+	    for link in $$links; do case $$link in \
+	      rtl) count $(EQCHECK) $$t.$$u.rtl $$u build/synth/$$u/$$u.v build/synth/$$u/stages $(SYNTH_FLIST);; \
+	      net) count env EQCHECK_GOLDEN_NETLIST=build/synth/$$u/$$u.v $(EQCHECK) $$t.$$u.net $$u $$net;; \
+	      hints) count $(EQCHECK) $$t.$$u.hints $$u $$net build/synth/$$u/stages $(SYNTH_FLIST);; \
+	    esac; done; \
 	  done; \
-	  if EQCHECK_BOXES="$$keep" $(EQCHECK) $$t $$t $$net $$stages $(SYNTH_FLIST); \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  count env EQCHECK_BOXES="$$keep" $(EQCHECK) $$t $$t $$net $$stages $(SYNTH_FLIST); \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 

@@ -553,18 +553,38 @@ You run the proofs from the repository root::
 
   make eqcheck                                  # tk_core and tk_subsys
   make eqcheck EQ_TOPS=tk_core                  # one block
+  make eqcheck EQ_TOPS=tk_core EQ_SPLIT_UNITS=  # no unit of tk_core split
   make eqcheck EQ_TOPS="tk_regs tk_out"         # single units, each synthesized alone
   make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
   make eqcheck-routed ROUTED_CORE=PATH          # against the RTL
 
-A routed block is proved equal to its RTL in two steps, which meet at the synthesis netlist that the layout started from:
+A routed block is tied to its RTL by a chain of proofs, each of which must pass on its own. The links meet at the synthesis netlist that the layout started from, ``build/synth/<block>/<block>.v``, which ``make pnr`` writes with the units kept as modules with the ports of the RTL (section "Running the layout").
 
-1. ``make eqcheck EQ_TOPS=<block>`` proves ``build/synth/<block>/<block>.v``, the netlist that ``make pnr`` wrote with the units kept (section "Running the layout"). Each unit module of the netlist is proved against its RTL module, the five units of ``tk_core`` or the six of ``tk_subsys``. The block is then proved with its units as black boxes on both sides, compared at their pins like the macros. That last proof covers the logic and wiring between the units, and in ``tk_subsys`` the reset synchronizer ``tk_rst_sync``.
-2. ``make eqcheck-routed ROUTED_AGAINST=synth`` proves each named routed netlist (the flow's ``6_final.v``) against the ``1_2_yosys.v`` beside it, register by register, with every register paired to its namesake. The routed ``tk_core`` is flat and the routed ``tk_subsys`` keeps its units as levels, and both are proved whole. The job prints whether ``1_2_yosys.v`` is the same file as ``build/synth/<block>/<block>.v``. Only then does the first step cover it.
+The chain of ``tk_subsys`` has eight links:
 
-The checker is guided by the inner stages that synthesis writes on request. ``make eqcheck`` synthesizes a top again when its netlist is missing, has no stages folder beside it, or kept other modules than the target expects (``keep.txt``), so after ``make pnr`` it proves the netlist of the layout as it stands. Delete ``build/synth/<top>`` after an RTL change, because a netlist that is present is proved as it stands. A unit named alone in ``EQ_TOPS`` is synthesized flat and proved whole.
+1. Each of the six units (``tk_regs``, ``tk_llrbuf``, ``tk_rrec``, ``tk_fset``, ``tk_sched``, ``tk_out``) is proved as a module of the block netlist against its RTL module.
+2. The block netlist is proved against the RTL with the six units as black boxes on both sides, compared at their pins like the macros. This link covers the wiring between the units and the reset synchronizer ``tk_rst_sync``.
+3. The routed netlist (the flow's ``6_final.v``) is proved against the ``1_2_yosys.v`` beside it with ``make eqcheck-routed ROUTED_AGAINST=synth``, register by register, with every register paired to its namesake.
 
-Without ``ROUTED_AGAINST=synth``, ``make eqcheck-routed`` proves a routed netlist against the RTL, with the stages as hints. Units of ``tk_subsys`` that it holds as modules are then proved alone and boxed in the proof of the subsystem, and the checker refuses a unit whose ports the layout has changed. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. Every result line gives the run time and the checker's peak memory, and a pass whose report cannot be read fails. ``make eqcheck`` ends with a line ``N passed, N failed`` and ``make eqcheck-routed`` with ``N passed, N failed, N skipped``.
+The chain of ``tk_core`` has the same form, but two of its units take two links each, so it has nine links:
+
+1. ``tk_walk``, ``tk_psum`` and ``tk_sort`` are proved as modules of the block netlist against their RTL modules.
+2. ``tk_llrpe`` and ``tk_crc`` (the units in ``EQ_SPLIT_UNITS``) are each synthesized alone with the same script and constraints and with their own stages, into ``build/synth/<unit>/``. The link ``tk_core.<unit>.rtl`` proves that unit netlist against the RTL module, guided by those stages.
+3. The link ``tk_core.<unit>.net`` proves the module of the block netlist against the unit netlist, register by register, with every register paired to its namesake.
+4. The block netlist is proved against the RTL with the five units as black boxes.
+5. The routed netlist is proved against its ``1_2_yosys.v`` as for ``tk_subsys``.
+
+The split is needed because the checker is guided by the inner stages of synthesis, and the stages of a block have the whole block as their top. The checker cannot use them for one unit of the block, so it leaves them out and searches the unit without guidance. That was enough for the three smaller units of ``tk_core``, but not for ``tk_llrpe`` (255,728 cells) or ``tk_crc`` (116,669 cells), which gave no answer (section "Earlier results"). A unit synthesized alone has stages with the unit as their top, which guide the proof of its own netlist. The netlist-to-netlist link then needs no stages, because it compares the logic between paired registers. The two links add up to a proof of the block's module against the RTL, because the second one is strict. Every state of the module is a state of the unit netlist with the same value in each register, and the first link shows that every power-up state of the unit netlist acts like some power-up state of the RTL.
+
+The second link can pass only when both syntheses named the registers alike and made the same choices where the RTL leaves a value open. Note that a proof against another netlist, unlike a proof against the RTL, does not let such a value pass, because it tries register states that the design never reaches. ``tk_crc`` reads past the end of two arrays (the 12-entry flip-flop memory of ``tk_crc_set``, read with a 4-bit address, and ``win_decided_q`` at an index above 163). ``tk_walk`` reads past the end of four arrays, and its split chain passed as a check of the flow, with all 5,283 registers paired under the same names. If the second link fails on a unit, name the unit in ``EQ_HINTED_UNITS``. The block's module is then proved directly against the RTL in one link (``tk_core.<unit>.hints``), with the stages of the unit's own synthesis as hints, which does not depend on those choices::
+
+  make eqcheck EQ_TOPS=tk_core EQ_HINTED_UNITS=tk_crc
+
+On ``tk_walk`` the checker followed the unit's stages to the block's module. The checker believes nothing in the hints, so this proof is as strong as one without them.
+
+``make eqcheck`` synthesizes a block again when its netlist is missing, has no stages folder beside it, or kept other modules than the target expects (``keep.txt``), so after ``make pnr`` it proves the netlist of the layout as it stands. It synthesizes a unit of ``EQ_SPLIT_UNITS`` alone under the same rule. Delete ``build/synth/<top>`` and ``build/synth/<unit>`` after an RTL change, because a netlist that is present is proved as it stands. A unit named alone in ``EQ_TOPS`` is synthesized flat and proved whole. The proof script reads only the named module, and the modules below it, from a netlist that holds more, so a unit is proved without the rest of the block.
+
+Without ``ROUTED_AGAINST=synth``, ``make eqcheck-routed`` proves a routed netlist against the RTL, with the stages as hints. Units of ``tk_subsys`` that it holds as modules are then proved alone and boxed in the proof of the subsystem, and the checker refuses a unit whose ports the layout has changed. You can name one block or both. A block whose netlist is not named is listed as not run and counted as skipped, a named netlist that is missing fails, and the target fails when no netlist is named. The work folder of each proof is ``build/eqcheck/<name>/``. Every result line gives the run time and the checker's peak memory, and a proof that was given stages says whether the checker used them. A pass whose report cannot be read fails. ``make eqcheck`` counts every link and ends with a line ``N passed, N failed``, and ``make eqcheck-routed`` ends with ``N passed, N failed, N skipped``. A link that cannot run, because its synthesis failed, counts as failed.
 
 A routed netlist holds more cells than the synthesized one. Tie cells, clock-tree buffers, hold buffers and resized gates are library cells with a function, so they stay in the proof like any other gate. Tap, fill and decap cells have no logic pins and no Liberty view and cannot change a value. The flow writes ``6_final.v`` without them, and the job drops them by name in case a netlist still holds some. The result line names the cells dropped and counts the instances.
 
@@ -572,87 +592,188 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 
 * Every power-up state of the netlist behaves, at every output and on every cycle, like some power-up state of the RTL. Against the RTL, registers are matched freely, so moved or merged registers are allowed. Against a netlist, every register is paired by name, and the result line counts the registers paired and left unpaired.
 * The memory macros are black boxes in both designs and are compared at their pins.
-* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted. The RTL of ``tk_core``, ``tk_subsys``, ``tk_fset``, ``tk_sched`` and ``tk_out`` holds such x, and the target prints each finding with the result.
+* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_core``, ``tk_subsys``, ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge.
 * Glitches and clock crossings are not judged. The block has one clock.
-* The check for pulses on clocks and clears is on in every proof of the chain above: the units, the blocks with their units boxed, and every proof against a netlist, where pairing gives the synchronizer's flip-flop its partner. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
+* The check for pulses on clocks and clears is on in every proof of the chains above. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
 
 The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the flat proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
 
-The results of the chain on the layouts of the final RTL with the units kept:
+The links of both chains on the layouts of the final RTL with the units kept are listed below. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 34 20 16
+   :widths: 30 24 22 12 12
 
-   * - Proof
-     - Measured by
+   * - Link
+     - Command
      - Result
-     - Run time, peak memory
-   * - ``tk_walk`` in the ``tk_core`` netlist
+     - Run time
+     - Peak memory
+   * - ``tk_walk`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care
-     - 36 s, 1.0 GB
-   * - ``tk_llrpe`` in the ``tk_core`` netlist
+     - 36 s
+     - 1.0 GB
+   * - ``tk_llrpe`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
-     - no answer within the budget, 104 compare points undecided
-     - 3,594 s, 2.8 GB
-   * - ``tk_psum`` in the ``tk_core`` netlist
+     - 259,222 cells (255,728 in the ``tk_core`` netlist), 47,086 registers
+     - 95 s
+     - 1.6 GB
+   * - ``tk_core.tk_llrpe.rtl``: the ``tk_llrpe`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal, the stages used
+     - 170 s
+     - 4.2 GB
+   * - ``tk_core.tk_llrpe.net``: ``tk_llrpe`` in the ``tk_core`` netlist against the ``tk_llrpe`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal, 47,086 registers paired, none renamed or unpaired
+     - 35 s
+     - 1.1 GB
+   * - ``tk_psum`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal
-     - 110 s, 0.9 GB
-   * - ``tk_sort`` in the ``tk_core`` netlist
+     - 110 s
+     - 0.9 GB
+   * - ``tk_sort`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care
-     - 70 s, 0.8 GB
-   * - ``tk_crc`` in the ``tk_core`` netlist
+     - 70 s
+     - 0.8 GB
+   * - ``tk_crc`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
-     - no answer, the checker's memory budget ran out (6 GB, then 18 GB)
-     - 216 s at 5.6 GB, then 196 s at 16.8 GB
-   * - ``tk_core`` with the five units boxed
+     - 117,900 cells (116,669 in the ``tk_core`` netlist), 15,874 registers
+     - 35 s
+     - 0.6 GB
+   * - ``tk_core.tk_crc.rtl``: the ``tk_crc`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal, x as don't care, the stages used
+     - 54 s
+     - 3.9 GB
+   * - ``tk_core.tk_crc.net``: ``tk_crc`` in the ``tk_core`` netlist against the ``tk_crc`` netlist
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - equal, 15,874 registers paired, none renamed or unpaired
+     - 29 s
+     - 0.6 GB
+   * - ``tk_core`` with the five units boxed against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal
-     - 8 s, 0.1 GB
-   * - ``tk_regs`` in the ``tk_subsys`` netlist
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal, x as don't care
-     - 30 s, 0.8 GB
-   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal
-     - 3 s, 0.7 GB
-   * - ``tk_rrec`` in the ``tk_subsys`` netlist
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal
-     - 19 s, 0.8 GB
-   * - ``tk_fset`` in the ``tk_subsys`` netlist
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal, x as don't care
-     - 49 s, 0.8 GB
-   * - ``tk_sched`` in the ``tk_subsys`` netlist
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal, x as don't care
-     - 24 s, 0.8 GB
-   * - ``tk_out`` in the ``tk_subsys`` netlist
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal, x as don't care
-     - 23 s, 0.9 GB
-   * - ``tk_subsys`` with the six units boxed
-     - ``make eqcheck EQ_TOPS=tk_subsys``
-     - equal
-     - 2 s, 0.6 GB
+     - 8 s
+     - 0.1 GB
    * - Routed ``tk_core`` against its ``1_2_yosys.v``, which is the netlist of the rows above
      - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH``
      - equal, 75,675 registers paired by name, 81 of the synthesis netlist absent from the routed one
-     - 25 s, 1.6 GB
+     - 25 s
+     - 1.6 GB
+   * - ``tk_regs`` in the ``tk_subsys`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 30 s
+     - 0.8 GB
+   * - ``tk_llrbuf`` in the ``tk_subsys`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 3 s
+     - 0.7 GB
+   * - ``tk_rrec`` in the ``tk_subsys`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 19 s
+     - 0.8 GB
+   * - ``tk_fset`` in the ``tk_subsys`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 49 s
+     - 0.8 GB
+   * - ``tk_sched`` in the ``tk_subsys`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 24 s
+     - 0.8 GB
+   * - ``tk_out`` in the ``tk_subsys`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal, x as don't care
+     - 23 s
+     - 0.9 GB
+   * - ``tk_subsys`` with the six units boxed against the RTL
+     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - equal
+     - 2 s
+     - 0.6 GB
    * - Routed ``tk_subsys`` against its ``1_2_yosys.v``, which is the netlist of the rows above
      - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_SUBSYS=PATH``
      - equal, 42,991 registers paired by name, 215 of the synthesis netlist absent from the routed one, the 11 macros compared at their pins
-     - 12 s, 0.9 GB
+     - 12 s
+     - 0.9 GB
 
-Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` ran alone on the machine (``make eqcheck EQ_TOPS=tk_subsys``, 2.6 min in all). The unit proofs do not use the synthesis stages as hints, because the stages are written for the ports of the whole block, so each unit is searched without them. The proofs of ``tk_core`` are the jobs of ``make eqcheck EQ_TOPS=tk_core``. ``tk_walk`` and ``tk_llrpe`` ran in that target, the second beside the CI checks. ``tk_psum``, ``tk_sort``, ``tk_crc`` and the boxed core ran as its remaining jobs side by side on one thread each with a memory budget of 6 GB. ``tk_crc`` was then run again alone on the machine with six threads and 18 GB and ran out of that memory too. A proof of ``tk_llrpe`` or ``tk_crc`` therefore needs hints of its own, or a split of the unit, which has not been tried. The proofs of both routed netlists against their synthesis netlists ran alone.
+Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` ran alone on the machine (``make eqcheck EQ_TOPS=tk_subsys``, 2.6 min in all). ``tk_walk`` ran in ``make eqcheck EQ_TOPS=tk_core``, and ``tk_psum``, ``tk_sort`` and the boxed core ran side by side on one thread each with a memory budget of 6 GB. The proofs of both routed netlists against their synthesis netlists ran alone.
+
+The rows of ``tk_llrpe`` and ``tk_crc`` are the jobs of the target, run one at a time. With them every link of both chains has passed, so both routed blocks are tied to their RTL. The two units were synthesized on two threads beside gate-level simulation, and their netlist links ran on one checker thread with a memory budget of 3 GB. Both syntheses of each unit named every register alike, and those of ``tk_crc`` made the same choices at its reads past the end of an array. The links to the RTL ran alone on the machine on three checker threads with a memory budget of 18 GB. A first run of ``tk_core.tk_crc.rtl`` on one thread with a budget of 3 GB gave no answer after 73 s, because the part of the search that follows the stages ran out of its share of that memory. Give that link a memory cap (``EQCHECK_MEM_GB``) well above its peak in the table.
+
+The split chain was first run on ``tk_walk``, as the jobs that ``make eqcheck EQ_TOPS=tk_core`` runs for that unit with the variable in the second column, one at a time. The unit was synthesized on two threads, and each proof ran on one checker thread with a memory budget of 3 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 22 12 12
+
+   * - Link
+     - Command
+     - Result
+     - Run time
+     - Peak memory
+   * - ``tk_walk`` synthesized alone with its stages
+     - ``EQ_SPLIT_UNITS=tk_walk``
+     - 19,856 cells (19,983 in the ``tk_core`` netlist), the same 5,283 registers
+     - 6 s
+     - 0.17 GB
+   * - ``tk_core.tk_walk.rtl``: the ``tk_walk`` netlist against the RTL
+     - ``EQ_SPLIT_UNITS=tk_walk``
+     - equal, x as don't care, the stages used
+     - 20 s
+     - 0.8 GB
+   * - ``tk_core.tk_walk.net``: ``tk_walk`` in the ``tk_core`` netlist against the ``tk_walk`` netlist
+     - ``EQ_SPLIT_UNITS=tk_walk``
+     - equal, 5,283 registers paired, none renamed or unpaired
+     - 11 s
+     - 0.4 GB
+   * - ``tk_core.tk_walk.hints``: ``tk_walk`` in the ``tk_core`` netlist against the RTL, the unit's stages as hints
+     - ``EQ_HINTED_UNITS=tk_walk``
+     - equal, x as don't care, the stages used
+     - 54 s
+     - 0.7 GB
+
+The memory of the synthesis is that of the whole run, and that of a proof is the checker's own figure.
 
 Earlier results
 ^^^^^^^^^^^^^^^
+
+Before the split, ``tk_llrpe`` and ``tk_crc`` were proved like the other units of ``tk_core``, as modules of the block netlist against the RTL, with the block's stages given as hints and left out by the checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 22 12 12
+
+   * - Link
+     - Command
+     - Result
+     - Run time
+     - Peak memory
+   * - ``tk_llrpe`` in the ``tk_core`` netlist against the RTL
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - no answer within the budget, 104 compare points undecided
+     - 3,594 s
+     - 2.8 GB
+   * - ``tk_crc`` in the ``tk_core`` netlist against the RTL, one thread, 6 GB budget
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - no answer, the memory budget ran out
+     - 216 s
+     - 5.6 GB
+   * - ``tk_crc`` in the ``tk_core`` netlist against the RTL, six threads, 18 GB budget, alone on the machine
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - no answer, the memory budget ran out
+     - 196 s
+     - 16.8 GB
+
+The proof of ``tk_llrpe`` ran beside the CI checks, and the first proof of ``tk_crc`` ran beside the other jobs of the target.
 
 The table below comes from the earlier flow, in which ``make eqcheck`` proved ``tk_core`` flat and ``tk_subsys`` unit by unit, and the layouts started from other netlists (section "Layout results"). The run times were measured with three checker threads on a shared machine. Peak memory was not recorded, except where the kernel killed the checker.
 
@@ -747,26 +868,29 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
 
 ``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
 
+Both runs take the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` writes from the final RTL (1,125,961 cells, 193,767 of them registers), one after the other with no other large run beside them. The figures of the table are from ``make gls`` and ``make gls-reset``, and the peak memory is that of the simulator.
+
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 30 30
+   :widths: 18 18 30 17 17
 
    * - Target
      - Cycles
      - Result
      - Run time
-   * - ``make gls-reset``
-     - 306 edges
-     - pass, no output x on any edge
-     - 214 s, of which 188 s simulating
+     - Peak memory
    * - ``make gls``
-     - 1,118
-     - pass, the rejection and both records equal to the model
-     - 2,982 s, of which 2,255 s after the reset
+     - 1,186
+     - pass, the rejection and both records equal to the model, on their cycles
+     - 1,225 s, of which 813 s after the reset
+     - 16.9 GB
+   * - ``make gls-reset``
+     - 305 edges
+     - pass, no control output x on any edge
+     - 273 s, of which 231 s simulating
+     - 14.9 GB
 
-Both ran on the ``tk_top`` netlist of the RTL that first had ``tk_subsys``. ``make gls-reset`` was repeated on the synthesized ``tk_top`` netlist of the final RTL (commit 523b125, ``make synth SYNTH_TOP=tk_top``, 1,125,961 cells) and passed, with no output x on any of 305 edges, in 429 s, of which 302 s simulating. ``make gls`` was not run on that netlist, because the shared machine never had the 16 GB free that the run needs before the time set for it ran out. The search test itself passes on the final RTL in the RTL simulator, in 1,186 cycles, with its expected records and release cycles taken from the model's window rules. The netlist built from the routed blocks was not simulated.
-
-The simulator took 10 GB for the ``tk_top`` netlist on a machine short of memory and 15 GB on one with memory to spare, so run one simulation at a time. It ran the netlist at 0.5 to 1.6 cycles per second on a shared machine, against 60 to 200 for the RTL, and the slower figure is from a run that was short of memory.
+The simulator runs the netlist at about 1.5 cycles per second, against 60 to 200 for the RTL, so run one simulation at a time and nothing large beside it. The netlist built from the routed blocks was not simulated.
 
 What has not been run
 ---------------------
@@ -775,4 +899,4 @@ What has not been run
 
 On the layouts of the final RTL with the units kept, every link of the chain was run. All passed except the proofs of ``tk_llrpe`` and ``tk_crc`` in the ``tk_core`` netlist, which gave no answer (section "Equivalence check"), so the routed ``tk_core`` is tied to the RTL for its other three units and its wiring only.
 
-``make gls`` was not run on the final RTL, because the layouts, the timing of ``tk_top`` and the proofs took the time that the machine could give to runs alone, and the netlist built from the routed blocks was not simulated. ``make gls-reset`` passed on the synthesized ``tk_top`` of the final RTL in an earlier round, and the synthesizable RTL has not changed since.
+The gate-level runs take the synthesized ``tk_top``. The netlist built from the routed blocks was not simulated, and the cells run without delays.
