@@ -20,6 +20,7 @@ ROOT = run_tests.ROOT
 OUT = pathlib.Path(os.environ.get("TK_COVERAGE_BUILD", ROOT / "build" / "coverage")).resolve()
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "cover_points.txt"
+UNREACHED = ROOT / "dv" / "coverage_unreached.txt"
 SCRIPT = "dv/sim_verilator.sh"
 TARGET = 90.0
 BUILD_TIMEOUT = 3600
@@ -219,6 +220,64 @@ def load_cover_points():
     return points
 
 
+def load_unreached():
+    """{miss as missed.txt names it: (reason, line number)} from dv/coverage_unreached.txt."""
+    name = UNREACHED.relative_to(ROOT)
+    if not UNREACHED.is_file():
+        raise ReportError(f"no {name}")
+    pattern = re.compile(r"^(\S+?):(\d+)(?::(\d+))?$")
+    entries = {}
+    for number, line in enumerate(UNREACHED.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        where = f"{name}:{number}"
+        parts = text.split(None, 2)
+        m = pattern.match(parts[0])
+        if not m:
+            raise ReportError(f"{where}: '{parts[0]}' is not FILE:LINE or FILE:LINE:COLUMN")
+        if len(parts) < 3:
+            raise ReportError(f"{where}: '{text}' has no kind or no reason")
+        source, column, kind = m.group(1), m.group(3), parts[1]
+        if (column is None) != (kind == "line"):
+            raise ReportError(f"{where}: a line takes FILE:LINE and a branch FILE:LINE:COLUMN")
+        if not (ROOT / source).is_file():
+            raise ReportError(f"{where}: '{source}' names no file")
+        key = f"{parts[0]} {kind}"
+        if key in entries:
+            raise ReportError(f"{where}: {key} is listed twice")
+        entries[key] = (parts[2], number)
+    return entries
+
+
+def check_unreached(files, missed, unreached, complete):
+    """Listed misses that the data shows hit, or that it does not hold; (problems, unjudged)."""
+    missed = set(missed)
+    problems, unjudged = [], []
+    for key, (reason, number) in unreached.items():
+        if key in missed:
+            continue
+        where = f"{UNREACHED.name}:{number}"
+        target, kind = key.rsplit(" ", 1)
+        name, line, *column = target.split(":")
+        if name not in files:
+            if complete:
+                problems.append(f"{where}: {key} is not in the coverage data")
+            else:
+                unjudged.append(key)
+            continue
+        lines, branches = files[name]
+        if kind == "line":
+            count = lines.get(int(line))
+        else:
+            count = branches.get((int(line), int(column[0]), kind))
+        if count is None:
+            problems.append(f"{where}: {key} is not in the coverage data")
+        else:
+            problems.append(f"{where}: {key} is hit {count} times, so its reason is wrong")
+    return problems, unjudged
+
+
 def function_lines(path, name):
     """Lines from 'function ... name(' to its endfunction, or None."""
     lines = path.read_text().splitlines()
@@ -307,8 +366,9 @@ def table(label, rows, width):
     return out
 
 
-def report(points, rules, listed):
-    """Tables, the lines and branches not hit, and the results of the targets and cover points."""
+def report(points, rules, listed, unreached, complete):
+    """Tables, the lines and branches not hit, and the results of the targets, cover points
+    and reasons for misses."""
     files, covers = source_figures(points)
     used = apply_exclusions(files, rules)
     rows = []
@@ -373,7 +433,28 @@ def report(points, rules, listed):
             missed.append(f"{name}:{line} line")
         for (line, column, kind) in sorted(k for k, c in branches.items() if c == 0):
             missed.append(f"{name}:{line}:{column} {kind}")
-    return out, missed, results
+
+    # Give each miss its reason, and flag a reason whose miss is gone
+    explained = [m for m in missed if m in unreached]
+    out.append("")
+    out.append(f"missed: {len(missed)}, of which {len(explained)} have a reason in "
+               f"{UNREACHED.name}")
+    for key in missed:
+        out.append(f"  {key}: {unreached[key][0] if key in unreached else 'NO REASON'}")
+    problems, unjudged = check_unreached(files, missed, unreached, complete)
+    if unjudged:
+        out.append(f"listed misses not judged, because this run did not cover their files: "
+                   f"{len(unjudged)}")
+    for problem in problems:
+        out.append(f"  STALE  {problem}")
+    if problems:
+        results.append(("unreached_list", "fail",
+                        f"{len(problems)} stale entries, first: {problems[0]}"))
+    else:
+        results.append(("unreached_list", "pass",
+                        f"{len(unreached) - len(unjudged)} listed misses still missed"))
+    notes = [f"{m}  {unreached[m][0]}" if m in unreached else m for m in missed]
+    return out, notes, results
 
 
 def build_and_run(models, runs, jobs, build_jobs):
@@ -446,6 +527,7 @@ def main(argv=None):
         entries = run_tests.load_manifest()
         known = run_tests.load_known()
         rules = load_exclusions()
+        unreached = load_unreached()
     except Exception as exc:
         print(f"ERROR: {exc}")
         print("0 passed, 1 failed, 0 known")
@@ -498,7 +580,8 @@ def main(argv=None):
         verilator_coverage("--annotate", str(OUT / "annotated"), "--annotate-min", "1",
                            str(merged))
         verilator_coverage("--write-info", str(OUT / "coverage.info"), str(merged))
-        text, missed, targets = report(parse_points(merged), rules, listed)
+        text, missed, targets = report(parse_points(merged), rules, listed, unreached,
+                                       not wanted)
     except (ReportError, OSError) as exc:
         print(f"\nERROR: no coverage report: {exc}")
         text, missed, targets = None, [], [("report", "fail", f"no coverage report: {exc}")]

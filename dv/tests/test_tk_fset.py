@@ -667,3 +667,106 @@ async def quiet_after_reset(dut):
     if answer["pinned"]:
         await bench.load(1, *FLUSH_KEY, entry=answer["entry"], pinned=1, label="after the quiet checks")
     bench.report()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def load_during_store(dut):
+    """Generated and pinned loads that meet a prediction while it stores its set."""
+    bench = await setup(dut)
+    key, load_key = (150, 640), (60, 432)
+
+    # Time the miss alone, so that the loads can be aimed at its store
+    first = await bench.predict(*key, label="timing")
+    length = first["latency"]
+    if not first["pinned"] or length is None or length <= SET_WORDS + 8:
+        bench.errors.append(f"timing miss answered pinned={first['pinned']} after {length} "
+                            f"cycles, so no store phase can be aimed at")
+        bench.report()
+    await flush_idle(bench)
+
+    # Offer the load inside the last SET_WORDS cycles before the answer
+    for before, pinned in ((SET_WORDS - 4, 0), (SET_WORDS // 2, 0), (6, 0), (SET_WORDS // 2, 1)):
+        what = f"{'pinned' if pinned else 'generated'} load {before} cycles before the answer"
+        entry = 0
+        if pinned:
+            entry = (await bench.predict(*load_key, label="to load"))["entry"]
+        count, taken = len(bench.answers), len(bench.pred_taken)
+        bench.pred_req = key_word(*key, False)
+        await bench.wait_for(lambda: len(bench.pred_taken) > taken, 64, "miss request taken")
+        await bench.idle(length - before - 2)
+        if len(bench.answers) > count:
+            bench.errors.append(f"{what}: answered before the load was offered")
+        bench.start_load(0, *load_key, entry=entry, pinned=pinned)
+        await bench.finish_load(label=what)
+        done = bench.dones[-1]
+
+        # A generated load restarts the miss and a pinned one holds its store, and either
+        # way the answer is still the model's
+        await bench.wait_for(lambda: len(bench.answers) > count, ANSWER_LIMIT, "miss answer")
+        answer = bench.answers[count]
+        if not pinned and answer["cycle"] <= done:
+            bench.errors.append(f"{what}: answered on cycle {answer['cycle']}, not after the "
+                                f"load's done on cycle {done}")
+        codeset = construct(*key)
+        want = dict(code_log=codeset.n, rm=RM_CODES[codeset.rm],
+                    cycles=[codeset.cycles(list_log) for list_log in range(LIST_LOGS)])
+        for name, value in want.items():
+            if answer[name] != value:
+                bench.errors.append(f"{what}: {name} {answer[name]}, model {value}")
+        problem = bench.cache.predict(key_word(*key, False), answer)
+        if problem:
+            bench.errors.append(f"{what}: {problem}")
+        dut._log.info("%s: load done on cycle %d, answer on cycle %d entry=%d pinned=%d", what,
+                      done, answer["cycle"], answer["entry"], answer["pinned"])
+
+        # The stored set is whole, as a pinned load of it shows
+        if answer["pinned"]:
+            await bench.load(1, *key, entry=answer["entry"], pinned=1, label=f"after {what}")
+        await flush_idle(bench)
+    bench.report()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def unpin_at_load_done(dut):
+    """An unpin and a pinned load's done drop two pins of one entry in the same cycle."""
+    bench = await setup(dut)
+    keys = [(36, 108), (50, 216), (70, 432), (100, 864)]
+
+    # Time a pinned load from its handshake to its done
+    answer = await bench.predict(*WARM_KEY, label="timing")
+    await bench.load(0, *WARM_KEY, entry=answer["entry"], pinned=1, label="timing")
+    length = bench.dones[-1] - bench.load_taken[-1][0]
+    await flush_idle(bench)
+
+    # Pin every entry once and the first twice
+    answers = [await bench.predict(k, e, label="pin") for k, e in keys]
+    again = await bench.predict(*keys[0], label="second pin")
+    entry = again["entry"]
+    if entry != answers[0]["entry"] or not again["pinned"]:
+        bench.errors.append(f"second prediction of K={keys[0][0]} E={keys[0][1]} did not hit "
+                            f"entry {answers[0]['entry']}")
+        bench.report()
+
+    # Drive the unpin so that it reaches the entry with the load's done
+    taken = len(bench.load_taken)
+    bench.start_load(1, *keys[0], entry=entry, pinned=1)
+    await bench.wait_for(lambda: len(bench.load_taken) > taken, 64, "pinned load taken")
+    done_due = bench.load_taken[-1][0] + length
+    bench.limit = done_due + 10
+    while bench.cycle < done_due - 2:
+        await bench.step()
+    bench.cache.unpin(entry)
+    bench.unpin_entry = entry
+    await bench.finish_load(label="with an unpin of its entry")
+    done = bench.dones[bench.load_dones_from]
+    if done != done_due:
+        bench.errors.append(f"load done on cycle {done}, not on {done_due}, so the unpin "
+                            f"missed it")
+    dut._log.info("pinned load done and unpin of entry %d in cycle %d", entry, done)
+
+    # With both pins gone, a new key must take that entry while the others stay pinned
+    fresh = await bench.predict(120, 1728, label="takes the freed entry")
+    if fresh["entry"] != entry or not fresh["pinned"]:
+        bench.errors.append(f"new key answered entry={fresh['entry']} pinned={fresh['pinned']}, "
+                            f"the freed entry is {entry}")
+    bench.report()
