@@ -592,13 +592,13 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 
 * Every power-up state of the netlist behaves, at every output and on every cycle, like some power-up state of the RTL. Against the RTL, registers are matched freely, so moved or merged registers are allowed. Against a netlist, every register is paired by name, and the result line counts the registers paired and left unpaired.
 * The memory macros are black boxes in both designs and are compared at their pins.
-* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_core``, ``tk_subsys``, ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge.
+* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_core``, ``tk_subsys``, ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge. Seven of these findings are reads past the end of an array, and none of them reaches a result. In ``tk_walk`` the child and parent lookups stay in range because an ``F`` or ``G`` step never runs at stage 0 and no node is left from the root. In ``tk_regs`` the old candidate is read for the blind count only when the written word lies inside the candidate table. In ``tk_crc`` the column banks are read at a row clamped to the last row of the slot, and the result bits of message indices from ``K`` upward read stale inverted marks that the ``m < K`` term forces to 0. The other x of the reference are defaults of branches that hold their register, and reads behind a range test in the RTL (``tk_fset_marks``, ``tk_sched_dispatch``). The bound checkers assert each of these conditions where the value is used, so a simulation fails if a change to the RTL lets such a value reach a register.
 * Glitches and clock crossings are not judged. The block has one clock.
 * The check for pulses on clocks and clears is on in every proof of the chains above. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
 
 The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the flat proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
 
-The links of both chains on the layouts of the final RTL with the units kept are listed below. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it.
+The links of both chains on the layouts of the final RTL with the units kept are listed below. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. ``make eqcheck EQ_TOPS=tk_core`` ran every link of ``tk_core`` in 6.6 minutes alone on the machine, the two unit syntheses included, and ended with 8 passed, 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -612,58 +612,58 @@ The links of both chains on the layouts of the final RTL with the units kept are
    * - ``tk_walk`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care
-     - 36 s
-     - 1.0 GB
+     - 30 s
+     - 0.7 GB
    * - ``tk_llrpe`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
      - 259,222 cells (255,728 in the ``tk_core`` netlist), 47,086 registers
-     - 95 s
-     - 1.6 GB
+     - in the run
+     - not measured
    * - ``tk_core.tk_llrpe.rtl``: the ``tk_llrpe`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, the stages used
-     - 170 s
-     - 4.2 GB
+     - 165 s
+     - 4.3 GB
    * - ``tk_core.tk_llrpe.net``: ``tk_llrpe`` in the ``tk_core`` netlist against the ``tk_llrpe`` netlist
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, 47,086 registers paired, none renamed or unpaired
-     - 35 s
-     - 1.1 GB
+     - 16 s
+     - 1.3 GB
    * - ``tk_psum`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal
-     - 110 s
+     - 23 s
      - 0.9 GB
    * - ``tk_sort`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care
-     - 70 s
-     - 0.8 GB
+     - 7 s
+     - 0.5 GB
    * - ``tk_crc`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
      - 117,900 cells (116,669 in the ``tk_core`` netlist), 15,874 registers
-     - 35 s
-     - 0.6 GB
+     - in the run
+     - not measured
    * - ``tk_core.tk_crc.rtl``: the ``tk_crc`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care, the stages used
-     - 54 s
-     - 3.9 GB
+     - 49 s
+     - 3.8 GB
    * - ``tk_core.tk_crc.net``: ``tk_crc`` in the ``tk_core`` netlist against the ``tk_crc`` netlist
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, 15,874 registers paired, none renamed or unpaired
-     - 29 s
-     - 0.6 GB
+     - 13 s
+     - 0.7 GB
    * - ``tk_core`` with the five units boxed against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal
-     - 8 s
+     - 1 s
      - 0.1 GB
    * - Routed ``tk_core`` against its ``1_2_yosys.v``, which is the netlist of the rows above
      - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH``
      - equal, 75,675 registers paired by name, 81 of the synthesis netlist absent from the routed one
-     - 25 s
-     - 1.6 GB
+     - 24 s
+     - 1.8 GB
    * - ``tk_regs`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
@@ -897,6 +897,6 @@ What has not been run
 
 ``tk_top`` has not been laid out as a whole, and its timing from the routed blocks is given in section "Timing of tk_top results". No DRC or LVS run beyond the router's own check has been made on the routed blocks. The routed netlists are proved equal to the RTL only through the chain of section "Equivalence check", and the direct proof of a routed netlist against the RTL (``make eqcheck-routed`` without ``ROUTED_AGAINST=synth``) has not been run on the layouts with the units kept. The wires between the blocks inside ``tk_top`` have no proof.
 
-On the layouts of the final RTL with the units kept, every link of the chain was run. All passed except the proofs of ``tk_llrpe`` and ``tk_crc`` in the ``tk_core`` netlist, which gave no answer (section "Equivalence check"), so the routed ``tk_core`` is tied to the RTL for its other three units and its wiring only.
+On the layouts of the final RTL with the units kept, every link of the chain was run and passed (section "Equivalence check"), so each routed block is tied to its RTL. The links of ``tk_llrpe`` and ``tk_crc`` pass through a synthesis of the unit alone, and their proofs against the RTL need 3.9 to 4.2 GB, so they run only with ``EQCHECK_MEM_GB`` set high enough and nothing large beside them.
 
 The gate-level runs take the synthesized ``tk_top``. The netlist built from the routed blocks was not simulated, and the cells run without delays.
