@@ -567,14 +567,8 @@ class Bench:
         flushing = self.pending_flush
 
         # timebase
-        if self.pending_strobe is not None:
-            self.put("tb_strobe", 1)
-            self.put("tb_count", self.pending_strobe)
-            self.strobe_now = self.pending_strobe
-            self.pending_strobe = None
-        else:
-            self.put("tb_strobe", 0)
-            self.strobe_now = None
+        self.strobe_now = self.pulse(self.pending_strobe, "tb_strobe", "tb_count")
+        self.pending_strobe = None
 
         # settings and table
         counts_due = self.cfg_dirty
@@ -596,14 +590,9 @@ class Bench:
             self.put_counts()
 
         # region, complete flags and trigger
-        if self.pending_region is not None:
-            self.put("llrbuf_sched_region_valid", 1)
-            self.put("llrbuf_sched_region_carrier", self.pending_region)
-            self.region_now = self.pending_region
-            self.pending_region = None
-        else:
-            self.put("llrbuf_sched_region_valid", 0)
-            self.region_now = None
+        self.region_now = self.pulse(self.pending_region, "llrbuf_sched_region_valid",
+                                     "llrbuf_sched_region_carrier")
+        self.pending_region = None
         self.put("llrbuf_sched_complete", self.complete_word())
         if self.pending_trigger is not None:
             carrier, bank, window = self.pending_trigger
@@ -639,20 +628,12 @@ class Bench:
         self.put("fset_sched_pred_ready", self.pred_ready)
 
         # frozen-set generator: loads
-        load_done = self.load_pending is not None and self.load_pending == cur
-        self.put("fset_sched_load_done", load_done)
-        if load_done:
-            self.load_pending = None
-        self.load_ready = int(self.load_pending is None and not hold)
-        self.put("fset_sched_load_ready", self.load_ready)
+        self.load_pending, self.load_ready = self.finish_job(
+            self.load_pending, cur, hold, "fset_sched_load_done", "fset_sched_load_ready")
 
         # rate recovery
-        rrec_done = self.rrec_pending is not None and self.rrec_pending == cur
-        self.put("rrec_sched_done", rrec_done)
-        if rrec_done:
-            self.rrec_pending = None
-        self.rrec_ready = int(self.rrec_pending is None and not hold)
-        self.put("rrec_sched_ready", self.rrec_ready)
+        self.rrec_pending, self.rrec_ready = self.finish_job(
+            self.rrec_pending, cur, hold, "rrec_sched_done", "rrec_sched_ready")
 
         # cores
         ready = busy = 0
@@ -680,6 +661,23 @@ class Bench:
         self.put("out_sched_list_done_carrier", done[0] if done else 0)
         self.out_done_now = done
         self.pending_flush = False
+
+    def pulse(self, value, valid, data):
+        # Drive a one-cycle valid with its data, and return the value driven or None
+        self.put(valid, value is not None)
+        if value is not None:
+            self.put(data, value)
+        return value
+
+    def finish_job(self, pending, cur, hold, done, ready):
+        # Pulse done on the job's end cycle, and be ready while no job runs and nothing holds
+        finished = pending is not None and pending == cur
+        self.put(done, finished)
+        if finished:
+            pending = None
+        free = int(pending is None and not hold)
+        self.put(ready, free)
+        return pending, free
 
     # -- monitor one cycle
 
@@ -1599,6 +1597,27 @@ async def slot(bench, count):
     await bench.run(2)
 
 
+async def slot_lists(bench, count, carriers, cycles=40000, bank=None):
+    """Trigger the carriers in order after a new slot start and let their lists finish."""
+    await slot(bench, count)
+    lists = [await bench.trigger(carrier, bank=bank) for carrier in carriers]
+    await bench.drain(cycles)
+    return lists
+
+
+async def running_list(bench, second_cce, count):
+    """Admit a list of three candidates on carrier 0, due 9000 cycles after a new slot start."""
+    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
+                         cand(first_cce=second_cce, al_code=1, size_mask=0b0010),
+                         cand(first_cce=0, al_code=5, size_mask=0b0001)])
+    bench.set_cfg(0, deadline_offset=9000)
+    await bench.settle_tables()
+    await slot(bench, count)
+    first = await bench.trigger(0)
+    await bench.run_until(lambda: first.resolved, 2000, "admission of the first list")
+    return first
+
+
 # -- scenarios
 
 
@@ -1618,6 +1637,10 @@ def blind_table():
     ] + [0] * 36 + [cand(first_cce=30, al_code=1, size_mask=0b0010, rnti_mask=0x32)]
 
 
+def long_table():
+    return [cand(first_cce=(4 * i) % 32, al_code=2 + i % 2, size_mask=0b0111) for i in range(10)]
+
+
 @cocotb.test()
 async def test_timebase_and_no_slot(dut):
     """Counter, slot start, a trigger before any slot start and a normal slot after it"""
@@ -1632,10 +1655,8 @@ async def test_timebase_and_no_slot(dut):
     await bench.run_until(lambda: bench.lists[-1].resolved, 200, "the NO_SLOT rejection")
     await bench.drain(400)
 
-    await slot(bench, 0x36)
+    await slot_lists(bench, 0x36, [0])
     bench.log(f"slot start latched at {bench.slot_cycle}")
-    await bench.trigger(0)
-    await bench.drain(40000)
     bench.finish()
 
 
@@ -1650,10 +1671,7 @@ async def test_blind_expansion(dut):
     bench.set_cfg(1, mode=3, sizes=[30, 60, 100, 150], rnti_enable=0xFF, list_log=1,
                   early_term=1, window_count=2, window_base=2, deadline_offset=24000)
     await bench.settle_tables()
-    await slot(bench, 0x100)
-    await bench.trigger(0)
-    await bench.trigger(1)
-    await bench.drain(40000)
+    await slot_lists(bench, 0x100, [0, 1])
     bench.finish()
 
 
@@ -1670,11 +1688,7 @@ async def test_known_and_broadcast(dut):
     bench.load_table(1, [cand(first_cce=0, al_code=0, size_mask=0b0001)])
     bench.set_cfg(1, mode=MODE_KNOWN, sizes=[100, 0, 0, 0], deadline_offset=26000)
     await bench.settle_tables()
-    await slot(bench, 0x200)
-    await bench.trigger(2)
-    await bench.trigger(3)
-    await bench.trigger(1)
-    await bench.drain(40000)
+    await slot_lists(bench, 0x200, [2, 3, 1])
     bench.finish()
 
 
@@ -1694,11 +1708,7 @@ async def test_rejections(dut):
     await bench.settle_tables()
 
     bench.log("empty, oversized and exactly 48 invalid attempts")
-    await slot(bench, 0x300)
-    await bench.trigger(0)
-    await bench.trigger(1)
-    await bench.trigger(2)
-    await bench.drain(40000)
+    await slot_lists(bench, 0x300, [0, 1, 2])
 
     bench.log("check exactly at the lead, and after the deadline")
     await slot(bench, 0x301)
@@ -1744,14 +1754,7 @@ async def test_rejections(dut):
 async def test_in_flight(dut):
     """A second trigger while records are held back keeps the running list intact"""
     bench = await start(dut, "inflight", 105, 120000)
-    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
-                         cand(first_cce=4, al_code=1, size_mask=0b0010),
-                         cand(first_cce=0, al_code=5, size_mask=0b0001)])
-    bench.set_cfg(0, deadline_offset=9000)
-    await bench.settle_tables()
-    await slot(bench, 0x400)
-    first = await bench.trigger(0)
-    await bench.run_until(lambda: first.resolved, 2000, "admission of the first list")
+    first = await running_list(bench, 4, 0x400)
 
     # Stall the output past the list's release cycles
     bench.release_ready_p = 0.0
@@ -1775,9 +1778,7 @@ async def test_in_flight(dut):
             bench.error(f"{lst.name()} resolved {lst.resolved}, expected IN_FLIGHT")
 
     bench.log("normal slot after the running list left")
-    await slot(bench, 0x402)
-    await bench.trigger(0)
-    await bench.drain(40000)
+    await slot_lists(bench, 0x402, [0])
     bench.finish()
 
 
@@ -1821,19 +1822,11 @@ async def test_idle_gap(dut):
     bench.set_cfg(0, deadline_offset=8000)
     await bench.settle_tables()
 
-    bench.log(f"idle gap of {gap} cycles after reset")
-    await bench.idle(gap)
-    await slot(bench, 0x600)
-    lst = await bench.trigger(0)
-    await bench.drain(40000)
-    check_idle_starts(bench, lst)
-
-    bench.log(f"idle gap of {gap} cycles after a list")
-    await bench.idle(gap)
-    await slot(bench, 0x601)
-    lst = await bench.trigger(0)
-    await bench.drain(40000)
-    check_idle_starts(bench, lst)
+    for count, after in ((0x600, "reset"), (0x601, "a list")):
+        bench.log(f"idle gap of {gap} cycles after {after}")
+        await bench.idle(gap)
+        [lst] = await slot_lists(bench, count, [0])
+        check_idle_starts(bench, lst)
     bench.log(f"counter at {bench.now}; the wrap at 2^32 cannot be reached from the ports")
     bench.finish()
 
@@ -1876,10 +1869,7 @@ async def test_flush_mid_list(dut):
         bench.error(f"sched_regs_in_flight {bench.get('sched_regs_in_flight'):#x} after the flush")
 
     bench.log("next slot after the flush")
-    await slot(bench, 0x701)
-    await bench.trigger(0, bank=0)
-    await bench.trigger(1, bank=0)
-    await bench.drain(40000)
+    await slot_lists(bench, 0x701, [0, 1], bank=0)
     bench.finish()
 
 
@@ -1932,14 +1922,7 @@ def check_backlog(bench, resumed, count):
 async def test_in_flight_records_waiting(dut):
     """Triggers while the admitted list's records wait for release are rejected IN_FLIGHT"""
     bench = await start(dut, "recwait", 110, 60000)
-    bench.load_table(0, [cand(first_cce=0, al_code=2, size_mask=0b0011),
-                         cand(first_cce=8, al_code=1, size_mask=0b0010),
-                         cand(first_cce=0, al_code=5, size_mask=0b0001)])
-    bench.set_cfg(0, deadline_offset=9000)
-    await bench.settle_tables()
-    await slot(bench, 0x900)
-    first = await bench.trigger(0)
-    await bench.run_until(lambda: first.resolved, 2000, "admission of the first list")
+    first = await running_list(bench, 8, 0x900)
     if first.resolved != "admitted":
         bench.error(f"{first.name()} resolved {first.resolved}, expected admission")
         bench.finish()
@@ -1978,9 +1961,7 @@ async def test_in_flight_records_waiting(dut):
 
     bench.log("normal slot after the running list left")
     await bench.run(20)
-    await slot(bench, 0x901)
-    again = await bench.trigger(0, bank=1)
-    await bench.drain(40000)
+    [again] = await slot_lists(bench, 0x901, [0], bank=1)
     if again.resolved != "admitted":
         bench.error(f"{again.name()} resolved {again.resolved}, expected admission")
     bench.finish()
@@ -2125,9 +2106,7 @@ async def test_region_slot(dut):
 async def test_swap_hold(dut):
     """The swap hold runs without a gap from the trigger through the queue and the expansion"""
     bench = await start(dut, "hold", 113, 160000)
-    long_table = [cand(first_cce=(4 * i) % 32, al_code=2 + i % 2, size_mask=0b0111)
-                  for i in range(10)]
-    bench.load_table(0, long_table)
+    bench.load_table(0, long_table())
     bench.set_cfg(0, deadline_offset=60000)
     bench.load_table(1, [cand(first_cce=0, al_code=2, size_mask=0b0011)])
     bench.set_cfg(1, deadline_offset=62000)
@@ -2279,9 +2258,7 @@ async def test_done_merge(dut):
 async def test_lead_rejections(dut):
     """Four lists undecided at their leads keep their first record's window and leave on D"""
     bench = await start(dut, "lead", 117, 80000)
-    long_table = [cand(first_cce=(4 * i) % 32, al_code=2 + i % 2, size_mask=0b0111)
-                  for i in range(10)]
-    bench.load_table(0, long_table)
+    bench.load_table(0, long_table())
     for c in range(1, CARRIERS):
         bench.load_table(c, [cand(first_cce=0, al_code=c, size_mask=0b0001)])
     offsets = [600, 750, 760, 770]

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ReadOnly
 
 from test_tk_sched import (CHECK_DELAY, MODE_KNOWN, OUT_PREP, cand, check_idle_starts,
-                           commands, slot, start)
+                           commands, slot, slot_lists, start)
 from tk_wrap import deposit_cycle_sched_tb, read_cycle
 from tkmodel.timing import (DISPATCH_LEAD, MASK32, RECORD_BEATS, REJECT_LATENCY, TURNAROUND,
                             before, release_cycles)
@@ -106,17 +106,13 @@ async def test_idle_resource_across_wrap(dut):
     # Same again after a long gap, so the old times lie far behind the counter
     bench.log("idle gap of 300000 cycles")
     await bench.idle(300000)
-    await slot(bench, 0x22)
-    third = await bench.trigger(0)
-    await bench.drain(12000)
+    [third] = await slot_lists(bench, 0x22, [0], 12000)
     check_idle_starts(bench, third)
 
     # Stand in for seconds of idle time, which put the stored times 2^31 cycles behind
     bench.final_checks()
     await jump(bench, bench.now + (1 << 31) + 4000)
-    await slot(bench, 0x23)
-    fourth = await bench.trigger(0)
-    await bench.drain(12000)
+    [fourth] = await slot_lists(bench, 0x23, [0], 12000)
     check_idle_starts(bench, fourth)
     bench.finish()
 
@@ -329,9 +325,7 @@ async def test_release_after_long_gap(dut):
         bench.error(f"scenario needs more than 2^31 cycles since the last release, got {age}")
 
     # One list after the gap, released past the wrap
-    await slot(bench, 0x61)
-    second = await bench.trigger(0)
-    await bench.drain(20000)
+    [second] = await slot_lists(bench, 0x61, [0], 20000)
     expect(bench, second, "admitted")
     released = check_released(bench, second)
     if not before(released[0] if released else 0, last):
