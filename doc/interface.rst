@@ -83,6 +83,8 @@ The soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It flushes the da
 3. On the cycle after the last beat of that record is accepted (or on the cycle after step 1 when no record is in flight), every job list, list context, window, rejection entry, result-store entry, core, the rate-recovery unit and the frozen-set cache are cleared. Every bank of every carrier becomes FREE and every carrier's write bank becomes bank 0. ``res_tvalid`` is low from this cycle.
 4. One cycle later ``CTRL.SOFT_RESET`` reads 0 and ``llr_tready`` returns high.
 
+Step 3 also clears the busy flag of every stored plan time (``core_free``, ``core_started``, ``rrec_free`` and ``set_free``, see `Planning and admission`_) and the turnaround of both cores. The first list planned after the soft reset therefore finds both cores, rate recovery and the set loader free at its ``now``, however far ahead the plans of the discarded lists reached. The frozen-set cache starts empty, so a set costs ``SET_GEN + SET_LOAD`` until a prediction after the soft reset has stored it.
+
 After the soft reset, each carrier discards its beats up to and including its next beat with ``llr_tlast``, so writing restarts at a region boundary. Discarded beats are not counted as errors and their ``llr_tlast`` triggers nothing. AXI4-Lite stays available during the soft reset. A second write of 1 while the soft reset is busy has no further effect.
 
 Timebase and cycle counter
@@ -171,7 +173,7 @@ A list whose attempts are all invalid is admitted when its window fits, and its 
 Planning and admission
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each valid attempt's decode length ``C`` is predicted from its frozen set (see `Cycle costs`_). The list is then planned on both cores. The plan keeps these times, each with a busy flag: ``core_free[0]``, ``core_free[1]``, ``rrec_free`` and ``set_free``. When the cycle counter reaches a stored time, its flag clears, and a resource whose flag is clear counts as free now. Write ``t(x)`` for the stored time when the flag is set and for the current cycle ``now`` when it is clear. For each valid attempt in attempt order:
+Each valid attempt's decode length ``C`` is predicted from its frozen set (see `Cycle costs`_). The list is then planned on both cores. The plan keeps these times, each with a busy flag: ``core_free[0]``, ``core_free[1]``, ``rrec_free`` and ``set_free``. When the cycle counter reaches a stored time, its flag clears, and a resource whose flag is clear counts as free now. The soft reset clears every flag (see `Clock and resets`_). Write ``t(x)`` for the stored time when the flag is set and for the current cycle ``now`` when it is clear. For each valid attempt in attempt order:
 
 * The core is the one with the earlier ``t(core_free)``, core 0 on a tie.
 * ``rrec_end = max(t(rrec_free), t(core_started))`` plus ``RREC(AL, N) = 7 AL + N / 16 + 4``, where ``core_started`` is the planned start of the previous admitted attempt on the same core, of this list or an earlier one, kept with a busy flag like the other times. The channel buffer that the new attempt fills is free only once that attempt has started.
@@ -215,7 +217,7 @@ A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) keeps ``[D, D + 
 
 A trigger rejected at its check (``NO_SLOT``, ``IN_FLIGHT``, ``LATE_TRIGGER``, ``EMPTY``, ``TOO_MANY`` or ``WINDOW``) takes no window while its record waits. The record is kept in the carrier's rejection entry, outside the result store, with an earliest release cycle ``max(D, t + REJECT_LATENCY)``, or ``t + REJECT_LATENCY`` when the region has no slot start, where ``t`` is the check cycle. In every cycle ``c`` in which ``c + OUT_PREP`` is at or after that earliest cycle, the entry is handed to the output queue when ``[c + OUT_PREP, c + OUT_PREP + 5)`` overlaps no window in the table, and from then on that window is taken. Its record therefore leaves on the first cycle ``G`` at or after the earliest cycle for which ``[G, G + 5)`` is free in the table at ``G - OUT_PREP``. At most one entry is handed over per cycle, the lowest carrier first, and an entry that is not handed over tries again in the next cycle, so it sees every window taken before it. A check and a hand-over in one cycle never meet, because the checked list's ``D`` is at least ``ADMIT_LEAD`` cycles away (see `Admission lead`_). The window rule of a check sees the table of its own cycle, so it includes a window taken by the check of the previous cycle and not the part of a window given back in the previous cycle.
 
-While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. A check rejection in the cycle of the hand-over or later opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry also waits in a cycle in which the output queue is full or a late record of a list is still to be queued. Its window then starts ``OUT_PREP`` cycles after the cycle in which it is handed over, and the record leaves late only when the sink stalls.
+While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. The register ``REJECT_COUNT[c]`` counts each of them at its check (see `Registers`_). A check rejection in the cycle of the hand-over or later opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry also waits in a cycle in which the output queue is full or a late record of a list is still to be queued. Its window then starts ``OUT_PREP`` cycles after the cycle in which it is handed over, and the record leaves late only when the sink stalls.
 
 If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
 
@@ -552,7 +554,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
    * - 0x000C
      - ``IRQ_STATUS``
      - RW1C
-     - ``[0]`` ``LIST_DONE`` (last record of a list left, the record of a list rejected after its check included), ``[1]`` ``REJECT``, ``[2]`` ``OVERRUN``, ``[3]`` ``INPUT_ERROR``, ``[4]`` ``LATE``, ``[5]`` ``DETECTION`` (a detected record left).
+     - ``[0]`` ``LIST_DONE`` (a list is no longer in flight, see below), ``[1]`` ``REJECT`` (a rejection was decided, see below), ``[2]`` ``OVERRUN``, ``[3]`` ``INPUT_ERROR``, ``[4]`` ``LATE``, ``[5]`` ``DETECTION`` (a detected record left).
    * - 0x0010
      - ``IRQ_ENABLE``
      - RW
@@ -596,7 +598,15 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
    * - 0x0060 + 4c
      - ``REJECT_COUNT[c]``
      - RW
-     - Rejected lists of carrier ``c``, including those only counted in a waiting record.
+     - Rejected lists of carrier ``c``, including those only counted in a waiting record (see below).
+
+``ID`` gives the release of the block: the letters TK (0x544B) in bits 31 to 16, the major release (1) in bits 15 to 8 and the minor release (0) in bits 7 to 0.
+
+A read of a global register returns the value that the register holds in the cycle after its read address is accepted.
+
+``IRQ_STATUS.REJECT`` and ``REJECT_COUNT[c]`` follow the rejection decision, not its record. When a trigger of carrier ``c`` is rejected at its check in cycle ``t``, ``REJECT`` is set from cycle ``t + 2`` and ``REJECT_COUNT[c]`` holds the new count from cycle ``t + 3``. A read of ``IRQ_STATUS`` whose address is accepted in cycle ``t + 1`` or later therefore sees the bit, and a read of ``REJECT_COUNT[c]`` accepted in cycle ``t + 2`` or later sees the count. The timing is the same whether the rejection opens the carrier's rejection entry or is only counted into a waiting one. When a list is rejected after its check (``DEADLINE`` or ``UNDECIDED``) in cycle ``r``, both come one cycle later, in cycles ``r + 3`` and ``r + 4``, provided that no other list was rejected after its check in cycle ``r`` or in the ``REJECT_LATENCY`` cycles before it and no trigger of the same carrier is checked in cycle ``r + 1``. Otherwise they can come later, because these rejections are taken one at a time, but never more than ``REJECT_LATENCY`` cycles after ``r``. Every rejection is therefore counted before its record leaves, and ``REJECT_COUNT[c]`` can be ahead of the records on the stream. The register counts every rejection and wraps like the other counters, while the record's ``REJECT_COUNT`` field saturates at 255. A rejection decided before step 3 of a soft reset is counted and sets ``REJECT``, although its record is discarded.
+
+``IRQ_STATUS.LIST_DONE`` follows the records. When the last beat of a list's last record is accepted in cycle ``L``, ``LIST_DONE`` is set from cycle ``L + 1``, the first cycle in which the list is no longer in flight. The rejection record of a list rejected after its check is that list's last record. The record of a trigger rejected at its check sets no ``LIST_DONE`` when it leaves, because such a trigger never puts a list in flight, and its rejection has already set ``REJECT`` at the check.
 
 Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's swap is held in that cycle (from its region's first beat to the end of its expansion, see `Bank ownership`_), the copy and the clearing wait for the first cycle in which the hold has ended. While a carrier's ``COMMIT`` bit is set, every write to its shadow settings is refused with ``SLVERR`` and not applied, so a held swap takes exactly the settings that were committed. A shadow write in the cycle of the copy is refused in the same way, because the bit is still set. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``.
 
