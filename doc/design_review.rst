@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through the plan and reported only faults that they could show. A second reading of the plan against the requirements added three cases (R2 rows). Each row gives the failing case, its severity, the fix that the specification and the design now carry, and the test or run that covers it. Test names are entries of ``dv/tests/manifest.py`` with their test cases in brackets, and every one of them passes with ``make test``.
+The architecture plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through the plan and reported only faults that they could show. A second reading of the plan against the requirements added three cases (R2 rows). Each row gives the failing case, its severity, the fix that the specification and the design now carry, and the test or run that covers it. Test names are entries of ``dv/tests/manifest.py`` with their test cases in brackets, and ``make test`` runs every one of them.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - The admission recurrence (core choice, maximum of three 32-bit times, two additions) does not close in one 1.667 ns cycle.
      - Medium
      - Planning takes up to four cycles per attempt and the budget counts it. The worst-case carrier test has since been written as ``top_latency`` (``worst_case_carrier``), which checks that a 48-attempt list at ``K`` = 164 on idle cores, with ``D`` at most 32,000 cycles after ``TLAST``, is admitted, that its 48 decodes end within 32,000 cycles of ``TLAST`` and that every record leaves on its release cycle.
-     - ``make synth SYNTH_TOP=tk_sched`` (the planner meets 1,667 ps) and ``top_latency`` (``worst_case_carrier``).
+     - ``make pnr PNR_BLOCK=tk_subsys`` (the routed subsystem, planner included, meets setup at 1,667 ps at WC) and ``top_latency`` (``worst_case_carrier``). Synthesized alone (``make synth SYNTH_TOP=tk_sched``), the scheduler misses the timing report by 16.1 ps on dispatch paths and meets the layout estimate.
    * - DR-7
      - Comparing a detection with up to 47 kept ones from a RAM needs 47 reads in one five-cycle record time.
      - Medium
@@ -78,7 +78,7 @@ The top-level tests found one fault after the design work (T row).
      - Fix
      - Covered by
    * - T-1
-     - A CRC bit split a path like a payload bit and the child that failed was pruned. With two or more paths one child of every path always passed, so noise on a candidate with enabled RNTIs was reported as a detection (20 of 20 noise-only inputs at AL 4 in the model). Found by the top-level tests after the design work.
+     - A CRC bit split a path like a payload bit and the child that failed was pruned. With two or more paths one child of every path always passed, so noise on a candidate with enabled RNTIs was reported as a detection (20 of 20 noise-only inputs at AL 4 in the model). Found by the top-level tests of ``make test`` after the design work.
      - High
      - A CRC bit never splits a path. Every live path takes the hard decision of its own LLR with no penalty and is checked at once, and a failing path is pruned. An LLR of exactly 0 at a CRC leaf is an erasure.
      - ``core`` (``noise_only``, ``early_termination``), ``top_corner`` (``pruned_midway``) and the false-detection figures of ``make accuracy``.
@@ -177,7 +177,7 @@ A review of the change that registers the sort's candidate metrics, moves the sh
      - At a payload leaf with ``L`` = 8, candidate 2 (parent metric 4,000, penalty 127) and candidate 9 (parent metric 4,095, penalty 0) compete for the last place. With saturated sums registered before the compares both are 4,095 and tie, so candidate 2 survives. A carry-save compare of the unsaturated sums sees 4,127 against 4,095 and keeps candidate 9, and its pipeline gives the Rate-1 and SPC split steps another length. Until one pipeline is chosen ``tk_fset`` cannot predict a decode length that the core meets.
      - Medium
      - Candidate metrics are saturated and registered before the compares. Every selection takes one cycle more, and the cost table gives ``LEAF_INFO`` 4, ``REP`` 5 and 4 cycles per Rate-1 or SPC step (``3 + 4T``).
-     - ``make test K=top_latency`` and ``core`` (``saturated_ties``: REP nodes, Rate-1 steps and SPC steps at ``L`` = 4 and 8).
+     - ``make test K=top_latency`` and ``core`` (``saturated_ties``: REP nodes, Rate-1 steps and SPC steps at ``L`` = 4 and 8). The tie at a payload leaf itself is not tested, because no input has been found that reaches it.
 
 A review of the release windows, after the admission rework, added rows WO-1 to WO-4. They led to the present rules, in which a list takes its window at its trigger check and a check rejection takes one only when its record is handed to the output queue.
 

@@ -46,7 +46,7 @@ The inputs are free except for these assumptions:
 Conservation in the scheduler
 -----------------------------
 
-``formal/tk_sched_conserve.sby`` proves the scheduler's conservation rules in three tasks. The first two are described here and the task ``dispatch`` below. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_reject`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment probes, takes, cuts and admits windows as the list controller does and raises the rejection entries' due flags freely. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``, which follows every carrier's list window from its check and the window of every hand-over until it has passed. The first three properties below are checked in the task ``list`` only, and the others in ``list`` and ``release``.
+``formal/tk_sched_conserve.sby`` checks the scheduler's conservation rules in three bounded tasks. The first two are described here and the task ``dispatch`` below. The task ``list`` takes ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_reject`` and ``tk_sched_release`` together, as ``tk_sched`` connects them, in the wrapper ``formal/tk_sched_conserve_props.sv``. ``tk_sched_base`` holds the cycle counter, the slot-start and region latches and the list-done merge, so the proof covers that glue as the product has it. Expansion, planning and dispatch are replaced by free inputs. The task ``release`` takes ``tk_sched_release`` alone in ``formal/tk_sched_release_props.sv``, whose environment probes, takes, cuts and admits windows as the list controller does and raises the rejection entries' due flags freely. Both wrappers check the release rules through one shared checker, ``formal/tk_sched_release_rules.sv``, which follows every carrier's list window from its check and the window of every hand-over until it has passed. The first three properties below are checked in the task ``list`` only, and the others in ``list`` and ``release``.
 
 Both tasks are bounded, ``release`` at 6 cycles and ``list`` at 11 cycles, with ``abc bmc3``. Since the window is taken at the check, the table and the release queue are busy within a few cycles of reset, and each further step took minutes. ``make formal-induct`` runs the same properties unbounded, by k-induction with the helper invariants below (section "Unbounded attempt").
 
@@ -85,7 +85,7 @@ Unbounded attempt
 
 ``formal/tk_sched_induct.sby`` holds the unbounded form of the three tasks and is run by ``make formal-induct`` only, outside ``make formal``. Each task is a k-induction (``smtbmc`` with bitwuzla), of depth 3 for ``release`` and 2 for the others, of the same wrapper, built with ``TK_INDUCT``, which adds the helper invariants below and three assumptions that only an unbounded proof needs: a trigger comes less than 2^24 cycles after the slot start of its region, the output unit takes every record less than 2^28 cycles after its release cycle, and the order of two commands is checked only while the earlier one is less than 2^30 cycles old. Cycle numbers wrap at 2^32, so times further apart cannot be compared. In the task ``release`` a list is also decided by the time its window is ``ADMIT_LEAD`` cycles ahead, as the list controller's lead makes sure. The target prints for each task what it reached: the base case, and whether the induction step was proved, failed on a named assertion, or was not decided within ``FORMAL_TIMEOUT``. It fails unless every task is proved.
 
-Each helper invariant is asserted, so it is proved together with the properties, and the induction step may assume it in the states before the one it checks. ``formal/tk_sched_release_inv.svh`` holds those of the window table and is included in both wrappers, and the list controller's are in ``formal/tk_sched_conserve_props.sv``.
+Each helper invariant is asserted, so an induction that closes proves it together with the properties, and the induction step may assume it in the states before the one it checks. ``formal/tk_sched_release_inv.svh`` holds those of the window table and is included in both wrappers, and the list controller's are in ``formal/tk_sched_conserve_props.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +113,7 @@ Each helper invariant is asserted, so it is proved together with the properties,
 Attempts through dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The task ``dispatch`` of the same file takes the scheduler top ``tk_sched`` itself, so ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_dispatch``, ``tk_sched_release`` and the arbiter of the attempt memory are connected exactly as in the product. ``tk_sched_expand``, ``tk_sched_plan`` and the attempt memory are read as black boxes whose outputs are cut to free inputs. The checker ``formal/tk_sched_dispatch_props.sv`` is bound into ``tk_sched`` and follows one attempt of one carrier. The carrier and the attempt index are registers that keep an arbitrary power-up value, so a pass holds for every attempt. The release rules are assumed here and proved in the tasks ``list`` and ``release``, because the shared checker also carries the output unit's assumptions. A list counts as admitted at its commit (``list_plan_commit``). This task is bounded at 20 cycles with ``abc bmc3``.
+The task ``dispatch`` of the same file takes the scheduler top ``tk_sched`` itself, so ``tk_sched_base``, ``tk_sched_list``, ``tk_sched_dispatch``, ``tk_sched_release`` and the arbiter of the attempt memory are connected exactly as in the product. ``tk_sched_expand``, ``tk_sched_plan`` and the attempt memory are read as black boxes whose outputs are cut to free inputs. The checker ``formal/tk_sched_dispatch_props.sv`` is bound into ``tk_sched`` and follows one attempt of one carrier. The carrier and the attempt index are registers that keep an arbitrary power-up value, so a pass holds for every attempt. The release rules are assumed here and checked to bounded depths in the tasks ``list`` and ``release``, because the shared checker also carries the output unit's assumptions. A list counts as admitted at its commit (``list_plan_commit``). This task is bounded at 20 cycles with ``abc bmc3``.
 
 .. list-table::
    :header-rows: 1
@@ -214,10 +214,10 @@ Each earlier counterexample to the induction of ``release`` and ``list`` named a
 What is not proved
 ------------------
 
-* The task ``dispatch`` is bounded at 20 cycles, which does not cover a whole list's life. The shortest list, one attempt admitted 10 cycles after its trigger, has its deadline at least ``ADMIT_LEAD`` (144) cycles after the admission and its window ends 5 cycles after that, so the output unit can end it no earlier than 159 cycles after the trigger. In 20 cycles the proof follows such a list from the trigger through admission, fetch, both loads, the start, the end and the list-done of dispatch, and reaches the first release command, but not the end of the list. Beyond 20 steps the solver needed several minutes per step, and ``abc pdr`` had not closed after 10 minutes. The rest of "Released once", and every longer counterexample, is checked in simulation only.
+* The task ``dispatch`` is bounded at 20 cycles, which does not cover a whole list's life. The shortest list, one attempt admitted 10 cycles after its trigger, has its deadline at least ``ADMIT_LEAD`` (144) cycles after the admission and its window ends 5 cycles after that, so the output unit can end it no earlier than 159 cycles after the trigger. In 20 cycles the proof follows such a list from the trigger through admission, fetch, both loads, the start, the end and the list-done of dispatch, and reaches the first release command, but not the end of the list. Beyond 20 steps the solver needed several minutes per step, and ``abc pdr`` had not closed after 10 minutes. No make target runs these deeper or unbounded trials. The rest of "Released once", and every longer counterexample, is checked in simulation only.
 * With the planner free, the proof does not show that an attempt starts by its planned start or that its result is written before its record is released. The output unit's assumption above stands in for that, and simulation checks it with ``a_start_in_time`` in ``tk_sched_check`` and ``a_list_end_complete`` in ``tk_sched_dispatch_check``.
 * The end of an attempt is the end of the core model. That each core runs exactly the predicted length is checked in simulation by ``a_core_busy`` and ``a_core_done`` in ``tk_sched_check``.
-* Only the safety halves are proved. That every trigger ends and every admitted attempt is started and released in the end is not, because a safety proof cannot state it. The property "Held until started" is the part of it that a safety proof can state.
+* Only the safety halves are stated. That every trigger ends and every admitted attempt is started and released in the end is not, because a safety proof cannot state it. The property "Held until started" is the part of it that a safety proof can state.
 * The private views and the scheduler rules are bounded. A list's first release command is prepared ``ADMIT_LEAD - RESULT_LATENCY`` (128) cycles before its window starts, which is at least ``ADMIT_LEAD + 1`` cycles after its check, so no bounded task reaches a list's release command. In 6 cycles the task ``release`` reaches windows taken, cut and admitted and the first hand-overs, and in 11 cycles the task ``list`` reaches the first checks and their windows. The rules on list commands ("One command per attempt" for lists, "Release cycle" for lists, and "Released once") and every longer counterexample are checked in simulation only, until ``make formal-induct`` closes.
 * The k-induction of ``make formal-induct`` has been attempted twice and has not closed. The first attempt had the list controller's helper invariants alone, at depth 2 in every task. The second added the window table's invariants, and its base case passed at depth 3 in ``release`` and depth 2 in ``list`` and ``dispatch``. In ``release`` and ``list`` the induction step was still undecided after 30 minutes, and its last counterexamples before that pointed to a missing invariant on the order of the prepared commands of two windows. In ``dispatch`` the step fails on "Released once", because the watched attempt is not tied to the entries of dispatch's queues.
 * No time constant of the scheduler is shortened in the small build. ``ADMIT_LEAD``, ``REJECT_LATENCY``, ``OUT_PREP`` and the other constants are fixed in the package for every build, so a bounded proof would need about 150 cycles to reach a list's release command.
@@ -274,7 +274,7 @@ The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/che
 Equivalent planted faults
 -------------------------
 
-The mutant run (``make mutants``) plants the faults of ``dv/mutants/mutants.tsv`` one at a time and runs each against its test. A fault that survives its test either gets a test that kills it or is proved equivalent here. Equivalent means that no input sequence allowed at the unit's ports tells the faulty unit from the original, so no test can kill it.
+The mutant run (``make mutants``) plants the faults of ``dv/mutants/mutants.tsv`` one at a time and runs each against its test. A fault that survives its test either gets a test that kills it, is proved equivalent here, or is waived with its written reason. Equivalent means that no input sequence allowed at the unit's ports tells the faulty unit from the original, so no test can kill it.
 
 Each proof in ``formal/mutants/`` is named after its row (``M07.sby``, ``M22.eqy``). Before it runs, ``formal/mutants/apply.py`` applies the row's fault to a copy of the file in ``build/formal/mutants/<id>/`` and adds ``_mutant`` to the name of every module in the copy, so no faulty RTL is kept in the repository. When the proof also reads a parent of the faulty module from that folder (``tk_fset_walk_mutant.sv`` for a fault in ``tk_fset_marks``), the script copies the parent as well and points it at the faulty child. The script fails when the row's line is no longer in the source.
 
@@ -332,7 +332,7 @@ M33, which changes the winner among paths that pass every CRC check, is caught b
 
 The reasons are short. ``right_q`` in M07 is read only together with the write target, which is reset to none, and it is loaded again at the first edge after reset. The marks-done flag of M14 and M15 is read only while the engine runs, and every run starts the marks in its first setup step, which clears the flag in both copies. A flush or a stop between that step and the run returns the engine to idle. ``rate_puncture_q`` in M16 is written in the first setup step and read in the third. In M22 an input of exactly -31 gives -31 in both branches. In M34 a bank row of exactly ``ROWS - 1`` reads row ``ROWS - 1`` in both branches, so the read addresses never differ.
 
-The fault in M14 and M15 lies in ``tk_fset_marks``, but the proof compares the ports of ``tk_fset_walk``, its only parent, because the flag is visible at the ports of the marks unit itself. The wrapper ``formal/mutants/tk_fset_walk_miter.sv`` strengthens the induction with the equality of every other register of the two copies, and allows the two changed registers to differ only while the engine is idle or in its first setup step. ``tk_fset_walk`` is proved on the full build, because its image holds frozen-map words only with ``CODE_MAX`` of 64 or more. A build with ``CODE_MAX`` = 64 was tried for M16. Its class words past the second are read out of range and return undefined values, so the wrapper must then limit the word index to the words that exist. With that limit the base case passed in about 4 minutes, but the induction step had not closed when it was stopped after 6 minutes with bitwuzla and 2 minutes with yices, and ``abc pdr`` does not accept the undefined values. M07 is proved on the small build, like the other proofs of the core.
+The fault in M14 and M15 lies in ``tk_fset_marks``, but the proof compares the ports of ``tk_fset_walk``, its only parent, because the flag is visible at the ports of the marks unit itself. The wrapper ``formal/mutants/tk_fset_walk_miter.sv`` strengthens the induction with the equality of every other register of the two copies, and allows the two changed registers to differ only while the engine is idle or in its first setup step. The proofs of ``tk_fset_walk`` run on the full build, because its image holds frozen-map words only with ``CODE_MAX`` of 64 or more. A build with ``CODE_MAX`` = 64 was tried for M16. Its class words past the second are read out of range and return undefined values, so the wrapper must then limit the word index to the words that exist. With that limit the base case passed in about 4 minutes, but the induction step had not closed when it was stopped after 6 minutes with bitwuzla and 2 minutes with yices, and ``abc pdr`` does not accept the undefined values. No make target runs that build, and its proof file is not in the tree. M07 is proved on the small build, like the other proofs of the core.
 
 M34 reads ``tk_crc_set`` with its column memories as black boxes, so their addresses and write data are compared as outputs. The update of ``inverse_q`` (the message-to-information index map) is removed from both copies and ``inverse_q`` is made an input of both, because the front end spends minutes on its 1,312-way update. The fault does not reach that update, and its text is the same in both copies. The proof file checks that exactly one process starts on the update's line, so it fails if the line moves.
 

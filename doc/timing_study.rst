@@ -5,7 +5,7 @@ Each attempt's decode length ``C`` follows from its frozen set and list size thr
 
   make timing-study
 
-The script exits with 1 when a figure misses its budget.
+The script exits with 1 when a figure misses its budget. The decode lengths, the cycles per operation and the worst-carrier estimate below are those that ``make timing-study`` prints.
 
 Largest attempt
 ---------------
