@@ -1,7 +1,7 @@
 Turku-SCL formal proofs
 =======================
 
-The formal proofs cover the properties that simulation reaches least often: the pointer invariant of the path memories in the decoder core and the conservation rules of the scheduler. Every proof runs on the small build (``TK_LIST_MAX`` = 4, ``TK_CODE_MAX`` = 32) with SymbiYosys. Its wrapper in ``formal/`` instantiates the units under proof, drives their inputs freely within the assumptions listed below, and states each property as an immediate assertion inside ``ifdef FORMAL``. The same property is written as a concurrent assertion in a bound checker, so every simulation run checks it too.
+The formal proofs cover the properties that simulation reaches least often: the pointer invariant of the path memories in the decoder core and the conservation rules of the scheduler. These proofs run on the small build (``TK_LIST_MAX`` = 4, ``TK_CODE_MAX`` = 32) with SymbiYosys. Each wrapper in ``formal/`` instantiates the units under proof, drives their inputs freely within the assumptions listed below, and states each property as an immediate assertion inside ``ifdef FORMAL``. The same property is written as a concurrent assertion in a bound checker, so every simulation run checks it too.
 
 Running the proofs
 ------------------
@@ -209,7 +209,7 @@ The unbounded attempt of ``make formal-induct`` was run on the same RTL with eac
      - k-induction, depth 2
      - step fails on "Released once"
 
-Each earlier counterexample to the induction of ``release`` and ``list`` named a missing invariant, which was added, and the last ones before the step stopped returning were about the order of the prepared commands of two windows. The step of ``dispatch`` fails because the watched attempt's flags are not yet tied to the windows that the release rules follow, nor to the entries of dispatch's list queue, fetch stage, staging queue and fill slots. Only the core turnaround is tied to the core model so far.
+Each earlier counterexample to the induction of ``release`` and ``list`` named a missing invariant, which was added, and the last ones before the step stopped returning were about the order of the prepared commands of two windows. The step of ``dispatch`` fails because the watched attempt's flags are not tied to the windows that the release rules follow, nor to the entries of dispatch's list queue, fetch stage, staging queue and fill slots. Only the core turnaround is tied to the core model.
 
 What is not proved
 ------------------
@@ -269,7 +269,7 @@ Each formal property has a concurrent assertion that simulation runs.
    * - Released once
      - ``a_release_once``, ``a_list_end_complete`` and ``a_admit_free`` in ``tk_sched_dispatch_check``. In simulation ``a_list_end_complete`` also checks that every valid attempt has ended, which the proof assumes.
 
-The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``rtl/check/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release``. It runs in the scheduler testbench (``dv/tests/tk_sched_tb.f``), not yet in the top-level tests. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
+The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``rtl/check/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release``. It runs in the scheduler testbench (``dv/tests/tk_sched_tb.f``) and not in the top-level tests. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 
 Equivalent planted faults
 -------------------------
@@ -326,9 +326,9 @@ The target runs every file of ``formal/mutants/`` through the same runner as ``m
      - eqy, sat
      - equivalent, combinational, with the inverse-mark update cut in both copies
 
-Row M02 left the table with its line when the walker was rebuilt for fast nodes. The run times on the current RTL, each proof run alone with ``make mutant-proofs MUTANT_PROOFS=<file>`` on a shared machine under a load of about 28 on eight cores, were 156 s for M07, 164 s for M22 and 1,468 s for M34. After the retiming of the frozen-set generator, whose new registers the wrapper lists, M14 and M16 passed with a limit of 1,500 s each, M16 in about 23 minutes, on the same loaded machine. M15 passed its base case, but its induction step had not closed after 54 minutes before the retiming and after 25 minutes after it, so M15 is waived with its reason in ``dv/mutants/waivers.txt``, and its proof file is kept so that ``make mutant-proofs`` keeps trying it. The reasons below do not depend on the classifier, which starts only after the reliability walk.
+Row M02 left the table with its line when the walker was rebuilt for fast nodes. Each proof was run alone with ``make mutant-proofs MUTANT_PROOFS=<file>`` on a shared machine under a load of about 28 on eight cores. On the final RTL M07 took 156 s, M22 164 s and M34 1,468 s. After the retiming of the frozen-set generator, whose new registers the wrapper lists, M14 and M16 passed within a limit of 1,500 s each, M16 in about 23 minutes. M15 passed its base case, but its induction step had not closed after 54 minutes before the retiming nor after 25 minutes after it. M15 is therefore waived with its reason in ``dv/mutants/waivers.txt``, and its proof file is kept so that ``make mutant-proofs`` keeps trying it. The reasons below do not depend on the classifier, which starts only after the reliability walk.
 
-M33, which changes the winner among paths that pass every CRC check, is caught by the core testbench's winner cases and is no longer waived.
+M33, which changes the winner among paths that pass every CRC check, is caught by the core testbench's winner cases.
 
 The reasons are short. ``right_q`` in M07 is read only together with the write target, which is reset to none, and it is loaded again at the first edge after reset. The marks-done flag of M14 and M15 is read only while the engine runs, and every run starts the marks in its first setup step, which clears the flag in both copies. A flush or a stop between that step and the run returns the engine to idle. ``rate_puncture_q`` in M16 is written in the first setup step and read in the third. In M22 an input of exactly -31 gives -31 in both branches. In M34 a bank row of exactly ``ROWS - 1`` reads row ``ROWS - 1`` in both branches, so the read addresses never differ.
 

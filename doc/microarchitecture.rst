@@ -1,7 +1,7 @@
 Turku-SCL microarchitecture
 ===========================
 
-This document gives the units inside the block and what passes between them. What is seen at the ports is in the Turku-SCL interface specification, and every rule there binds the units. Types named here are in ``tk_pkg``.
+Turku-SCL is built from two decoder cores and the shared units that feed, schedule and collect them. The ports of the block are given in the Turku-SCL interface specification, and every rule there binds the units. Types named here are in ``tk_pkg``.
 
 Conventions
 -----------

@@ -61,12 +61,12 @@ Two slacks are given for each top:
 * WNS and TNS come from the timing report. They take the clock as ideal and estimate each wire from its fan-out alone, before the resizing and buffering that placement adds.
 * The estimated slack after layout includes wires, the clock tree and the buffers at the ports. Synthesis aims at this figure and trades any spare time for area, so it is normally a few picoseconds above zero.
 
-A negative WNS with a positive estimated slack points at paths that placement must repair. A negative estimated slack means the clock cannot be met and the RTL must change.
+A negative WNS with a positive estimated slack points at paths that placement must repair. When the estimate misses, the clock cannot be met without a change to the RTL.
 
 Results
 -------
 
-``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top``, ``tk_core`` and ``tk_subsys`` were measured on the final RTL. The ``tk_top`` and ``tk_sched`` rows were measured after lists took their release window at the trigger check, and the ``tk_subsys`` row before that change. Synthesized for the earlier layout with its units kept as levels without fixed ports (``make pnr PNR_BLOCK=tk_subsys``), the subsystem of the final RTL had an estimated slack of 27 ps. The netlists that the layout now starts from are described in section "Layout". The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
+``tk_top`` is the whole block, ``tk_subsys`` is the block without its two cores (Turku-SCL microarchitecture, section "Block structure"), and the other rows are single units. The clock is 1,667 ps (600 MHz) in every row, and the area includes the memory macros (the soft-bit buffer's macros are most of the area of ``tk_llrbuf``). The rows of ``tk_top`` and ``tk_core`` were measured on the final RTL. The ``tk_sched`` row was measured after lists took their release window at the trigger check, and the ``tk_subsys`` row before that change, so it holds the earlier scheduler. Synthesized for the earlier layout with its units kept as levels without fixed ports (``make pnr PNR_BLOCK=tk_subsys``), the subsystem of the final RTL had an estimated slack of 27 ps. The netlists that the layout starts from are described in section "Layout". The ``tk_fset`` row comes from the unit's final RTL before it was put together with the core. ``tk_llrbuf``, ``tk_rrec``, ``tk_regs`` and ``tk_out`` were measured on the RTL with the subsystem module and before the last changes, of which only the attempt count of ``tk_regs`` touches them.
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +103,7 @@ Results
      - 45,721
      - −134.3
      - −8,199
-     - −13
+     - misses by 13
    * - ``tk_sched``
      - ``make synth SYNTH_TOP=tk_sched``
      - 30,441
@@ -153,11 +153,11 @@ Results
      - 0
      - 65
 
-``tk_top`` meets the layout estimate by 32 ps and misses the timing report by 257.2 ps. Its worst paths run in core 0 from the walker's operation register into the RNTI masks of the CRC unit (``g_core[0].u_core.u_walk.op_q`` to ``u_crc.mask_q``), a path that is not among the worst of ``tk_core`` synthesized alone, so it comes from the sizing of the larger netlist rather than from the core's logic. The block is laid out as its two parts (section "Layout").
+In the synthesis of ``tk_top`` on the final RTL (``make synth SYNTH_TOP=tk_top``, 2.5 min and 4.3 GB), the layout estimate passes with 24 ps of estimated slack, and the timing report misses by 92.8 ps (its WNS). The worst paths of that run are not recorded here. In the synthesis of ``tk_top`` before lists took their window at the trigger check, with the same core RTL (``make synth SYNTH_TOP=tk_top``), the timing report missed by 257.2 ps with 32 ps of estimated slack, and its worst paths ran in core 0 from the walker's operation register into the RNTI masks of the CRC unit (``g_core[0].u_core.u_walk.op_q`` to ``u_crc.mask_q``). That path is not among the worst of ``tk_core`` synthesized alone, so it comes from the sizing of the larger netlist rather than from the core's logic. The block is laid out as its two parts (section "Layout").
 
-The decoder core meets the layout estimate by 33 ps and misses the timing report by 54.3 ps on paths that placement is expected to repair. They run through the sorter's compare stage, from the registered candidate metrics through the pairwise compares and the survivor count into ``u_sort.survive_q`` (−54.3 ps), and through the order extraction of the fast-node operands, from ``u_llrpe.u_node.taken_q`` into ``rel0_q`` and ``rel_q`` (−45.5 ps). The paths that missed on the earlier core are gone: the candidate sums and the compares now take a cycle each, the walk drives the next stage in one-hot form to the copy selects of ``tk_psum``, the sort metrics are cleared one cycle after the start handshake, the SPC sum is formed for both flip states, and each PE forms both ``g`` sums before the partial sum picks one (Turku-SCL microarchitecture, sections "Operation stream" and "Leaf timing"). No multicycle or false path was added.
+Synthesized flat (``make synth SYNTH_TOP=tk_core``), the decoder core passes the layout estimate with 33 ps of estimated slack and misses the timing report by 54.3 ps, on paths that placement is expected to repair. They run through the sorter's compare stage, from the registered candidate metrics through the pairwise compares and the survivor count into ``u_sort.survive_q`` (−54.3 ps), and through the order extraction of the fast-node operands, from ``u_llrpe.u_node.taken_q`` into ``rel0_q`` and ``rel_q`` (−45.5 ps). The paths that missed on the earlier core are gone: the candidate sums and the compares now take a cycle each, the walk drives the next stage in one-hot form to the copy selects of ``tk_psum``, the sort metrics are cleared one cycle after the start handshake, the SPC sum is formed for both flip states, and each PE forms both ``g`` sums before the partial sum picks one (Turku-SCL microarchitecture, sections "Operation stream" and "Leaf timing"). No multicycle or false path was added.
 
-The subsystem misses the layout estimate by 13 ps and the timing report by 134.3 ps, on paths of the scheduler that meet when the scheduler is synthesized alone:
+Synthesized flat before lists took their window at the trigger check (``make synth SYNTH_TOP=tk_subsys``), the subsystem missed the layout estimate by 13 ps and the timing report by 134.3 ps, on paths of the scheduler:
 
 * the list sequence's stage registers (``u_sched.u_list.stage_q``), −134.3 ps,
 * the gap search of the window table (``u_sched.u_release.gap_valid_q`` to ``before_q``, ``gap_offset_q`` to ``gap_start_q``), −90.2 ps,
@@ -165,7 +165,7 @@ The subsystem misses the layout estimate by 13 ps and the timing report by 134.3
 * the dispatch head (``u_sched.u_plan.state_q`` to ``u_sched.u_dispatch.head_map_q``), −81.1 ps,
 * the planner's free-cycle recurrence (``core_free_q`` to ``rrec_base_q``), −68.2 ps.
 
-These paths were measured before lists took their window at the trigger check, which removed the gap search. The scheduler synthesized alone after that change misses the timing report by 16.1 ps and meets the layout estimate by 13 ps. Its worst paths run from the dispatch head (``u_dispatch.head_map_q``) into the address of the attempt memory, and the window table and the hand-over are not among its 100 worst endpoints. The same scheduler RTL loses 100 ps or more on these paths inside the larger top, where its cells are sized against a larger netlist. The frozen-set generator was retimed (its mark step, its pin count and the unpin path now register their inputs), and none of its endpoints is among the 100 worst of ``tk_subsys``. Synthesis figures vary by tens of picoseconds between runs on small RTL changes, and only placement and routing settle the paths that miss in the timing report (section "Layout").
+The scheduler of that RTL, synthesized alone (``make synth SYNTH_TOP=tk_sched``), met its timing report with 0.3 ps to spare, so the same RTL lost 100 ps or more on these paths inside the larger top, where its cells are sized against a larger netlist. Taking the window at the trigger check removed the gap search. The scheduler synthesized alone after that change (``make synth SYNTH_TOP=tk_sched``) misses the timing report by 16.1 ps and passes the layout estimate with 13 ps of estimated slack. Its worst paths run from the dispatch head (``u_dispatch.head_map_q``) into the address of the attempt memory, and the window table and the hand-over are not among its 100 worst endpoints. The frozen-set generator was retimed (its mark step, its pin count and the unpin path now register their inputs), and none of its endpoints is among the 100 worst of ``tk_subsys``. Synthesis figures vary by tens of picoseconds between runs on small RTL changes, and only placement and routing settle the paths that miss in the timing report (section "Layout").
 
 Layout
 ------
@@ -250,7 +250,7 @@ Blocks
 
 The macros have one Liberty view, which is used at both corners, and no GDS, so they are empty boxes in the final GDS.
 
-``tk_subsys`` repairs hold to a margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``pnr/tk_subsys/config.mk``), and ``tk_core`` keeps the flow's default. The crossings of the subsystem into the core see the late clock of the core at BC, and the write ports to the core lost up to 24 ps of hold between the repair after global routing and the final report. With no margin they missed by 7.7 ps and with 20 ps by 4.2 ps.
+``tk_subsys`` repairs hold to a margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``pnr/tk_subsys/config.mk``), and ``tk_core`` keeps the flow's default. The crossings of the subsystem into the core see the late clock of the core at BC, and the write ports to the core lost up to 24 ps of hold between the repair after global routing and the final report (``make pnr PNR_BLOCK=tk_subsys``). With a smaller margin they missed hold (section "Layout results").
 
 Constraints and resets
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -359,7 +359,7 @@ File                                        Contents
 Timing of ``tk_top`` from block models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing of ``tk_top`` as one design took 41 minutes and 16.6 GB alone on the machine. When it cannot finish, you time ``tk_top`` from timing models of the routed blocks instead::
+The timing of ``tk_top`` as one design needs the run time and memory given in section "Timing of tk_top results". When the machine cannot give them, you time ``tk_top`` from timing models of the routed blocks instead::
 
   make pnr-top-models                       # the same as make pnr-top PNR_TOP_MODELS=1
   make pnr PNR_TOP_MODELS=1                 # both blocks, then tk_top from their models
@@ -431,16 +431,16 @@ Both blocks are laid out on the final RTL from their netlists with the units kep
      - Pass
      - Pass
 
-Each block ran alone on the eight-core machine, on eight threads. The peak memory is that of the largest process of the target. ``tk_core`` took the insertion delays of the ``tk_subsys`` layout of the round before (281 to 342 ps at WC, 173 to 214 ps at BC), which differ from the final ones by at most 9 ps and by 3 ps on the figures that its port delays use (the latest at WC, the earliest at BC). ``tk_subsys`` took those of the final ``tk_core`` layout. Both sets are now held in ``pnr/budgets.tcl``.
+Each block ran alone on the eight-core machine, on eight threads. The peak memory is that of the largest process of the target. ``tk_core`` took the insertion delays of the ``tk_subsys`` layout on the RTL before the scheduler's rework (281 to 342 ps at WC, 173 to 214 ps at BC, section "Earlier layouts"), which differ from the final ones by at most 9 ps and by 3 ps on the figures that its port delays use (the latest at WC, the earliest at BC). ``tk_subsys`` took those of the final ``tk_core`` layout. Both sets are now held in ``pnr/budgets.tcl``.
 
-The figures are from the second run of each block in this round. The first run of ``tk_core``, with the start strobe still on the split of 600 and 867 ps, missed setup at WC by 14.9 ps from ``sched_core_start_valid`` into the RNTI registers of ``u_crc`` (18.8 min, 7.3 GB). The strobe is formed in ``tk_sched_dispatch`` from one compare of the turnaround time with the cycle counter and loads every job register of the core, so it now gives the core 50 ps of the subsystem's part. The earlier runs of ``tk_subsys`` missed hold at BC on the write ports to the core, by 7.7 ps with no margin and by 4.2 ps with a margin of 20 ps (each about 6 min, 3.6 GB).
+The figures are from the last layout of each block. The layout of ``tk_core`` before it, with the start strobe on the split of 600 and 867 ps, missed setup at WC by 14.9 ps from ``sched_core_start_valid`` into the RNTI registers of ``u_crc`` (``make pnr PNR_BLOCK=tk_core``, 18.8 min, 7.3 GB). The strobe is formed in ``tk_sched_dispatch`` from one compare of the turnaround time with the cycle counter and loads every job register of the core, so it gives the core 50 ps of the subsystem's part. Two layouts of ``tk_subsys`` before the last one missed hold at BC on the write ports to the core, by 7.7 ps with no hold margin and by 4.2 ps with a margin of 20 ps (``make pnr PNR_BLOCK=tk_subsys``, each about 6 min and 3.6 GB).
 
 Synthesized with its units kept, ``tk_core`` misses the timing report by about 1,032 ps and meets the layout estimate by 2 ps (the synthesis step of ``make pnr PNR_BLOCK=tk_core``). The worst paths run inside ``u_sort`` from ``free_before_q`` into ``norm_q`` through one AND4 gate that drives 144 loads without a buffer. Its output is a bit of the sorter's output ``sort_core_parent_hot``, so the loads lie on both sides of the unit's border. The flat netlist of the same RTL (``make synth SYNTH_TOP=tk_core``) misses the timing report by 54.3 ps (section "Results"). The layout buffers the net, and the routed core meets setup at WC.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^
 
-The table below is from the layouts of the round before, in a flow that no longer runs. ``tk_core`` was synthesized flat, ``tk_subsys`` kept its units as levels without fixed ports, the writes and the start strobe had the split of 600 and 867 ps, and ``tk_subsys`` repaired hold without a margin. The layouts ran side by side on the shared eight-core machine, ``tk_core`` on four threads and ``tk_subsys`` on two, while other jobs kept the load between 20 and 50, so the run times are several times those of an idle machine. Peak memory was not recorded. ``tk_core`` was laid out on the final RTL. ``tk_subsys`` was laid out first on the RTL before the scheduler's last rework and then on the final RTL, when the machine was less loaded.
+The table below is from the layouts made before the units were kept with the ports of the RTL, in a flow that no longer runs. ``tk_core`` was synthesized flat, ``tk_subsys`` kept its units as levels without fixed ports, the writes and the start strobe had the split of 600 and 867 ps, and ``tk_subsys`` repaired hold without a margin. The layouts ran side by side on the shared eight-core machine, ``tk_core`` on four threads and ``tk_subsys`` on two, while other jobs kept the load between 20 and 50, so the run times are several times those of an idle machine. Peak memory was not recorded. ``tk_core`` was laid out on the final RTL. ``tk_subsys`` was laid out first on the RTL before the scheduler's last rework and then on the final RTL, when the machine was less loaded.
 
 Before either clock tree existed, each block's port delays were set from estimated insertion delays of the other block (``tk_core`` 300 to 400 ps at WC and 150 to 200 ps at BC, ``tk_subsys`` 250 to 350 ps and 125 to 175 ps). The layout of ``tk_subsys`` on the final RTL took the measured values of the first ``tk_subsys`` layout for its own clock and the estimates for ``tk_core``.
 
@@ -507,7 +507,7 @@ Before either clock tree existed, each block's port delays were set from estimat
 
 ``tk_core`` and the first ``tk_subsys`` missed setup at WC on paths from their ports. Every failing path of the first ``tk_subsys`` started at an input, and so did the ten worst of ``tk_core``. In ``tk_core`` they ran from the channel-buffer writes (``rrec_core_wr_row`` and ``rrec_core_wr_data``) into ``u_llrpe.chan_q`` and from the set-image writes (``fset_core_wr_data``) into ``u_crc.u_set.pow_index_q``, and the core needed up to 45 ps more than the receiver's part of 867 ps for the row decode that fans out to the channel buffer. This is why the writes now have the split of the reset and the flush. In the first ``tk_subsys`` the failing paths ran from ``core_out_done_valid[0]`` into the FIFO entries of ``tk_out`` (−8.6 ps) and from the external input ``llr_tuser[7]`` into the window and bank counters of ``tk_llrbuf`` (−4.3 ps). In both blocks placement repaired the paths that miss in the timing report of synthesis.
 
-Layouts of the final RTL made before the port budgets, with port delays taken from the ideal clock at every port (500 and 30 ps), passed with 20.8 ps (``tk_core``) and 135.5 ps (``tk_subsys``) of setup slack at WC. Those port delays did not compose.
+Layouts of the final RTL made before the port budgets, with port delays taken from the ideal clock at every port (500 and 30 ps), passed with 20.8 ps (``make pnr PNR_BLOCK=tk_core``) and 135.5 ps (``make pnr PNR_BLOCK=tk_subsys``) of setup slack at WC. Those port delays did not compose.
 
 Timing of ``tk_top`` results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -539,7 +539,7 @@ Timing of ``tk_top`` results
 
 The two cores give the same crossing figures to within a picosecond, and the table gives the lower. The timer linked the three blocks in 322 s and left 4,378 drivers without parasitics, the top-level nets between the blocks, which the wire allowance of 100 ps covers, and 1,222 with them in part, the crossing nets whose two halves come from two files. The whole run took 2,441 s (40.7 min) with a peak of 16.6 GB.
 
-Two earlier runs gave no slack. The first, on the ``tk_subsys`` layout of the RTL before the scheduler's rework, was stopped before its reports. The second, on the earlier layouts of the final RTL, was ended by the kernel at 10.1 GB when the shared machine ran out of memory with the CI checks running beside it.
+Two earlier runs of ``make pnr-top`` gave no slack. The first, on the ``tk_subsys`` layout of the RTL before the scheduler's rework, was stopped before its reports. The second, on the earlier layouts of the final RTL, was ended by the kernel at 10.1 GB when the shared machine ran out of memory with the CI checks running beside it.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -596,7 +596,7 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 * Glitches and clock crossings are not judged. The block has one clock.
 * The check for pulses on clocks and clears is on in every proof of the chains above. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
 
-The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and the flat proof of ``tk_core`` took 43 minutes on its own, so ``tk_top`` as one netlist was not tried within the budget. The wires between the parts inside ``tk_top`` are not covered by a proof.
+The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own. The flat proof of ``tk_core`` alone took 2,569 s on the earlier RTL and gave no answer on the final RTL (section "Earlier results"), so ``tk_top`` was not tried as one netlist. The wires between the parts inside ``tk_top`` are covered by the gate-level runs only.
 
 The links of both chains on the layouts of the final RTL with the units kept are listed below. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. ``make eqcheck EQ_TOPS=tk_core`` ran every link of ``tk_core`` in 6.6 minutes alone on the machine, the two unit syntheses included, and ended with 8 passed, 0 failed.
 
@@ -660,7 +660,7 @@ The links of both chains on the layouts of the final RTL with the units kept are
      - 1 s
      - 0.1 GB
    * - Routed ``tk_core`` against its ``1_2_yosys.v``, which is the netlist of the rows above
-     - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH``
+     - ``make eqcheck-routed ROUTED_AGAINST=synth``
      - equal, 75,675 registers paired by name, 81 of the synthesis netlist absent from the routed one
      - 24 s
      - 1.8 GB
@@ -700,16 +700,21 @@ The links of both chains on the layouts of the final RTL with the units kept are
      - 2 s
      - 0.6 GB
    * - Routed ``tk_subsys`` against its ``1_2_yosys.v``, which is the netlist of the rows above
-     - ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_SUBSYS=PATH``
+     - ``make eqcheck-routed ROUTED_AGAINST=synth``
      - equal, 42,991 registers paired by name, 215 of the synthesis netlist absent from the routed one, the 11 macros compared at their pins
      - 12 s
      - 0.9 GB
 
-Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` ran alone on the machine (``make eqcheck EQ_TOPS=tk_subsys``, 2.6 min in all). ``tk_walk`` ran in ``make eqcheck EQ_TOPS=tk_core``, and ``tk_psum``, ``tk_sort`` and the boxed core ran side by side on one thread each with a memory budget of 6 GB. The proofs of both routed netlists against their synthesis netlists ran alone.
+Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` come from one run of ``make eqcheck EQ_TOPS=tk_subsys`` alone on the machine, which ended with 7 passed in 2.6 minutes. Both routed netlists were proved in one run of ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH ROUTED_SUBSYS=PATH``, alone on the machine, which ended with 2 passed. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure.
 
-The rows of ``tk_llrpe`` and ``tk_crc`` are the jobs of the target, run one at a time. With them every link of both chains has passed, so both routed blocks are tied to their RTL. The two units were synthesized on two threads beside gate-level simulation, and their netlist links ran on one checker thread with a memory budget of 3 GB. Both syntheses of each unit named every register alike, and those of ``tk_crc`` made the same choices at its reads past the end of an array. The links to the RTL ran alone on the machine on three checker threads with a memory budget of 18 GB. A first run of ``tk_core.tk_crc.rtl`` on one thread with a budget of 3 GB gave no answer after 73 s, because the part of the search that follows the stages ran out of its share of that memory. Give that link a memory cap (``EQCHECK_MEM_GB``) well above its peak in the table.
+Every link of both chains has passed on the final RTL, so each routed block is tied to its RTL. Both syntheses of each split unit named every register alike, and those of ``tk_crc`` made the same choices at its reads past the end of an array. The links of ``tk_llrpe`` and ``tk_crc`` to the RTL need the most memory of the chain. A run of ``tk_core.tk_crc.rtl`` on one checker thread with a memory budget of 3 GB (a job of ``make eqcheck EQ_TOPS=tk_core``) gave no answer after 73 s, because the part of the search that follows the stages ran out of its share of that memory. Give these two links a memory cap (``EQCHECK_MEM_GB``) well above their peaks in the table, and run them with nothing large beside them.
 
-The split chain was first run on ``tk_walk``, as the jobs that ``make eqcheck EQ_TOPS=tk_core`` runs for that unit with the variable in the second column, one at a time. The unit was synthesized on two threads, and each proof ran on one checker thread with a memory budget of 3 GB.
+``make eqcheck-routed`` without ``ROUTED_AGAINST=synth``, which proves a routed netlist directly against the RTL, was not run on these layouts, because the chain ties them to the RTL.
+
+Earlier results
+^^^^^^^^^^^^^^^
+
+The split chain was first tried on ``tk_walk``, as the jobs that ``make eqcheck EQ_TOPS=tk_core`` runs for that unit with the variable in the second column, one at a time. The unit was synthesized on two threads, and each proof ran on one checker thread with a memory budget of 3 GB.
 
 .. list-table::
    :header-rows: 1
@@ -721,30 +726,25 @@ The split chain was first run on ``tk_walk``, as the jobs that ``make eqcheck EQ
      - Run time
      - Peak memory
    * - ``tk_walk`` synthesized alone with its stages
-     - ``EQ_SPLIT_UNITS=tk_walk``
+     - ``make eqcheck EQ_TOPS=tk_core EQ_SPLIT_UNITS=tk_walk``
      - 19,856 cells (19,983 in the ``tk_core`` netlist), the same 5,283 registers
      - 6 s
      - 0.17 GB
    * - ``tk_core.tk_walk.rtl``: the ``tk_walk`` netlist against the RTL
-     - ``EQ_SPLIT_UNITS=tk_walk``
+     - ``make eqcheck EQ_TOPS=tk_core EQ_SPLIT_UNITS=tk_walk``
      - equal, x as don't care, the stages used
      - 20 s
      - 0.8 GB
    * - ``tk_core.tk_walk.net``: ``tk_walk`` in the ``tk_core`` netlist against the ``tk_walk`` netlist
-     - ``EQ_SPLIT_UNITS=tk_walk``
+     - ``make eqcheck EQ_TOPS=tk_core EQ_SPLIT_UNITS=tk_walk``
      - equal, 5,283 registers paired, none renamed or unpaired
      - 11 s
      - 0.4 GB
    * - ``tk_core.tk_walk.hints``: ``tk_walk`` in the ``tk_core`` netlist against the RTL, the unit's stages as hints
-     - ``EQ_HINTED_UNITS=tk_walk``
+     - ``make eqcheck EQ_TOPS=tk_core EQ_HINTED_UNITS=tk_walk``
      - equal, x as don't care, the stages used
      - 54 s
      - 0.7 GB
-
-The memory of the synthesis is that of the whole run, and that of a proof is the checker's own figure.
-
-Earlier results
-^^^^^^^^^^^^^^^
 
 Before the split, ``tk_llrpe`` and ``tk_crc`` were proved like the other units of ``tk_core``, as modules of the block netlist against the RTL, with the block's stages given as hints and left out by the checker.
 
@@ -842,11 +842,11 @@ The table below comes from the earlier flow, in which ``make eqcheck`` proved ``
      - 22 s
      - not recorded
 
-The final RTL of ``tk_core`` is that of commit ``f1b8ad4``, and that of ``tk_subsys`` that of commit 523b125, which holds the scheduler's release windows taken at the trigger check. Neither has changed since. The flat proof of ``tk_core`` gave no answer on the final RTL in three runs, each on the netlist that the earlier layout of ``tk_core`` started from. In the first two the kernel killed the checker when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s, and the run without the stages was killed at 1,339 s. Neither run reached a comparison. A third run, with the memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
+The final RTL of ``tk_core`` is that of commit ``f1b8ad4``, and that of ``tk_subsys`` that of commit ``523b125``, which holds the scheduler's release windows taken at the trigger check. Neither has changed since. The flat proof of ``tk_core`` gave no answer on the final RTL in three runs, each on the netlist that the earlier layout of ``tk_core`` started from. In the first two the kernel killed the checker when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s, and the run without the stages was killed at 1,339 s. Neither run reached a comparison. A third run, with the memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
 
-The routed ``tk_core`` of the earlier flow held 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair, and the job dropped no cell. Every register was paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. Because its synthesis netlist had no proof on the final RTL, the routed core was not proved equal to the RTL, and the direct proof against the RTL was not run.
+The routed ``tk_core`` of the earlier flow (``make pnr PNR_BLOCK=tk_core``) held 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair, and the job dropped no cell. Every register was paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. Because its flat synthesis netlist had no proof on the final RTL, the routed core of that flow was not proved equal to the RTL, and the direct proof against the RTL was not run.
 
-``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs on the final RTL in 31.5 minutes, of which 4.8 were synthesis, with the machine loaded about four times over its eight cores. On the RTL before the scheduler change the same seven proofs passed in 532 s. Two proofs of ``tk_subsys`` as one flat netlist gave no answer. The first stopped on the pulse check after 1,192 s, and the second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port), and is covered by the boxed proof of ``tk_subsys``.
+``make eqcheck EQ_TOPS=tk_subsys`` passed all seven proofs on the final RTL in 31.5 minutes, of which 4.8 were synthesis, with the machine loaded about four times over its eight cores. On the RTL before the scheduler change the same seven proofs passed in 532 s. Two proofs of ``tk_subsys`` as one flat netlist gave no answer (``make eqcheck``). The first stopped on the pulse check after 1,192 s, and the second, with the check off, was ended from outside after 784 s to free memory for gate-level simulation. The reset synchronizer ``tk_rst_sync`` has no proof of its own, because its synthesis stops on the reset name of the script (it has no ``rst_n`` port), and is covered by the boxed proof of ``tk_subsys``.
 
 The routed ``tk_subsys`` of the earlier flow held the six units as levels whose borders had moved. Its synthesis kept the units without fixed ports, so constants and unread ports were folded across them, and the layout added ports for the nets that it buffered across them (from 101 extra ports in ``tk_rrec`` to 688 in ``tk_sched``). The checker therefore refused every unit against its RTL module, and the boxed proof of the subsystem, before comparing any logic. The layout of the RTL before the scheduler change gave the same result. This led to the present chain, in which the layout starts from the netlist that ``make eqcheck`` proves and the routed netlist is proved against that netlist.
 
@@ -868,7 +868,7 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
 
 ``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
 
-Both runs take the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` writes from the final RTL (1,125,961 cells, 193,767 of them registers), one after the other with no other large run beside them. The figures of the table are from ``make gls`` and ``make gls-reset``, and the peak memory is that of the simulator.
+Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` writes from the final RTL (section "Results"), one after the other. Small unit syntheses (up to 1.6 GB) and proofs with a memory cap (up to 3 GB) ran beside ``make gls`` for about five minutes, and nothing else large ran beside either run. The figures of the table are from ``make gls`` and ``make gls-reset``, and the peak memory is that of the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -890,13 +890,14 @@ Both runs take the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` write
      - 273 s, of which 231 s simulating
      - 14.9 GB
 
-The simulator runs the netlist at about 1.5 cycles per second, against 60 to 200 for the RTL, so run one simulation at a time and nothing large beside it. The netlist built from the routed blocks was not simulated.
+The simulator runs the netlist at about 1.5 cycles per second after the reset (``make gls``), and each run needs the memory of the table, so run one simulation at a time with nothing large beside it.
 
 What has not been run
 ---------------------
 
-``tk_top`` has not been laid out as a whole, and its timing from the routed blocks is given in section "Timing of tk_top results". No DRC or LVS run beyond the router's own check has been made on the routed blocks. The routed netlists are proved equal to the RTL only through the chain of section "Equivalence check", and the direct proof of a routed netlist against the RTL (``make eqcheck-routed`` without ``ROUTED_AGAINST=synth``) has not been run on the layouts with the units kept. The wires between the blocks inside ``tk_top`` have no proof.
+These checks have not been run:
 
-On the layouts of the final RTL with the units kept, every link of the chain was run and passed (section "Equivalence check"), so each routed block is tied to its RTL. The links of ``tk_llrpe`` and ``tk_crc`` pass through a synthesis of the unit alone, and their proofs against the RTL need 3.9 to 4.2 GB, so they run only with ``EQCHECK_MEM_GB`` set high enough and nothing large beside them.
-
-The gate-level runs take the synthesized ``tk_top``. The netlist built from the routed blocks was not simulated, and the cells run without delays.
+* ``tk_top`` has not been laid out as one design. It is laid out as its two blocks and timed as one design from them (section "Timing of tk_top results").
+* No DRC or LVS run beyond the router's own check has been made on the routed blocks.
+* The routed netlists have not been simulated at gate level. ``make gls`` and ``make gls-reset`` run the synthesized ``tk_top``.
+* ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside ``tk_top`` are covered by the gate-level runs only.
