@@ -241,6 +241,38 @@ Every cycle comparison in the scheduler units, the output unit, the registers, t
      - The interface specification bounds a sink stall below 2^31 cycles, the limit that its comparison rule already sets for every pair of cycle values. No logic is added.
      - Not simulated. A stall of 2^31 cycles cannot be run, and the testbenches deposit the counter only while no record waits.
 
+A read-through of the input, register and output units before release, with a short top-level run for each case, added rows RE-1 to RE-4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RE-1
+     - The LLR sink reports a region's first beat to the scheduler one cycle after the beat, and the scheduler paired that report with the live strobe. A region whose first beat came one cycle before a slot start was given the new slot, so its records carried the next slot's count, left a slot late, and the carrier's next region was rejected ``IN_FLIGHT``. Before the first slot start such a region escaped ``NO_SLOT``.
+     - High
+     - The scheduler latches the registered slot start for the region, which already holds a strobe in the beat's own cycle. The interface specification gives the case in section "Where requests meet".
+     - ``top_region_edge``
+   * - RE-2
+     - A swap that disables a carrier passes in the cycle in which its region opens when the region's first beat falls on the strobe. Two beats were then written, every later beat of the carrier was dropped, and the bank stayed in WRITE for ever. The carrier kept its quarters, so another carrier enabled there lost every beat as an input error until a soft reset, and the first carrier, enabled again, merged its next region into the stale bank and was rejected ``LATE_TRIGGER``.
+     - High
+     - A bank in WRITE of a disabled carrier returns to FREE two cycles after the copy, with its complete flags cleared and its quarters released (interface specification, section "Bank ownership").
+     - ``top_region_edge``
+   * - RE-3
+     - A ``llr_tlast`` beat whose CCE index lies outside the window is dropped and triggers nothing, so the region stays open and the next slot's region merges into it. That list is rejected ``LATE_TRIGGER`` with the earlier slot's count.
+     - Low
+     - None. The interface specification drops such a beat (section "Bank ownership", step 2), and the modem must not send it. The input error count shows it.
+     - Not tested as a fault, because the behaviour is the specified one.
+   * - RE-4
+     - A carrier enabled at a slot start lost its first beats when they came in the strobe cycle or the two after it, which the specification did not explain.
+     - Low
+     - The interface specification gives the cycle from which a copy governs ``ENABLE`` and the effective window (section "Registers"), so firmware sends a newly enabled carrier's first beat no earlier than three cycles after the strobe.
+     - ``top_region_edge``
+
 Readings not taken
 ------------------
 

@@ -115,7 +115,7 @@ Each carrier has two banks, each FREE, WRITE or SEARCH, and a write bank pointer
 3. A beat for a carrier whose write bank is in SEARCH is dropped and counts an overrun. Its ``llr_tlast`` triggers nothing.
 4. Otherwise the beat is written and the write bank becomes WRITE. A beat with ``llr_tlast`` moves the write bank to SEARCH, flips the write bank pointer and triggers the carrier's job list.
 
-A bank returns to FREE at the list-done event of the list that it triggered.
+A bank returns to FREE at the list-done event of the list that it triggered. A bank in WRITE of a carrier that a copy of its settings disables never triggers, because every later beat of the carrier is dropped. It returns to FREE without a trigger, its complete flags are cleared, and its quarters are released, all at the end of cycle ``K + 2`` for a copy in cycle ``K``, so the bank is FREE from cycle ``K + 3``. Its region's beats are lost, and the carrier's next region after it is enabled again starts in a FREE bank with a slot latched at its own first beat.
 
 Each bank keeps a complete flag for each of its 128 CCE slots (quarter ``q``, CCE ``c mod 32``). A written beat with beat position 0 clears the flag of its CCE, and a written seventh beat sets it when all seven beats of that CCE were written. Every flag of a bank is cleared when the bank returns to FREE and by the soft reset. A CCE that lost beats to an overrun, a tag change or a later partial rewrite in the same region therefore has its flag clear when the list is searched.
 
@@ -610,6 +610,8 @@ A read of a global register returns the value that the register holds in the cyc
 
 Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's swap is held in that cycle (from its region's first beat to the end of its expansion, see `Bank ownership`_), the copy and the clearing wait for the first cycle in which the hold has ended. While a carrier's ``COMMIT`` bit is set, every write to its shadow settings is refused with ``SLVERR`` and not applied, so a held swap takes exactly the settings that were committed. A shadow write in the cycle of the copy is refused in the same way, because the bit is still set. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``.
 
+The copy at a slot start is made in the cycle after the ``tb_strobe`` cycle (cycle ``S + 1`` for a strobe in cycle ``S``), and a copy that waited for its hold is made in the first cycle without the hold. The LLR sink checks a beat accepted in cycle ``c`` against ``ENABLE`` as the active copy held it at the start of cycle ``c``, so a copy in cycle ``K`` governs ``ENABLE`` for beats from cycle ``K + 1``. The effective window (see `LLR input`_) can follow the new ``WINDOW`` from cycle ``K + 2``. Beats accepted in the strobe cycle and the next are therefore still checked against the settings before the swap, also for a region whose first beat falls on the strobe, and firmware that enables a carrier at a slot start must send that carrier's first beat no earlier than cycle ``S + 3``.
+
 .. list-table:: Per-carrier settings (offset from 0x1000 + 0x400 c)
    :header-rows: 1
    :widths: 12 14 74
@@ -715,7 +717,9 @@ Where requests meet
    * - LLR write and rate-recovery read of the same macro
      - Cannot happen, because a carrier's write bank and search bank differ, windows are whole quarters, and a window moves only when none of its moved quarters is in WRITE or SEARCH.
    * - Region's first beat and a slot start in the same cycle
-     - The region belongs to the new slot, and a swap due at that slot start is taken before the hold begins.
+     - The region belongs to the new slot, and a swap due at that slot start is taken before the hold begins. The beats accepted in the strobe cycle and the next are checked against the settings before the swap (see `Registers`_).
+   * - Region's first beat one cycle before a slot start
+     - The region belongs to the slot before, and a swap due at that slot start is held until the end of the region's expansion.
    * - Release read and core write of the result store in the same cycle
      - The release read goes first and the core write waits, so release timing is exact.
    * - Dispatch set load and prediction walk in the frozen-set generator

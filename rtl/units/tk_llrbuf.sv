@@ -169,6 +169,33 @@ module tk_llrbuf
   // The first written beat of a region finds its bank FREE, or in SEARCH and freed this cycle.
   assign beat_first_s0 = beat_write_s0 & (own_q[beat_carrier_s0][beat_bank_s0] != OWN_WRITE);
 
+  // Abandon the region of a disabled carrier
+  // A carrier disabled while its write bank is in WRITE gets no more beats and no trigger, so
+  // the bank is freed with its complete flags. Freeing waits a cycle so that the flag of the
+  // last beat written before the swap is set before it is cleared.
+  logic [CARRIERS-1:0] disabled_q;
+  logic [CARRIERS-1:0][BANKS-1:0] bank_abandon;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_q <= '0;
+    end else begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+        disabled_q[carrier] <= ~regs_all_cfg[carrier].enable;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_abandon[carrier][bank] = disabled_q[carrier]
+                                    & ~regs_all_cfg[carrier].enable
+                                    & (own_q[carrier][bank] == OWN_WRITE);
+      end
+    end
+  end
+
   // Update ownership
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +212,8 @@ module tk_llrbuf
           end else if (sched_llrbuf_done_valid
                        && sched_llrbuf_done_carrier == CARRIER_W'(carrier)
                        && sched_llrbuf_done_bank == bank[0]) begin
+            own_q[carrier][bank] <= OWN_FREE;
+          end else if (bank_abandon[carrier][bank]) begin
             own_q[carrier][bank] <= OWN_FREE;
           end
         end
@@ -463,6 +492,11 @@ module tk_llrbuf
       done_quarters[bank] = '0;
       if (sched_llrbuf_done_valid && sched_llrbuf_done_bank == bank[0]) begin
         done_quarters[bank] = bank_quarters[sched_llrbuf_done_carrier][bank];
+      end
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+        if (bank_abandon[carrier][bank]) begin
+          done_quarters[bank] = done_quarters[bank] | bank_quarters[carrier][bank];
+        end
       end
     end
   end

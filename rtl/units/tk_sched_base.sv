@@ -60,16 +60,9 @@ module tk_sched_base
     end
   end
 
-  // Latch the slot of each carrier's region at its first beat. A slot start in the same cycle
-  // is taken from the strobe, because the region belongs to the new slot.
-  logic slot_seen_next;
-  logic [CYCLE_W-1:0] slot_cycle_next;
-  logic [31:0] slot_count_next;
-
-  assign slot_seen_next = slot_hit || sched_regs_slot_seen;
-  assign slot_cycle_next = slot_hit ? now : sched_regs_slot_cycle;
-  assign slot_count_next = slot_hit ? tb_count : sched_regs_slot_count;
-
+  // Latch the slot of each carrier's region at its first beat
+  // The region pulse comes a cycle after the beat, so the latched slot already holds a slot
+  // start in the beat's own cycle, and a strobe in the pulse's cycle belongs to the next region.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       region_seen <= '0;
@@ -78,9 +71,9 @@ module tk_sched_base
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
         if (llrbuf_sched_region_valid && llrbuf_sched_region_carrier == CARRIER_W'(c)) begin
-          region_seen[c] <= slot_seen_next;
-          region_cycle[c] <= slot_cycle_next;
-          region_count[c] <= slot_count_next;
+          region_seen[c] <= sched_regs_slot_seen;
+          region_cycle[c] <= sched_regs_slot_cycle;
+          region_count[c] <= sched_regs_slot_count;
         end
       end
     end
