@@ -241,7 +241,7 @@ Every cycle comparison in the scheduler units, the output unit, the registers, t
      - The interface specification bounds a sink stall below 2^31 cycles, the limit that its comparison rule already sets for every pair of cycle values. No logic is added.
      - Not simulated. A stall of 2^31 cycles cannot be run, and the testbenches deposit the counter only while no record waits.
 
-A read-through of the input, register and output units before release, with a short top-level run for each case, added rows RE-1 to RE-4.
+A read-through of the input, register and output units before release, with a short top-level run for each case, added rows RE-1 to RE-4, and the register tests written from the specification added rows RE-5 and RE-6.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +272,16 @@ A read-through of the input, register and output units before release, with a sh
      - Low
      - The interface specification gives the cycle from which a copy governs ``ENABLE`` and the effective window (section "Registers"), so firmware sends a newly enabled carrier's first beat no earlier than three cycles after the strobe.
      - ``top_region_edge``
+   * - RE-5
+     - A write that clears a counter dropped the increment that the counter was about to add and also the event of the write's own cycle, which the counter would have added in the next cycle. Two counts were lost where the register map loses one.
+     - Low
+     - The clearing write drops only the increment of its own cycle, and the event of that cycle is counted.
+     - ``top_counters``
+   * - RE-6
+     - A list rejected after its check waits as a note for the output unit before it is counted in ``REJECT_COUNT`` and sets ``IRQ_STATUS.REJECT``. A soft reset whose step 3 came in the cycle after the rejection dropped the note uncounted, although the rejection was decided before step 3.
+     - Low
+     - A note that the soft reset drops is counted in the cycle of step 3, on the same cycles as a note sent then.
+     - ``top_reject_count`` (``count_before_soft_reset``)
 
 Readings not taken
 ------------------

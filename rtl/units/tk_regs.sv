@@ -421,8 +421,8 @@ module tk_regs
   end
 
   // Register the counter events
-  // An event that meets a clearing write is dropped here, so the increment is lost as the
-  // register map requires even though the counter adds it one cycle later.
+  // A clearing write drops only the increment that the counter would add in the write's own
+  // cycle, which is the one staged here. The event of that cycle is added in the next.
   logic [COUNTERS-1:0][1:0] counter_inc;
   logic [COUNTERS-1:0][1:0] counter_inc_q;
   logic [CARRIERS-1:0] overrun_inc_q;
@@ -442,12 +442,12 @@ module tk_regs
       reject_inc_q <= '0;
     end else begin
       for (int i = 0; i < COUNTERS; i++) begin
-        counter_inc_q[i] <= write_counter[i] ? '0 : counter_inc[i];
+        counter_inc_q[i] <= counter_inc[i];
       end
       for (int c = 0; c < CARRIERS; c++) begin
-        overrun_inc_q[c] <= llrbuf_regs_overrun[c] && !write_overrun[c];
-        input_error_inc_q[c] <= write_input_error[c] ? '0 : llrbuf_regs_input_error[c];
-        reject_inc_q[c] <= sched_regs_reject[c] && !write_reject[c];
+        overrun_inc_q[c] <= llrbuf_regs_overrun[c];
+        input_error_inc_q[c] <= llrbuf_regs_input_error[c];
+        reject_inc_q[c] <= sched_regs_reject[c];
       end
     end
   end

@@ -192,11 +192,13 @@ module tk_sched_reject
   end
 
   // Rejection events
+  // A flush drops the waiting notes, but their lists were rejected before it, so they are
+  // counted in the flush cycle. A check in that cycle is discarded by the flush.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_regs_reject <= '0;
     end else if (flush) begin
-      sched_regs_reject <= '0;
+      sched_regs_reject <= pending_q;
     end else begin
       sched_regs_reject <= check_here | sent;
     end
