@@ -1,5 +1,6 @@
 """Register header against the interface specification"""
 
+import os
 import pathlib
 import re
 import subprocess
@@ -9,7 +10,7 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 SPEC = ROOT / "doc" / "interface.rst"
 HEADER = ROOT / "sw" / "tk_regs.h"
-BUILD = ROOT / "build" / "tests" / "test_regs_header"
+BUILD = ROOT / os.environ.get("TK_TEST_BUILD", "build/tests") / "test_regs_header"
 
 OFFSET_SUFFIXES = ("", "_OFFSET", "_OFS", "_ADDR", "_REG")
 MASK_SUFFIXES = ("_MASK", "_MSK")
@@ -80,6 +81,14 @@ def spec_registers():
         registers.append(dict(name=name.strip("`"), offset=offset, fields=fields_of(description),
                               unnamed=unnamed_fields(description), carrier=True))
     return registers
+
+
+def spec_id_value():
+    rows = [row for row in spec_tables()["Global registers"][1:] if row[1] == "``ID``"]
+    assert len(rows) == 1, f"{len(rows)} ID rows in the global register table"
+    m = re.fullmatch(r"(0x[0-9A-Fa-f]+)\.?", rows[0][3].strip())
+    assert m, f"ID value {rows[0][3]!r} does not parse"
+    return int(m.group(1), 16)
 
 
 def spec_record_fields():
@@ -260,9 +269,11 @@ def test_global_registers(values):
             check_unnamed(values, name, high, low, problems)
         checked += 1
     assert checked >= 15, f"only {checked} global registers found in the specification"
-    ident = [v for k, v in values.items() if "ID" in k and v == 0x544B0100]
-    if not ident:
-        problems.append("no macro gives the ID value 0x544B0100")
+    ident = spec_id_value()
+    if "TK_ID_VALUE" not in values:
+        problems.append("ID: no macro TK_ID_VALUE")
+    elif values["TK_ID_VALUE"] != ident:
+        problems.append(f"ID: TK_ID_VALUE = {values['TK_ID_VALUE']:#x}, want {ident:#x}")
     assert not problems, "\n".join(problems)
 
 

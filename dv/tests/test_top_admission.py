@@ -1,13 +1,9 @@
 """tk_top admission at the trigger check and at the lead"""
 
-import random
-
-import numpy as np
-
 import cocotb
 
 from tk_env import (CCE_BEATS, MODE_BCAST, RECORD_BEATS, SEND_GAP, Candidate, Probe, Settings,
-                    TopEnv, Trigger, blocks_region, expect_list, list_work, run_round, saturate)
+                    Trigger, blocks_region, expect_list, list_work, run_round, saturate, start_env)
 from tkmodel import timing
 from tkmodel.records import STATUS
 
@@ -105,11 +101,7 @@ def boundary_regions(kind, make, rntis, region, offsets):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def boundaries(dut):
     """TOO_MANY and DEADLINE lists checked on each side of the lead and of D, and far ahead."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=131)
-    rng = random.Random(131)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(60000, "admission boundaries")
+    env, rng, _ = await start_env(dut, 131, SHORT_SYMBOL, 60000, "admission boundaries")
     rntis = rng.sample(range(1, 1 << 16), 8)
     one = env.noise_region(range(1))
     four = env.noise_region(range(4))
@@ -148,11 +140,7 @@ async def held_round(env, rntis, blockers, ahead, label):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def undecided_held(dut):
     """Lists held behind 48-step expansions are rejected UNDECIDED at the lead."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=132)
-    rng = random.Random(132)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(60000, "undecided lists")
+    env, rng, _ = await start_env(dut, 132, SHORT_SYMBOL, 60000, "undecided lists")
     rntis = rng.sample(range(1, 1 << 16), 8)
     one = env.noise_region(range(1))
 
@@ -170,11 +158,7 @@ async def four_at_the_lead(dut):
     """A 48-attempt list left undecided at its lead keeps its first record's window, and
     three lists with the same D, rejected WINDOW at their checks, are handed over behind it
     one a cycle in carrier order."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=133)
-    rng = random.Random(133)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "four lists at the lead")
+    env, rng, _ = await start_env(dut, 133, SHORT_SYMBOL, 40000, "four lists at the lead")
     rntis = rng.sample(range(1, 1 << 16), 8)
 
     # Carrier 0 expands 48 valid attempts on four new sets, and the other three regions
@@ -202,11 +186,7 @@ async def four_at_the_lead(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def window_taken(dut):
     """Rejections whose gap at D is taken by an admitted window or an earlier rejection."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=134)
-    rng = random.Random(134)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "rejection windows taken")
+    env, rng, _ = await start_env(dut, 134, SHORT_SYMBOL, 40000, "rejection windows taken")
     rntis = rng.sample(range(1, 1 << 16), 8)
     one = env.noise_region(range(1))
 
@@ -252,12 +232,7 @@ def list_work_cached(settings):
 async def commit_at_lead(dut):
     """The shortest list commits exactly at D - ADMIT_LEAD and leaves on D, while a list of
     the same D checked behind it is rejected WINDOW; one cycle less leaves it undecided."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=135)
-    rng = random.Random(135)
-    noise = np.random.default_rng(135)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "commit at the lead")
+    env, rng, noise = await start_env(dut, 135, SHORT_SYMBOL, 40000, "commit at the lead")
     probe = Probe(env)
     rntis = rng.sample(range(1, 1 << 16), 8)
 

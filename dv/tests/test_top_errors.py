@@ -8,8 +8,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tk_env import (IRQ_INPUT_ERROR, IRQ_LATE, IRQ_REJECT, IRQ_STATUS, LATE_COUNT, STATUS_REG,
-                    Candidate, Expected, Settings, TopEnv, expect_list, input_error_count,
-                    overrun_count, reject_release, rejection, reject_count, small_slot)
+                    Candidate, Expected, Settings, TopEnv, commit_small_slot, expect_list,
+                    input_error_count, overrun_count, reject_release, rejection, reject_count,
+                    small_slot, start_env)
 from tkmodel.timing import ADMIT_LEAD, REJECT_LATENCY, TRIGGER_CHECK
 
 
@@ -37,12 +38,7 @@ async def counters_clean(env, carrier):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def empty_and_invalid(dut):
     """An empty table and an all-invalid list free their banks: two later slots decode."""
-    env = TopEnv(dut, symbol_cycles=100, seed=21)
-    rng = random.Random(21)
-    noise = np.random.default_rng(21)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(30000, "empty and invalid lists")
+    env, rng, noise = await start_env(dut, 21, 100, 30000, "empty and invalid lists")
     carrier = 1
 
     dut._log.info("empty candidate table")
@@ -82,17 +78,10 @@ async def empty_and_invalid(dut):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def late_trigger(dut):
     """A region checked after D - ADMIT_LEAD is rejected LATE_TRIGGER; the next slot decodes."""
-    env = TopEnv(dut, symbol_cycles=250, seed=22)
-    rng = random.Random(22)
-    noise = np.random.default_rng(22)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(30000, "late trigger")
+    env, rng, noise = await start_env(dut, 22, 250, 30000, "late trigger")
     carrier = 3
 
-    settings, region, _ = small_slot(rng, noise)
-    settings.deadline = env.deadline_for(settings)
-    slot = await env.commit(carrier, settings)
+    settings, region, _, slot = await commit_small_slot(env, carrier, rng, noise)
     deadline = slot.cycle + settings.deadline
     beats = 7 * len(region)
     assert settings.deadline < 14 * env.timebase.symbol_cycles - 200, "slot too short"
@@ -175,17 +164,10 @@ async def trigger_before_slot(dut):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def trigger_in_flight(dut):
     """A trigger while the list waits on a stalled sink is rejected IN_FLIGHT."""
-    env = TopEnv(dut, symbol_cycles=250, seed=24)
-    rng = random.Random(24)
-    noise = np.random.default_rng(24)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(30000, "trigger in flight")
+    env, rng, noise = await start_env(dut, 24, 250, 30000, "trigger in flight")
     carrier = 2
 
-    settings, region, sent = small_slot(rng, noise)
-    settings.deadline = env.deadline_for(settings)
-    slot = await env.commit(carrier, settings)
+    settings, region, sent, slot = await commit_small_slot(env, carrier, rng, noise)
     view = {c: np.clip(v, -31, 31) for c, v in region.items()}
     records = expect_list(settings, view, carrier, slot.count, "first list")
     deadline = slot.cycle + settings.deadline

@@ -1,15 +1,11 @@
 """tk_top soft reset and rst_n"""
 
-import random
-
-import numpy as np
-
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from tk_env import (ACTIVE, CTRL, ID, ID_VALUE, IRQ_ENABLE, MODE_OFF, RECORD_COUNT, SLOT_START,
-                    STATUS_REG, Expected, TopEnv, carrier_base, expect_list, input_error_count,
-                    overrun_count, saturate, small_slot)
+                    STATUS_REG, Expected, carrier_base, commit_small_slot, expect_list,
+                    input_error_count, overrun_count, saturate, small_slot, start_env)
 
 
 def accepted_beats(env, cycle):
@@ -42,28 +38,27 @@ def tready_edges(env, since):
     return [(c, level) for c, level in env.tready_log if c >= since]
 
 
-async def keep_decoding(env, carrier, settings, rng, noise, label):
-    """A normal slot with the settings that the resets kept."""
+async def decode_after_discard(env, carrier, settings, rng, noise):
+    """No count from the discarded beats, then a normal slot with the settings kept."""
+    for address in (input_error_count(carrier), overrun_count(carrier)):
+        value = await env.read_ok(address)
+        env.check(value == 0, f"register 0x{address:04x} is {value} after discarded beats")
+    env.assert_clean()
+
     again, region, sent = small_slot(rng, noise, rntis=settings.rntis)
     again.deadline = settings.deadline
     slot = await env.wait_slot()
-    await env.decode_slot(carrier, again, region, slot, label, sent)
+    await env.decode_slot(carrier, again, region, slot, "slot after the soft reset", sent)
+    env.assert_clean()
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def soft_reset_mid_record(dut):
     """The record in flight finishes unchanged and nothing else of the list leaves."""
-    env = TopEnv(dut, symbol_cycles=250, seed=31)
-    rng = random.Random(31)
-    noise = np.random.default_rng(31)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(30000, "soft reset mid-record")
+    env, rng, noise = await start_env(dut, 31, 250, 30000, "soft reset mid-record")
     carrier = 0
 
-    settings, region, sent = small_slot(rng, noise)
-    settings.deadline = env.deadline_for(settings)
-    slot = await env.commit(carrier, settings)
+    settings, region, sent, slot = await commit_small_slot(env, carrier, rng, noise)
     records = expect_list(settings, {c: saturate(v) for c, v in region.items()}, carrier,
                           slot.count, "list")
     deadline = slot.cycle + settings.deadline
@@ -116,29 +111,16 @@ async def soft_reset_mid_record(dut):
     await ClockCycles(dut.clk, max(deadline + 5 * len(records) + 200 - env.cycle, 200))
     env.check(len(env.records) == start + 1,
               f"{len(env.records) - start - 1} records left after the soft reset")
-    for address in (input_error_count(carrier), overrun_count(carrier)):
-        value = await env.read_ok(address)
-        env.check(value == 0, f"register 0x{address:04x} is {value} after discarded beats")
-    env.assert_clean()
-
-    await keep_decoding(env, carrier, settings, rng, noise, "slot after the soft reset")
-    env.assert_clean()
+    await decode_after_discard(env, carrier, settings, rng, noise)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def soft_reset_mid_region(dut):
     """Beats up to the next TLAST are dropped, then the next region decodes."""
-    env = TopEnv(dut, symbol_cycles=250, seed=32)
-    rng = random.Random(32)
-    noise = np.random.default_rng(32)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(30000, "soft reset mid-region")
+    env, rng, noise = await start_env(dut, 32, 250, 30000, "soft reset mid-region")
     carrier = 1
 
-    settings, region, sent = small_slot(rng, noise)
-    settings.deadline = env.deadline_for(settings)
-    slot = await env.commit(carrier, settings)
+    settings, region, sent, slot = await commit_small_slot(env, carrier, rng, noise)
     start = len(env.records)
     await env.llr.send(env.region_frame(carrier, region))
     await ClockCycles(dut.clk, 60)
@@ -160,29 +142,16 @@ async def soft_reset_mid_region(dut):
     await env.llr.wait()
     await ClockCycles(dut.clk, max(slot.cycle + settings.deadline + 200 - env.cycle, 200))
     env.check(len(env.records) == start, "a record left for the discarded region")
-    for address in (input_error_count(carrier), overrun_count(carrier)):
-        value = await env.read_ok(address)
-        env.check(value == 0, f"register 0x{address:04x} is {value} after discarded beats")
-    env.assert_clean()
-
-    await keep_decoding(env, carrier, settings, rng, noise, "slot after the soft reset")
-    env.assert_clean()
+    await decode_after_discard(env, carrier, settings, rng, noise)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def reset_mid_traffic(dut):
     """rst_n while a list decodes and a region arrives, then a normal slot."""
-    env = TopEnv(dut, symbol_cycles=250, seed=33)
-    rng = random.Random(33)
-    noise = np.random.default_rng(33)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "rst_n mid-traffic")
+    env, rng, noise = await start_env(dut, 33, 250, 40000, "rst_n mid-traffic")
     carrier = 3
 
-    settings, region, sent = small_slot(rng, noise)
-    settings.deadline = env.deadline_for(settings)
-    slot = await env.commit(carrier, settings)
+    settings, region, sent, slot = await commit_small_slot(env, carrier, rng, noise)
     start = len(env.records)
     trigger = await env.write_region(carrier, region)
     deadline = slot.cycle + settings.deadline
@@ -207,8 +176,6 @@ async def reset_mid_traffic(dut):
     env.check(len(env.records) == start, "a record of the list left after rst_n")
     env.assert_clean()
 
-    settings, region, sent = small_slot(rng, noise)
-    settings.deadline = env.deadline_for(settings)
-    slot = await env.commit(carrier, settings)
+    settings, region, sent, slot = await commit_small_slot(env, carrier, rng, noise)
     await env.decode_slot(carrier, settings, region, slot, "slot after rst_n", sent)
     env.assert_clean()

@@ -1,38 +1,20 @@
 """tk_top release windows taken at the trigger check"""
 
-import os
-import pathlib
-import random
-
-import numpy as np
-
-import cocotb
-
 from tk_env import (CCE_BEATS, MODE_BCAST, MODE_BLIND, MODE_KNOWN, PLAN_LEAD, RECORD_BEATS,
-                    Candidate, Expected, Planner, Probe, Settings, TopEnv, Trigger, blocks_region,
-                    expand, expect_list, input_error_count, list_work, plan_span, predict,
-                    reject_count, rejection, run_round, saturate, small_slot)
+                    Candidate, Expected, Planner, Probe, Settings, Trigger, blocks_region,
+                    entry_case, expand, expect_list, input_error_count, list_work, plan_span,
+                    predict, reject_count, rejection, run_round, saturate, small_slot, start_env)
 from tkmodel import timing
 from tkmodel.records import STATUS
 
 LEAD = timing.ADMIT_LEAD
-ENTRY = pathlib.Path(os.environ.get("TK_BUILD_DIR", "")).name
-ENTRY_PREFIX = "top_window_own_"
 SHORT_SYMBOL = 20
 REGION_AT = 200
 SEND_AFTER = 20
 STRAY_CARRIER = 1
 
 
-def case(function):
-    """Register a test, unless the run is a manifest entry named after another test.
-
-    The manifest gives each test an entry of its own (top_window_own_<test>), so that the
-    tests run side by side.
-    """
-    if ENTRY.startswith(ENTRY_PREFIX) and ENTRY[len(ENTRY_PREFIX):] != function.__name__:
-        return function
-    return cocotb.test(timeout_time=120, timeout_unit="ms")(function)
+case = entry_case("top_window_own_", 120)
 
 
 def known_list(rntis, base, list_log=3):
@@ -79,6 +61,25 @@ def worst_end(settings, now):
     return plan_span(settings, now)
 
 
+async def warm_known_list(env, rng, noise, rntis, carrier):
+    """Run the carrier's known-candidate list once with a far deadline, so that its set is
+    cached. Returns the list and its check cycle."""
+    settings = known_list(rntis, carrier)
+    check = REGION_AT + CCE_BEATS - 1 + timing.TRIGGER_CHECK
+    settings.deadline = worst_end(settings, check + PLAN_LEAD) + 200
+    region, sent = block_region(rng, noise, settings)
+    await run_round(env, [Trigger(carrier, settings, region, check, "warm-up list", sent=sent)],
+                    "cache warm-up")
+    return settings, check
+
+
+def cached_plan(settings, check):
+    """Commit cycle of the cached list checked on check, and its plan without a deadline."""
+    commit = cached_commit(settings, check)
+    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, 1 << 20, cached_work(settings), 1)
+    return commit, plan
+
+
 def commits_of(probe, slot, carrier, since):
     return [(now - slot.dut_cycle) & timing.MASK32 for _, who, now in probe.commits[since:]
             if who == carrier]
@@ -96,12 +97,7 @@ async def stray_in_flight(dut):
     """A stray trigger of a carrier is rejected IN_FLIGHT while the carrier's list expands,
     plans, dispatches and waits for its release; the list is admitted every time and the
     stray's record follows the list's window."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=141)
-    rng = random.Random(141)
-    noise = np.random.default_rng(141)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(80000, "stray triggers")
+    env, rng, noise = await start_env(dut, 141, SHORT_SYMBOL, 80000, "stray triggers")
     probe = Probe(env)
     rntis = rng.sample(range(1, 1 << 16), 8)
     settings, _, _ = small_slot(rng, noise, rntis)
@@ -183,12 +179,7 @@ async def packed_deadlines(dut):
     """With deadlines packed back to back, a check rejection before carrier 1's check
     (an IN_FLIGHT stray, a late trigger or a window conflict) leaves carrier 1's deadline
     free, and its record goes after every list's window."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=142)
-    rng = random.Random(142)
-    noise = np.random.default_rng(142)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(80000, "packed deadlines")
+    env, rng, noise = await start_env(dut, 142, SHORT_SYMBOL, 80000, "packed deadlines")
     rntis = rng.sample(range(1, 1 << 16), 8)
 
     # D0 leaves room for carriers 0 and 2 planned one after the other with every set
@@ -223,11 +214,7 @@ async def packed_deadlines(dut):
 async def checks_at_the_lead(dut):
     """Checks at D - ADMIT_LEAD - 1, D - ADMIT_LEAD and D - 1: the first passes and is
     rejected UNDECIDED at the lead, the others are rejected LATE_TRIGGER."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=143)
-    rng = random.Random(143)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "checks at the lead")
+    env, rng, _ = await start_env(dut, 143, SHORT_SYMBOL, 40000, "checks at the lead")
     rntis = rng.sample(range(1, 1 << 16), 8)
 
     # D = 10,000 for the check at D - 1, the others 300 and 600 cycles before
@@ -255,27 +242,14 @@ async def result_latency(dut):
     """A one-attempt known-candidate list whose last planned end plus RESULT_LATENCY is
     exactly D is admitted and detects on D; with D one cycle earlier it is rejected
     DEADLINE and its record leaves on D."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=144)
-    rng = random.Random(144)
-    noise = np.random.default_rng(144)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "result latency")
+    env, rng, noise = await start_env(dut, 144, SHORT_SYMBOL, 40000, "result latency")
     probe = Probe(env)
     rntis = rng.sample(range(1, 1 << 16), 8)
     carrier = 2
-    settings = known_list(rntis, carrier)
-    check = REGION_AT + CCE_BEATS - 1 + timing.TRIGGER_CHECK
+    settings, check = await warm_known_list(env, rng, noise, rntis, carrier)
 
-    # Warm the set cache with the same list and a far deadline
-    settings.deadline = worst_end(settings, check + PLAN_LEAD) + 200
-    region, sent = block_region(rng, noise, settings)
-    await run_round(env, [Trigger(carrier, settings, region, check, "warm-up list", sent=sent)],
-                    "cache warm-up")
-
-    # The exact deadline from the cached commit
-    commit = cached_commit(settings, check)
-    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, 1 << 20, cached_work(settings), 1)
+    # Take the exact deadline from the cached commit
+    commit, plan = cached_plan(settings, check)
     exact = plan.last_end + timing.RESULT_LATENCY
     assert exact - 1 - LEAD >= commit, "one cycle less would leave the list undecided"
     dut._log.info("commit at %d, last end at %d, exact D = %d", commit, plan.last_end, exact)
@@ -301,12 +275,7 @@ async def result_latency(dut):
 async def rejected_after_check(dut):
     """A list rejected DEADLINE by its plan and one rejected UNDECIDED by the lead each
     leave their record on D and give the rest of their window to a list checked after."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=145)
-    rng = random.Random(145)
-    noise = np.random.default_rng(145)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(60000, "rejections after the check")
+    env, rng, noise = await start_env(dut, 145, SHORT_SYMBOL, 60000, "rejections after the check")
     rntis = rng.sample(range(1, 1 << 16), 8)
     takers = {1: shortest_list(rntis, 1), 3: shortest_list(rntis, 3)}
 
@@ -363,12 +332,7 @@ async def rejected_after_check(dut):
 async def consecutive_checks(dut):
     """Triggers checked in consecutive cycles: the second overlaps the first's window and is
     rejected WINDOW, the third touches it and is admitted."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=146)
-    rng = random.Random(146)
-    noise = np.random.default_rng(146)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "consecutive checks")
+    env, rng, noise = await start_env(dut, 146, SHORT_SYMBOL, 40000, "consecutive checks")
     rntis = rng.sample(range(1, 1 << 16), 8)
 
     # Carrier 0 sends a whole region; carriers 1 and 2 one beat each, right behind it
@@ -399,12 +363,7 @@ async def meeting_cases(dut):
     """A trigger checked in the cycle in which its carrier's list is rejected UNDECIDED or
     DEADLINE is rejected IN_FLIGHT, and a check rejection in the cycle of another list's
     commit leaves that commit on its cycle."""
-    env = TopEnv(dut, symbol_cycles=SHORT_SYMBOL, seed=147)
-    rng = random.Random(147)
-    noise = np.random.default_rng(147)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "meeting cases")
+    env, rng, noise = await start_env(dut, 147, SHORT_SYMBOL, 40000, "meeting cases")
     probe = Probe(env)
     rntis = rng.sample(range(1, 1 << 16), 8)
 
@@ -423,14 +382,8 @@ async def meeting_cases(dut):
 
     # Warm the set cache with carrier 2's known-candidate list
     carrier = 2
-    settings = known_list(rntis, carrier)
-    check = REGION_AT + CCE_BEATS - 1 + timing.TRIGGER_CHECK
-    settings.deadline = worst_end(settings, check + PLAN_LEAD) + 200
-    region, sent = block_region(rng, noise, settings)
-    await run_round(env, [Trigger(carrier, settings, region, check, "warm-up list", sent=sent)],
-                    "cache warm-up")
-    commit = cached_commit(settings, check)
-    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, 1 << 20, cached_work(settings), 1)
+    settings, check = await warm_known_list(env, rng, noise, rntis, carrier)
+    commit, plan = cached_plan(settings, check)
     exact = plan.last_end + timing.RESULT_LATENCY
 
     # Carrier 2 rejected DEADLINE in its commit cycle, and its stray checked in that cycle
@@ -468,24 +421,13 @@ async def rejections_in_one_cycle(dut):
     """A list rejection and a check rejection of one carrier in one cycle, with the carrier's
     waiting entry handed over in the next cycle: the list's record leaves on its D with no
     count, and the check rejection counts into the waiting entry."""
-    env = TopEnv(dut, symbol_cycles=30, seed=148)
-    rng = random.Random(148)
-    noise = np.random.default_rng(148)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(40000, "rejections in one cycle")
+    env, rng, noise = await start_env(dut, 148, 30, 40000, "rejections in one cycle")
     rntis = rng.sample(range(1, 1 << 16), 8)
     carrier = 0
-    settings = known_list(rntis, carrier)
-    check = REGION_AT + CCE_BEATS - 1 + timing.TRIGGER_CHECK
-    settings.deadline = worst_end(settings, check + PLAN_LEAD) + 200
-    region, sent = block_region(rng, noise, settings)
-    await run_round(env, [Trigger(carrier, settings, region, check, "warm-up list", sent=sent)],
-                    "cache warm-up")
+    settings, _ = await warm_known_list(env, rng, noise, rntis, carrier)
 
     # From a check at 0, the cached list commits on 19 and misses D by one cycle
-    commit = cached_commit(settings, 0)
-    plan = timing.Plan().admit(commit + timing.DISPATCH_LEAD, 1 << 20, cached_work(settings), 1)
+    commit, plan = cached_plan(settings, 0)
     span = plan.last_end + timing.RESULT_LATENCY - 1
 
     # Region A starts late in slot n and is checked LATE_TRIGGER in slot n + 1, where list L

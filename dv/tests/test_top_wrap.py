@@ -1,41 +1,28 @@
 """tk_top across the cycle counter wrap"""
 
-import os
-import pathlib
-import random
 from dataclasses import dataclass
-
-import numpy as np
 
 import cocotb
 from cocotb.triggers import RisingEdge
-from cocotbext.axi import AxiResp
 
-from tk_env import (ACTIVE, CCE_BEATS, CTRL, CYCLE, DECODE_COUNT, DETECT_COUNT,
-                    FIRST_BEAT_MIN, IRQ_LATE, IRQ_STATUS, LATE_COUNT, PLAN_LEAD,
-                    RECORD_BEATS, RECORD_COUNT, SEND_GAP, STATUS_REG, SYMBOLS, THRESHOLD_OFF,
-                    Candidate, Expected, Planner, Settings, TopEnv, Trigger, blocks_region,
-                    cand_offset, carrier_base, check_sent, expand, expect_list, list_work, predict,
-                    predict_at, reject_count, rnti_offset, round_records, saturate, small_slot)
+from tk_env import (CCE_BEATS, CTRL, CYCLE, DECODE_COUNT, DETECT_COUNT, FIRST_BEAT_MIN,
+                    IRQ_LATE, IRQ_STATUS, LATE_COUNT, PLAN_LEAD, RECORD_BEATS, RECORD_COUNT,
+                    SEND_GAP, STATUS_REG, SYMBOLS, Candidate, HeldSwap, Planner, Settings,
+                    Trigger, blocks_region, entry_case, expand, list_work, predict, predict_at,
+                    region_groups, reject_count, round_carriers, round_end, round_records,
+                    send_groups, small_slot, start_env)
 from tk_wrap import deposit_cycle
 from tkmodel import timing
 from tkmodel.records import STATUS
 
 MASK32 = timing.MASK32
-ENTRY = pathlib.Path(os.environ.get("TK_BUILD_DIR", "")).name
-ENTRY_PREFIX = "top_wrap_"
 SHORT_SYMBOL = 20
 SWAP_SYMBOL = 30
 DEPOSIT_MARGIN = 40
 DEPOSIT_AHEAD = 2500
 STATUS_LATE = 2
 
-
-def case(function):
-    """Register a test, unless the run is a manifest entry named after another test."""
-    if ENTRY.startswith(ENTRY_PREFIX) and ENTRY[len(ENTRY_PREFIX):] != function.__name__:
-        return function
-    return cocotb.test(timeout_time=200, timeout_unit="ms")(function)
+case = entry_case("top_wrap_", 200)
 
 
 @dataclass
@@ -55,14 +42,6 @@ def wrapped(value):
     """A counter value as a signed distance from the wrap, for the log."""
     value &= MASK32
     return value - (1 << 32) if value >> 31 else value
-
-
-async def setup(dut, seed, symbol_cycles, watchdog, what):
-    env = TopEnv(dut, symbol_cycles=symbol_cycles, seed=seed)
-    await env.reset()
-    env.timebase.start()
-    env.start_watchdog(watchdog, what)
-    return env, random.Random(seed), np.random.default_rng(seed)
 
 
 def slot_ahead(env, wrap_at):
@@ -133,21 +112,6 @@ async def check_slot(env, slot, counter, what):
                  wrapped(slot.dut_cycle), slot.count)
 
 
-def region_groups(triggers, label):
-    """Regions in the order of their first beats, back to back where they touch."""
-    ordered = sorted(triggers, key=lambda t: t.first)
-    groups = [[ordered[0]]]
-    for one, two in zip(ordered, ordered[1:]):
-        if one.first + one.length == two.first:
-            groups[-1].append(two)
-            continue
-        assert one.first + one.length + SEND_GAP <= two.first, (
-            f"{one.label} and {two.label} meet on the LLR stream")
-        groups.append([two])
-    assert ordered[0].first >= FIRST_BEAT_MIN, f"{label}: first region too close to the slot"
-    return groups
-
-
 async def cross_round(env, triggers, wrap_at, label, tasks=()):
     """Commit the carriers, move the counter so that it wraps wrap_at cycles after the next
     slot start, and send every region of the round in that slot on its cycle.
@@ -156,10 +120,7 @@ async def cross_round(env, triggers, wrap_at, label, tasks=()):
     the counter, the model outcomes, the expected records and the index of the first record.
     """
     dut = env.dut
-    carriers = {}
-    for item in triggers:
-        assert carriers.setdefault(item.carrier, item.settings) is item.settings, (
-            f"{label}: carrier {item.carrier} has two tables")
+    carriers = round_carriers(triggers, label)
     groups = region_groups(triggers, label)
 
     # Model outcomes from the slot start, and again on counter values across the wrap
@@ -177,9 +138,7 @@ async def cross_round(env, triggers, wrap_at, label, tasks=()):
         dut._log.info("%s: check at wrap%+d, D at wrap%+d, model %s decided at wrap%+d, "
                       "records %s", item.label, item.check - wrap_at, item.due - wrap_at,
                       outcome.reason, outcome.decided - wrap_at, where)
-    ends = [o.release + RECORD_BEATS * (t.count if o.reason == "admitted" else 1)
-            for t, o in zip(triggers, outcomes) if o.release is not None]
-    end = max(ends + [t.first for t in triggers]) + 200
+    end = round_end(triggers, outcomes)
 
     # Commit on a short slot, then move the counter a few slots ahead of the round
     short = env.timebase.symbol_cycles
@@ -199,14 +158,7 @@ async def cross_round(env, triggers, wrap_at, label, tasks=()):
     cocotb.start_soon(cycle_reads(env, counter, slot.cycle + wrap_at))
 
     start = len(env.records)
-    for group in groups:
-        lasts = len(env.llr_lasts)
-        await env.send_at([item.frame(env) for item in group], slot.cycle + group[0].first)
-        seen = [cycle - slot.cycle for cycle, _ in env.llr_lasts[lasts:]]
-        want = [item.check - timing.TRIGGER_CHECK for item in group]
-        env.check(seen == want, f"{group[0].label}: last beats on {seen}, want {want}")
-        assert env.timebase.latched_at(slot.cycle + group[-1].first) is slot, (
-            f"{group[-1].label}: region falls in a later slot")
+    await send_groups(env, groups, slot)
     env.timebase.symbol_cycles = short
     return slot, counter, outcomes, expected, start
 
@@ -329,7 +281,7 @@ def straddle_round(env, rng, noise, rntis):
 async def lists_across_the_wrap(dut):
     """Checks, plans, deadlines and records on both sides of the wrap: detections on both
     cores, a DEADLINE rejection, check rejections handed over across it."""
-    env, rng, noise = await setup(dut, 171, SHORT_SYMBOL, 60000, "lists across the wrap")
+    env, rng, noise = await start_env(dut, 171, SHORT_SYMBOL, 60000, "lists across the wrap")
     rntis = rng.sample(range(1, 1 << 16), 8)
     triggers, wrap_at = straddle_round(env, rng, noise, rntis)
     cores = plan_cores(triggers[0].settings)
@@ -374,44 +326,21 @@ async def lists_across_the_wrap(dut):
     env.assert_clean()
 
 
-async def write_at(env, address, value, cycle):
-    """A write whose address and data valids are first seen on cycle; returns the response."""
-    for channel in env.axil_channels():
-        channel.pause = True
-    task = cocotb.start_soon(env.write(address, value))
-    await env.hold_axil_until(cycle)
-    return await task
-
-
-async def read_words(env, base, words):
-    return {offset: await env.read_ok(base + offset) for offset in words}
-
-
 @case
 async def held_swap_across_the_wrap(dut):
     """A region from the last slot before the wrap into the first after it holds the swap due
     at that slot start; the swap is taken after the expansion and the next list uses it."""
-    env, rng, noise = await setup(dut, 172, SWAP_SYMBOL, 60000, "held swap across the wrap")
+    env, rng, noise = await start_env(dut, 172, SWAP_SYMBOL, 60000, "held swap across the wrap")
     carrier = 0
-    base = carrier_base(carrier)
     slot_cycles = SYMBOLS * SWAP_SYMBOL
-    rntis = rng.sample(range(1, 1 << 16), 8)
-
-    old = Settings(deadline=0, sizes=[24, 40, 0, 0], rntis=rntis, list_log=2,
-                   candidates=[Candidate(0, 1, 0b0011), Candidate(4, 2, 0b0001)])
-    region, sent = blocks_region(rng, noise, old, [(0, (0, 1, 1, 3)), (1, (4, 2, 0, 6))],
-                                 range(32))
-    old.deadline = Planner().admit(slot_cycles + 200 + PLAN_LEAD, old, slack=100)
-    new = Settings(deadline=0, sizes=[32, 48, 0, 0], rntis=rng.sample(range(1, 1 << 16), 8),
-                   list_log=3, threshold=0x123,
-                   candidates=[Candidate(8, 1, 0b0001), Candidate(0, 2, 0b0010, 0x3C)])
+    swap = HeldSwap(rng, noise, slot_cycles)
+    new = swap.new
     new.deadline = env.deadline_for(new)
     region_new, sent_new = blocks_region(rng, noise, new, [(0, (8, 1, 0, 2)), (1, (0, 2, 1, 3))],
                                          range(32))
-    refused = {THRESHOLD_OFF: 0x456, rnti_offset(3): 0x1ABCD, cand_offset(0): 0x8000_1100}
 
     # Old table active and the new one in the shadow copy before the deposit
-    await env.commit(carrier, old)
+    await env.commit(carrier, swap.old)
     await env.program(carrier, new)
 
     # The wrap falls 50 cycles before the slot start that the swap waits for
@@ -421,59 +350,15 @@ async def held_swap_across_the_wrap(dut):
     await check_cycle(env, counter, "after the deposit")
     slot0 = await slot_at(env, slot_cycle)
     await check_slot(env, slot0, counter, "last slot start before the wrap")
-    records = expect_list(old, {c: saturate(v) for c, v in region.items()}, carrier,
-                          slot0.count, "held list")
-    check_sent(old, records, sent, "held list")
     await env.write_ok(CTRL, 1 << (4 + carrier))
 
-    # Region from 100 cycles before the strobe to 123 after, across the wrap
+    # Hold the swap across the wrap, with writes on both sides of it
     strobe = slot0.cycle + slot_cycles
     dut._log.info("region from wrap%+d, slot start at wrap%+d, D at wrap%+d",
                   strobe - 100 - (strobe - wrap_before), wrap_before,
-                  slot0.cycle + old.deadline - (strobe - wrap_before))
-    start = len(env.records)
-    sender = cocotb.start_soon(env.send_at(env.region_frame(carrier, region), strobe - 100))
-
-    # Shadow writes in the hold, on both sides of the wrap
-    responses = []
-    for (offset, value), cycle in zip(refused.items(), (strobe - 60, strobe + 1, strobe + 80)):
-        resp = await write_at(env, base + offset, value, cycle)
-        dut._log.info("shadow write to 0x%03x seen from cycle %d: %s", offset, cycle, resp)
-        responses.append((offset, cycle, resp))
-    commit = (await env.read_ok(CTRL)) >> (4 + carrier) & 1
-    active = await env.read_ok(base + ACTIVE + THRESHOLD_OFF)
-    during = env.cycle
-    first = await sender
-    trigger = env.llr_lasts[-1][0]
-    slot1 = env.timebase.slots[-1]
-    dut._log.info("region on cycles %d to %d, slot start on cycle %d, checked on cycle %d",
-                  first, trigger, slot1.cycle, during)
-    env.check(first < slot1.cycle == strobe and during < trigger,
-              "the writes did not fall inside the hold")
-    await check_slot(env, slot1, counter, "first slot start after the wrap")
-    for offset, cycle, resp in responses:
-        env.check(resp == AxiResp.SLVERR,
-                  f"shadow write to 0x{offset:03x} on cycle {cycle} got {resp}, want SLVERR")
-    env.check(commit == 1, "CTRL.COMMIT cleared while the swap is held")
-    env.check(active == old.threshold, f"active THRESHOLD {active:#x} during the hold")
-
-    # The swap is taken after the expansion, with exactly the committed table
-    for _ in range(50):
-        if not (await env.read_ok(CTRL)) >> (4 + carrier) & 1:
-            break
-    words = new.words()
-    active = await read_words(env, base + ACTIVE, words)
-    shadow = await read_words(env, base, words)
-    for name, seen in (("active", active), ("shadow", shadow)):
-        wrong = [f"0x{o:03x} {seen[o]:#x} (want {w:#x})" for o, w in words.items()
-                 if seen[o] != w]
-        env.check(not wrong, f"{name} copy after the swap: " + "; ".join(wrong[:6]))
-
-    # The held list keeps the old table and the slot before the wrap
-    expected = [Expected(r, slot0.cycle + old.deadline + RECORD_BEATS * j, f"record {j}")
-                for j, r in enumerate(records)]
-    await env.check_stream(start, expected,
-                           expected[-1].release - env.cycle + slot_cycles + 400, "held list")
+                  slot0.cycle + swap.old.deadline - (strobe - wrap_before))
+    await swap.run(env, carrier, slot0, (-60, 1, 80),
+                   lambda slot: check_slot(env, slot, counter, "first slot start after the wrap"))
     await check_cycle(env, counter, "after the held list")
 
     # The next list after the wrap decodes with the new table
@@ -514,7 +399,7 @@ async def late_records_across_the_wrap(dut):
     """The sink stalls past release cycles on both sides of the wrap: the records leave in
     order as soon as the stream is free, are counted late and set LATE, and a later record
     leaves on its cycle."""
-    env, rng, noise = await setup(dut, 173, SHORT_SYMBOL, 60000, "late records across the wrap")
+    env, rng, noise = await start_env(dut, 173, SHORT_SYMBOL, 60000, "late records across the wrap")
     rntis = rng.sample(range(1, 1 << 16), 8)
     triggers, wrap_at = late_round(env, rng, noise, rntis)
     deadline = triggers[0].due

@@ -3,6 +3,8 @@
 import dataclasses
 import heapq
 import logging
+import os
+import pathlib
 import random
 import time
 import warnings
@@ -670,6 +672,17 @@ class TopEnv:
         for channel in self.axil_channels():
             channel.pause = False
 
+    async def write_at(self, address, value, cycle):
+        """A write whose address and data valids are first seen on cycle; returns the response."""
+        for channel in self.axil_channels():
+            channel.pause = True
+        task = cocotb.start_soon(self.write(address, value))
+        await self.hold_axil_until(cycle)
+        return await task
+
+    async def read_words(self, base, offsets):
+        return {offset: await self.read_ok(base + offset) for offset in offsets}
+
     # Carrier settings
     async def program(self, carrier, settings):
         base = carrier_base(carrier)
@@ -1220,6 +1233,50 @@ def predict_at(triggers, bound, origin=0):
     return outcomes
 
 
+def round_carriers(triggers, label):
+    """{carrier: settings} of a round, one table per carrier."""
+    carriers = {}
+    for item in triggers:
+        assert carriers.setdefault(item.carrier, item.settings) is item.settings, (
+            f"{label}: carrier {item.carrier} has two tables")
+    return carriers
+
+
+def region_groups(triggers, label):
+    """Regions in the order of their first beats, back to back where they touch."""
+    ordered = sorted(triggers, key=lambda t: t.first)
+    groups = [[ordered[0]]]
+    for one, two in zip(ordered, ordered[1:]):
+        if one.first + one.length == two.first:
+            groups[-1].append(two)
+            continue
+        assert one.first + one.length + SEND_GAP <= two.first, (
+            f"{one.label} and {two.label} meet on the LLR stream")
+        groups.append([two])
+    assert ordered[0].first >= FIRST_BEAT_MIN, f"{label}: first region too close to the slot"
+    return groups
+
+
+def round_end(triggers, outcomes):
+    """Cycle from the slot start by which every region and record of a round is done."""
+    ends = [o.release + RECORD_BEATS * (t.count if o.reason == "admitted" else 1)
+            for t, o in zip(triggers, outcomes) if o.release is not None]
+    return max(ends + [t.first for t in triggers]) + 200
+
+
+async def send_groups(env, groups, slot):
+    """Send each group of regions back to back from its first beat cycle in slot, and check
+    the cycles of their last beats."""
+    for group in groups:
+        lasts = len(env.llr_lasts)
+        await env.send_at([item.frame(env) for item in group], slot.cycle + group[0].first)
+        seen = [cycle - slot.cycle for cycle, _ in env.llr_lasts[lasts:]]
+        want = [item.check - timing.TRIGGER_CHECK for item in group]
+        env.check(seen == want, f"{group[0].label}: last beats on {seen}, want {want}")
+        assert env.timebase.latched_at(slot.cycle + group[-1].first) is slot, (
+            f"{group[-1].label}: region falls in a later slot")
+
+
 def round_records(triggers, outcomes, slot):
     """Expected records of a round, from its model outcomes."""
     expected = []
@@ -1245,22 +1302,8 @@ async def run_round(env, triggers, label):
     """Commit the carriers, send every region on its cycle and check every record on its
     cycle. Returns the slot and the model outcomes."""
     dut = env.dut
-    carriers = {}
-    for item in triggers:
-        assert carriers.setdefault(item.carrier, item.settings) is item.settings, (
-            f"{label}: carrier {item.carrier} has two tables")
-
-    # Regions in the order of their first beats, back to back where they touch
-    ordered = sorted(triggers, key=lambda t: t.first)
-    groups = [[ordered[0]]]
-    for one, two in zip(ordered, ordered[1:]):
-        if one.first + one.length == two.first:
-            groups[-1].append(two)
-            continue
-        assert one.first + one.length + SEND_GAP <= two.first, (
-            f"{one.label} and {two.label} meet on the LLR stream")
-        groups.append([two])
-    assert ordered[0].first >= FIRST_BEAT_MIN, f"{label}: first region too close to the slot"
+    carriers = round_carriers(triggers, label)
+    groups = region_groups(triggers, label)
 
     outcomes = predict(triggers)
     for item, outcome in zip(triggers, outcomes):
@@ -1268,25 +1311,125 @@ async def run_round(env, triggers, label):
             f"from D{outcome.release - item.due:+d}"
         dut._log.info("%s: check at D%+d, model %s decided at D%+d, records %s", item.label,
                       item.check - item.due, outcome.reason, outcome.decided - item.due, where)
-    ends = [o.release + RECORD_BEATS * (t.count if o.reason == "admitted" else 1)
-            for t, o in zip(triggers, outcomes) if o.release is not None]
-    end = max(ends + [t.first for t in triggers]) + 200
+    end = round_end(triggers, outcomes)
     # The commit's reads take a few short symbols, so the stretch counts on half a slot
     short = env.timebase.symbol_cycles
     slot = await env.commit_stretched(carriers, end // (SYMBOLS // 2) + 1)
     expected = round_records(triggers, outcomes, slot)
 
     start = len(env.records)
-    for group in groups:
-        lasts = len(env.llr_lasts)
-        await env.send_at([item.frame(env) for item in group], slot.cycle + group[0].first)
-        seen = [cycle - slot.cycle for cycle, _ in env.llr_lasts[lasts:]]
-        want = [item.check - timing.TRIGGER_CHECK for item in group]
-        env.check(seen == want, f"{group[0].label}: last beats on {seen}, want {want}")
-        assert env.timebase.latched_at(slot.cycle + group[-1].first) is slot, (
-            f"{group[-1].label}: region falls in a later slot")
+    await send_groups(env, groups, slot)
     last = max(e.release for e in expected)
     await env.check_stream(start, expected, last - env.cycle + 300, label)
     env.timebase.symbol_cycles = short
     env.assert_clean()
     return slot, outcomes
+
+
+def entry_case(prefix, timeout_ms):
+    """Decorator that registers a test, unless the run is a manifest entry named prefix plus
+    the name of another test. The manifest can give each test of a module its own entry, so
+    that the tests run side by side."""
+    entry = pathlib.Path(os.environ.get("TK_BUILD_DIR", "")).name
+
+    def case(function):
+        if entry.startswith(prefix) and entry[len(prefix):] != function.__name__:
+            return function
+        return cocotb.test(timeout_time=timeout_ms, timeout_unit="ms")(function)
+    return case
+
+
+async def start_env(dut, seed, symbol_cycles, watchdog, what):
+    """A reset TopEnv with its timebase and watchdog running, and the test's random sources."""
+    env = TopEnv(dut, symbol_cycles=symbol_cycles, seed=seed)
+    await env.reset()
+    env.timebase.start()
+    env.start_watchdog(watchdog, what)
+    return env, random.Random(seed), np.random.default_rng(seed)
+
+
+async def commit_small_slot(env, carrier, rng, noise):
+    """Commit a short list with a deadline that its plan meets; returns it with its slot."""
+    settings, region, sent = small_slot(rng, noise)
+    settings.deadline = env.deadline_for(settings)
+    slot = await env.commit(carrier, settings)
+    return settings, region, sent, slot
+
+
+class HeldSwap:
+    """A list whose region spans the slot start at which a commit of new settings is due."""
+
+    REFUSED = {THRESHOLD_OFF: 0x456, rnti_offset(3): 0x1ABCD, cand_offset(0): 0x8000_1100}
+
+    def __init__(self, rng, noise, slot_cycles):
+        self.slot_cycles = slot_cycles
+        rntis = rng.sample(range(1, 1 << 16), 8)
+        self.old = Settings(deadline=0, sizes=[24, 40, 0, 0], rntis=rntis, list_log=2,
+                            candidates=[Candidate(0, 1, 0b0011), Candidate(4, 2, 0b0001)])
+        self.region, self.sent = blocks_region(rng, noise, self.old,
+                                               [(0, (0, 1, 1, 3)), (1, (4, 2, 0, 6))], range(32))
+        self.old.deadline = Planner().admit(slot_cycles + 200 + PLAN_LEAD, self.old, slack=100)
+        self.new = Settings(deadline=0, sizes=[32, 48, 0, 0],
+                            rntis=rng.sample(range(1, 1 << 16), 8), list_log=3, threshold=0x123,
+                            candidates=[Candidate(8, 1, 0b0001), Candidate(0, 2, 0b0010, 0x3C)])
+
+    async def run(self, env, carrier, slot0, delays, note_slot):
+        """Send the old list's region from 100 cycles before the strobe that ends slot0 to 123
+        after it, so that the committed swap is held, with a refused shadow write delays[i]
+        cycles after the strobe. note_slot(slot) checks the held slot start."""
+        dut = env.dut
+        old, new = self.old, self.new
+        base = carrier_base(carrier)
+        records = expect_list(old, {c: saturate(v) for c, v in self.region.items()}, carrier,
+                              slot0.count, "held list")
+        check_sent(old, records, self.sent, "held list")
+        dut._log.info("model: %s", " ".join(STATUS_NAME[r.status] for r in records))
+
+        # Start the region before the strobe
+        strobe = slot0.cycle + self.slot_cycles
+        start = len(env.records)
+        sender = cocotb.start_soon(env.send_at(env.region_frame(carrier, self.region),
+                                               strobe - 100))
+
+        # Write the shadow copy inside the hold
+        responses = []
+        for (offset, value), delay in zip(self.REFUSED.items(), delays):
+            cycle = strobe + delay
+            resp = await env.write_at(base + offset, value, cycle)
+            dut._log.info("shadow write to 0x%03x seen from cycle %d: %s", offset, cycle, resp)
+            responses.append((offset, cycle, resp))
+        commit = (await env.read_ok(CTRL)) >> (4 + carrier) & 1
+        active = await env.read_ok(base + ACTIVE + THRESHOLD_OFF)
+        during = env.cycle
+        first = await sender
+        trigger = env.llr_lasts[-1][0]
+        slot1 = env.timebase.slots[-1]
+        dut._log.info("region on cycles %d to %d, slot start on cycle %d, checked on cycle %d",
+                      first, trigger, slot1.cycle, during)
+        env.check(first < slot1.cycle == strobe and during < trigger,
+                  "the writes did not fall inside the hold")
+        await note_slot(slot1)
+        for offset, cycle, resp in responses:
+            env.check(resp == AxiResp.SLVERR,
+                      f"shadow write to 0x{offset:03x} on cycle {cycle} got {resp}, want SLVERR")
+        env.check(commit == 1, "CTRL.COMMIT cleared while the swap is held")
+        env.check(active == old.threshold, f"active THRESHOLD {active:#x} during the hold")
+
+        # Wait for the swap after the expansion, then compare both copies
+        for _ in range(50):
+            if not (await env.read_ok(CTRL)) >> (4 + carrier) & 1:
+                break
+        words = new.words()
+        active = await env.read_words(base + ACTIVE, words)
+        shadow = await env.read_words(base, words)
+        for name, seen in (("active", active), ("shadow", shadow)):
+            wrong = [f"0x{o:03x} {seen[o]:#x} (want {w:#x})" for o, w in words.items()
+                     if seen[o] != w]
+            env.check(not wrong, f"{name} copy after the swap: " + "; ".join(wrong[:6]))
+
+        # Check that the held list keeps the old table and slot
+        expected = [Expected(r, slot0.cycle + old.deadline + RECORD_BEATS * j, f"record {j}")
+                    for j, r in enumerate(records)]
+        await env.check_stream(start, expected,
+                               expected[-1].release - env.cycle + self.slot_cycles + 400,
+                               "held list")
