@@ -171,6 +171,10 @@ class Plan:
             self.tick(now)
         return PlanResult(True, "", planned, window, last_end)
 
+    def flushed(self):
+        """Stored times after a soft reset, which clears every busy flag."""
+        return Plan(keep_core_started=self.keep_core_started)
+
 
 def list_window(deadline, count):
     return (deadline, (deadline + RECORD_BEATS * count) & MASK32)
