@@ -57,8 +57,9 @@ LAST_SECONDS = {
     "ram_sp_256x256": 5, "test_model_encoder": 5, "ram_sp_256x64": 5, "ram_1r1w": 4,
     "rst_sync": 4, "test_tables": 3, "test_model_timing": 3, "ram_sp_flops": 3,
     "test_regs_header": 2, "test_model_records": 2, "top_wrap": 95, "sched_wrap": 60,
-    "top_reject_count": 30, "sched_limits": 30, "top_attempt_count": 27, "sched_window": 10,
-    "out_wrap": 3,
+    "top_reject_count": 120, "sched_limits": 30, "top_attempt_count": 27, "sched_window": 10,
+    "out_wrap": 3, "top_region_edge": 133, "top_irq": 69, "top_counters": 53,
+    "sched_dispatch": 10,
 }
 
 
