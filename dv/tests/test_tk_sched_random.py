@@ -34,21 +34,33 @@ FAR = 1200
 # Cycles before a check by which every earlier list must be decided for a lone list
 QUIET_BEFORE = 32
 
-# Same-carrier checks two or three cycles apart come only while a list of the carrier is
-# surely in flight, because the bench does not judge a check within FLAG_LAG cycles of a
-# rejection notice or a list leaving
-CHECK_SPACING = 4
-
 # Cycles in which a cache hit's prediction is answered, as the fixed commit cycle of a lone
 # list assumes
 CACHED_ANSWER = 2
 
-# Share of bursts that send a carrier's triggers in consecutive cycles, of lists timed at the
-# lead that get a check of another carrier in their give-back cycle or the one after, and of
-# rounds with a flush
+# Share of bursts that send a carrier's triggers in consecutive cycles, of those that move the
+# second trigger behind one or two other carriers, of lists timed at the lead that get a
+# check of another carrier in their give-back cycle or the one after, of rounds with a flush
+# in their midst or at their end, and of rounds that end with a list timed at its lead on
+# its own
 REPEAT_P = 0.25
-PROBE_P = 0.8
+SPLIT_P = 0.5
+PROBE_P = 1.0
 FLUSH_P = 0.35
+FLUSH_END_P = 0.25
+GIVE_BACK_P = 0.6
+
+# Offsets of the lead of a list timed at its lead from its commit, which is fixed when all
+# its sets are cached and it meets nothing. A list whose lead comes before its commit is
+# UNDECIDED, so the list timed on its own at the end of a round draws that half of the time.
+LEAD_OFFSETS = (-1, 0, 0, 1)
+LONE_LEAD_OFFSETS = (-1, -1, 0, 1)
+
+# Cycles from the commit of a list admitted ahead of a flush to the flush, and from a flush
+# to the trigger behind it, short enough for the stored times to reach past the plan behind
+# the flush
+FLUSH_AFTER_COMMIT = (1, 6)
+TRIGGER_AFTER_FLUSH = (2, 6)
 
 # Share of steps that aim a stray trigger at a list whose records are about to leave
 LEAVING_P = 0.2
@@ -80,13 +92,28 @@ def random_table(rng):
             entries[0] = cand(first_cce=0, al_code=1, size_mask=0b0001)
         return entries
     valid = rng.choice([0, 1, 1, 2, 2, 3])
-    entries = [cand(first_cce=4 * i, al_code=rng.choice([1, 2]), size_mask=1 << rng.randrange(2))
-               for i in range(valid)]
-    remaining = max(0, rng.choice([1, 2, 3, 4, 6, 8, 12, 20, 33, 47, 48]) - valid)
-    while remaining:
-        bits = min(4, remaining, rng.randint(1, 4))
+    return valid_entries(rng, valid) + invalid_entries(
+        rng, max(0, rng.choice([1, 2, 3, 4, 6, 8, 12, 20, 33, 47, 48]) - valid))
+
+
+def timed_table(rng):
+    """A blind table with one or two valid attempts and at least two attempts."""
+    valid = rng.randint(1, 2)
+    return valid_entries(rng, valid) + invalid_entries(rng, rng.choice([1, 2, 3, 6, 12, 20]))
+
+
+def valid_entries(rng, count):
+    return [cand(first_cce=4 * i, al_code=rng.choice([1, 2]), size_mask=1 << rng.randrange(2))
+            for i in range(count)]
+
+
+def invalid_entries(rng, attempts):
+    # Candidates at AL 32, one to four sizes each
+    entries = []
+    while attempts:
+        bits = min(4, attempts, rng.randint(1, 4))
         entries.append(cand(first_cce=rng.randrange(32), al_code=5, size_mask=(1 << bits) - 1))
-        remaining -= bits
+        attempts -= bits
     return entries
 
 
@@ -103,11 +130,14 @@ class Stress:
         self.kinds = collections.Counter()
         self.seen = collections.Counter()
         self.stall_left = 0
+        self.release_hold = None
         self.base_ready = 1.0
         self.note_low_p = 0.0
         self.note_low_left = 0
         self.fast = False
+        self.lead_offsets = LEAD_OFFSETS
         self.rng = random.Random(0)
+        self.flush_rng = random.Random(1000)
         self.note_rng = random.Random(1)
         bench.pred_latency = lambda hit: CACHED_ANSWER if self.fast else bench.rng.randint(2, 12)
         step = bench.step
@@ -122,16 +152,49 @@ class Stress:
 
         def checked(now):
             self.cut_at_note(now)
-            run_checks(now)
+
+            # Judge a check right behind a check rejection of its carrier too. The bench holds
+            # back every check within FLAG_LAG cycles of the carrier's last closure, but a
+            # trigger rejected at its check never puts a list in flight, so only a list that
+            # has left counts here.
+            closed = bench.closed_at
+            bench.closed_at = list(self.left_at)
+            try:
+                run_checks(now)
+            finally:
+                bench.closed_at = closed
 
         bench.step = stepped
         bench.run_checks = checked
         bench.check_done_timing = self.done_timing(bench.check_done_timing)
+        self.left_at = [None] * CARRIERS
+        self.other_plan = None
+        apply_flush = bench.apply_flush
+        model_admission = bench.model_admission
+
+        def flushed(now):
+            cleared = bench.plan.flushed()
+            self.other_plan = copy.deepcopy(bench.plan)
+            apply_flush(now)
+            bench.plan = cleared
+            self.left_at = [None] * CARRIERS
+
+        def admission(lst, now):
+            verdict = model_admission(lst, now)
+            self.first_after_flush(lst, now, verdict)
+            return verdict
+
+        bench.apply_flush = flushed
+        bench.model_admission = admission
 
     # -- sink stalls
 
     def stall_cycle(self):
         bench = self.bench
+        if self.release_hold is not None \
+                and not before(self.release_hold, (bench.now + 1) & MASK32):
+            bench.release_ready_p = 0.0
+            return
         if self.stall_left:
             self.stall_left -= 1
             bench.release_ready_p = 0.0
@@ -206,6 +269,8 @@ class Stress:
 
     def after_cycle(self, now):
         bench = self.bench
+        if bench.out_done_now is not None and not bench.written.get("flush"):
+            self.left_at[bench.out_done_now[0]] = now
         if bench.get("sched_out_list_reject_valid"):
             carrier = bench.get("sched_out_list_reject_carrier")
             self.note_seen = (now, next((lst for lst in bench.lists if lst.carrier == carrier
@@ -273,30 +338,32 @@ class Stress:
     def check_allowed(self, carrier, check):
         bench = self.bench
         running = bench.open_list(carrier)
-        for last in self.recent_checks[carrier]:
-            gap = (check - last) & MASK32
-            if gap == 0 or (1 < gap < CHECK_SPACING and not self.held(running, check)):
-                return False
+        if check in self.recent_checks[carrier]:
+            return False
         if running is None:
             return True
         return self.clear_of_leaving(running, check)
 
-    def held(self, running, check):
-        # A list past its check that cannot leave before the check's flag lag has passed
-        return running is not None and running.checked and running.outcome is None \
-            and before((check + FLAG_LAG + RECORD_BEATS) & MASK32, running.deadline)
-
     def clear_of_leaving(self, running, check):
         """Whether a check of the running list's carrier stays off the cycle in which the
-        list leaves and the FLAG_LAG cycles after it, which the bench does not judge."""
+        list leaves and the FLAG_LAG cycles after it, which the bench does not judge. Under
+        sink stalls the release commands are held back when that cycle is not known yet."""
         bench = self.bench
         left = None
         for cycle, (carrier, lst) in bench.out_done_at.items():
             if lst is running:
                 left = cycle
+
+        # Records taken by the output unit leave in order, each from its window or the end
+        # of the one ahead
+        free = bench.out_free
         for record in bench.out_queue:
-            if record["list"] is running and record["ends_list"] and "start" in record:
-                left = (record["start"] + RECORD_BEATS) & MASK32
+            start = record.get("start")
+            if start is None:
+                start = later_cycle(later_cycle(record["cycle"], free), (bench.now + 1) & MASK32)
+            free = (start + RECORD_BEATS) & MASK32
+            if record["list"] is running and record["ends_list"]:
+                left = free
         if left is not None:
             return before(check, left) or before((left + FLAG_LAG) & MASK32, check)
 
@@ -307,7 +374,10 @@ class Stress:
         if before(check, (first + RECORD_BEATS) & MASK32):
             return True
         if self.stalls:
-            return False
+            # Hold every release command back until the check, so that the list leaves after it
+            hold = self.release_hold
+            self.release_hold = check if hold is None else later_cycle(hold, check)
+            return True
 
         # With the sink always ready every record leaves on its window
         count = max(running.count, 1)
@@ -342,7 +412,7 @@ class Stress:
             valid = sum(1 for a in attempts if a.get("key") is not None)
             if 0 < len(attempts) <= 48 and (not valid or self.fast):
                 offset = (cached_commit(0, cfg["mode"], len(attempts), valid) + ADMIT_LEAD
-                          + rng.choice([-1, 0, 0, 1]))
+                          + rng.choice(self.lead_offsets))
                 deadline = (check + offset) & MASK32
                 if not valid:
                     return deadline, "lead commit"
@@ -383,7 +453,7 @@ class Stress:
 
     # -- stimulus
 
-    async def burst(self, carriers, kinds, stray_p=STRAY_P):
+    async def burst(self, carriers, kinds, stray_p=STRAY_P, modes=None):
         """Open the regions of the carriers, then trigger them in consecutive cycles."""
         bench = self.bench
         rng = self.rng
@@ -402,6 +472,13 @@ class Stress:
             other = [lst for lst in self.lists_of(carrier) if lst.bank == bank ^ 1]
             if all(lst.done for lst in other) and rng.random() < REPEAT_P:
                 picked.append((carrier, bank ^ 1))
+
+        # Sometimes send a carrier's second trigger behind one or two other carriers, so that
+        # its check comes two or three cycles after the first
+        for index in range(1, len(picked) - 1):
+            if picked[index][0] == picked[index - 1][0] and rng.random() < SPLIT_P:
+                picked.insert(min(len(picked) - 1, index + rng.randint(1, 2)), picked.pop(index))
+                break
 
         # Drop triggers whose checks the bench cannot judge, until the rest fit back to back
         chosen = list(picked)
@@ -435,7 +512,10 @@ class Stress:
                 kind = "repeat"
             elif self.settled(carrier) and bench.slot_seen:
                 kind = rng.choice(kinds)
-                mode = rng.choices([MODE_BLIND, MODE_KNOWN, MODE_BCAST], [7, 2, 1])[0]
+                if modes is None:
+                    mode = rng.choices([MODE_BLIND, MODE_KNOWN, MODE_BCAST], [7, 2, 1])[0]
+                else:
+                    mode = rng.choice(modes)
                 cfg = copy.deepcopy(bench.cfg[carrier])
                 cfg["mode"] = mode
                 deadline, kind = self.deadline_for(kind, carrier, cfg, trigger, check)
@@ -512,6 +592,32 @@ class Stress:
         self.kinds["give-back probe"] += 1
         return True
 
+    async def give_back(self):
+        """A list alone, timed at its lead with cached sets, and a check of another carrier
+        against its window in the cycle in which the list gives it back or the one after."""
+        bench = self.bench
+        rng = self.rng
+        timed = rng.randrange(CARRIERS)
+        bench.load_table(timed, timed_table(rng))
+        others = [c for c in range(CARRIERS) if c != timed and (0 < self.count_of(c) <= 48
+                                                                or self.count_of(c, MODE_KNOWN))]
+        if not others:
+            other = rng.choice([c for c in range(CARRIERS) if c != timed])
+            bench.load_table(other, invalid_entries(rng, rng.randint(1, 8)))
+        await bench.settle_tables()
+        fast, self.fast = self.fast, True
+        self.lead_offsets = LONE_LEAD_OFFSETS
+        try:
+            bench.log(f"carrier {timed} timed at its lead on its own")
+            probes = self.kinds["give-back probe"]
+            await self.burst([timed], ["near"], stray_p=0.0, modes=[MODE_BLIND])
+            if self.kinds["give-back probe"] == probes:
+                bench.log("no check against its window")
+            await bench.drain(40000, "the list timed at its lead")
+        finally:
+            self.fast = fast
+            self.lead_offsets = LEAD_OFFSETS
+
     def count_of(self, carrier, mode=None):
         bench = self.bench
         cfg = dict(bench.cfg[carrier])
@@ -542,27 +648,111 @@ class Stress:
     async def flush(self):
         """Flush with lists under way; returns a later cycle to try again when none is."""
         bench = self.bench
-        rng = self.rng
-        busy = [lst for lst in bench.lists if not lst.flushed
-                and (lst.resolved is None or not lst.done or bench.open_list(lst.carrier) is lst)]
-        if not busy:
+        if not self.busy_lists():
             return (bench.now + 40) & MASK32
+
+        # Draw from a generator of its own, so that the rest of the round draws the same
+        # stimulus as without the flush
+        main, self.rng = self.rng, self.flush_rng
+        try:
+            await self.flush_and_follow()
+        finally:
+            self.rng = main
+        return None
+
+    def busy_lists(self):
+        bench = self.bench
+        return [lst for lst in bench.lists if not lst.flushed
+                and (lst.resolved is None or not lst.done or bench.open_list(lst.carrier) is lst)]
+
+    async def flush_and_follow(self):
+        """Flush, then trigger a list with valid attempts and a far deadline right behind it."""
+        bench = self.bench
         self.invariants(final=False)
-        kept = [timer.time for timer in bench.plan.core_free + bench.plan.core_started
-                + [bench.plan.rrec_free, bench.plan.set_free] if timer.busy]
+        busy = self.busy_lists()
         bench.log(f"flush with {len(busy)} lists under way")
         await bench.flush()
         self.kinds["flush"] += 1
         self.seen["lists cut by a flush"] += len(busy)
         bench.region_open = [False] * CARRIERS
 
-        # A flush is not known to clear the plan's stored times, so the next trigger waits
-        # until every one of them has passed
-        for time in kept:
-            while before(bench.now, time):
-                await bench.step()
-        await bench.run(rng.randint(2, 12))
-        return None
+        await bench.run(self.rng.randint(*TRIGGER_AFTER_FLUSH))
+        if await self.trigger_planned(fast=True) is not None:
+            self.kinds["list behind a flush"] += 1
+
+    async def flush_behind_commit(self):
+        """Admit a list, trigger other carriers behind it, and flush a few cycles after its
+        commit, so that its stored times reach past the plan of the list behind the flush."""
+        bench = self.bench
+        rng = self.rng
+        lst = await self.trigger_planned(fast=False)
+        if lst is None:
+            return
+        others = [c for c in range(CARRIERS) if c != lst.carrier]
+        await self.burst(rng.sample(others, rng.randint(0, 3)), ["spread", "near", "tight"])
+        for _ in range(4000):
+            if lst.resolved is not None or lst.outcome is not None:
+                break
+            await bench.step()
+        if lst.resolved == "admitted":
+            self.kinds["list admitted ahead of a flush"] += 1
+            await bench.run(rng.randint(*FLUSH_AFTER_COMMIT))
+            await self.flush_and_follow()
+        else:
+            bench.log(f"{lst.name()} ahead of the flush {lst.outcome or lst.resolved}")
+        await bench.drain(40000, "the lists around the flush")
+
+    async def trigger_planned(self, fast):
+        """Trigger one carrier whose table gives valid attempts, with a far deadline, in
+        known-candidate or broadcast mode when fast and the table allows it. Returns the
+        list, or None when no carrier can take one."""
+        bench = self.bench
+        if not bench.slot_seen:
+            return None
+        choices = []
+        for carrier in range(CARRIERS):
+            if not self.settled(carrier) or self.free_bank(carrier) is None \
+                    or bench.open_list(carrier) is not None:
+                continue
+            modes = [mode for mode in (MODE_BLIND, MODE_KNOWN, MODE_BCAST)
+                     if self.valid_count(carrier, mode)]
+            if fast and set(modes) - {MODE_BLIND}:
+                modes = [mode for mode in modes if mode != MODE_BLIND]
+            if modes:
+                choices.append((carrier, modes))
+        if not choices:
+            return None
+        carrier, modes = self.rng.choice(choices)
+        count = len(bench.lists)
+        await self.burst([carrier], ["spread"], stray_p=0.0, modes=modes)
+        if len(bench.lists) == count:
+            return None
+        return bench.lists[count]
+
+    def valid_count(self, carrier, mode=None):
+        # Valid attempts of the carrier's table, when it passes the attempt count rules
+        cfg = dict(self.bench.cfg[carrier])
+        if mode is not None:
+            cfg["mode"] = mode
+        _, attempts = expand(cfg, self.bench.table[carrier])
+        if not 0 < len(attempts) <= 48:
+            return 0
+        return sum(1 for a in attempts if a.get("key") is not None)
+
+    def first_after_flush(self, lst, now, verdict):
+        """The first plan after a flush, once more on the stored times as they were before
+        it, to count the plans that the clearing decides."""
+        other = self.other_plan
+        if other is None or verdict is None or not lst.valid:
+            return
+        self.other_plan = None
+        result = verdict[1]
+        alternative = other.admit((now + DISPATCH_LEAD) & MASK32, lst.deadline,
+                                  self.bench.plan_inputs(lst), len(lst.attempts))
+        self.seen["first plan after a flush"] += 1
+        if (alternative.admitted, [p.start for p in alternative.attempts]) != \
+                (result.admitted, [p.start for p in result.attempts]):
+            self.seen["first plan after a flush changed by its stored times"] += 1
 
     async def no_slot(self):
         """Triggers before the first slot start, one of them with its region opened then
@@ -620,6 +810,10 @@ class Stress:
         await self.wander(late, ["near", "near", "tight", "equal", "packed"], burst_p=0.3,
                           gap=90, flush_at=flush_at)
         await bench.drain(40000, f"the lists of round {number}")
+        if rng.random() < GIVE_BACK_P:
+            await self.give_back()
+        if rng.random() < FLUSH_END_P:
+            await self.flush_behind_commit()
         bench.log(f"round {number} done, {self.triggers} triggers so far, "
                   f"outcomes {dict(self.outcomes + self.tally())}")
 
@@ -765,6 +959,12 @@ class Stress:
         seen["check a cycle before the lead"] += sum(
             1 for lst in lists if lst.slot_seen and lst.check == (lst.lead - 1) & MASK32)
         seen["stray IN_FLIGHT"] += sum(1 for lst in lists if lst.resolved == "IN_FLIGHT")
+        for carrier in range(CARRIERS):
+            own = [lst for lst in lists if lst.carrier == carrier and lst.checked]
+            seen["check two or three cycles after a check rejection"] += sum(
+                1 for first, second in zip(own, own[1:])
+                if first.outcome in CHECK_REASONS
+                and (second.check - first.check) & MASK32 in (2, 3))
         seen["list rejection record"] += sum(1 for r in log if r["kind"] == "list")
         seen["entry with a count"] += sum(1 for r in log if r["kind"] == "entry" and r["count"])
         seen["entry moved past its earliest cycle"] += sum(
@@ -794,7 +994,7 @@ class Stress:
                     (earlier.deadline + RECORD_BEATS * earlier.count) & MASK32)
             for lst in lists:
                 if lst is earlier or lst.carrier == earlier.carrier or not lst.checked \
-                        or lst.count == 0 or lst.count > 48 or not lst.slot_seen:
+                        or lst.outcome not in (None, "WINDOW"):
                     continue
                 window = (lst.deadline, (lst.deadline + RECORD_BEATS * lst.count) & MASK32)
                 if not overlap(window, tail):
@@ -822,7 +1022,10 @@ async def run_seeds(dut, name, seeds, stalls):
             await Timer(1, unit="ns")
             await bench.reset()
         stress.rng = random.Random(seed)
+        stress.flush_rng = random.Random(seed + 1000)
         stress.recent_checks = [[] for _ in range(CARRIERS)]
+        stress.left_at = [None] * CARRIERS
+        stress.release_hold = None
         bench.log(f"seed {seed}: {ROUNDS} rounds")
         await stress.no_slot()
         for index in range(ROUNDS):
@@ -837,22 +1040,27 @@ async def run_seeds(dut, name, seeds, stalls):
               f"seen {dict(stress.seen)}")
 
     new = {kind: stress.kinds[kind] for kind in ("repeat", "stray while records leave",
-                                                 "flush", "give-back probe")}
+                                                 "flush", "give-back probe",
+                                                 "list admitted ahead of a flush",
+                                                 "list behind a flush")}
     new["list rejection note held"] = stress.seen["list rejection note held"]
     bench.log(f"new stimulus per run: {new}")
 
     # A case that the seeds never reached is a failure, not a pass
     wanted = ["consecutive checks", "check at the lead", "check a cycle before the lead",
-              "stray IN_FLIGHT", "list rejection record", "entry with a count",
+              "stray IN_FLIGHT", "check two or three cycles after a check rejection",
+              "list rejection record", "entry with a count",
               "entry moved past its earliest cycle", "entry behind a lower carrier",
               "window given back and taken", "lone list timed, without valid attempts",
               "lone list timed, with valid attempts", "lone UNDECIDED, with valid attempts",
               "lone DEADLINE", "commit in the lead cycle, without valid attempts",
               "DEADLINE window given back at its plan", "DEADLINE window given back at its note",
               "check in the give-back cycle of DEADLINE",
+              "check in the give-back cycle of UNDECIDED",
               "check a cycle after the give-back of DEADLINE",
               "check a cycle after the give-back of UNDECIDED",
-              "list rejection note held", "lists cut by a flush"] + \
+              "list rejection note held", "lists cut by a flush", "first plan after a flush",
+              "first plan after a flush changed by its stored times"] + \
         (["command taken late"] if stalls else [])
     for name in wanted:
         if not stress.seen[name]:
