@@ -22,10 +22,10 @@ namespace eval budget {
     tk_core,WC,late    446
     tk_core,BC,early   226
     tk_core,BC,late    268
-    tk_subsys,WC,early 273
-    tk_subsys,WC,late  345
-    tk_subsys,BC,early 170
-    tk_subsys,BC,late  205
+    tk_subsys,WC,early 374
+    tk_subsys,WC,late  411
+    tk_subsys,BC,early 210
+    tk_subsys,BC,late  240
   }
 
   # Crossings: port of tk_core, port of tk_subsys, driving block, driver part,
