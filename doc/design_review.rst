@@ -241,7 +241,7 @@ Every cycle comparison in the scheduler units, the output unit, the registers, t
      - The interface specification bounds a sink stall below 2^31 cycles, the limit that its comparison rule already sets for every pair of cycle values. No logic is added.
      - Not simulated. A stall of 2^31 cycles cannot be run, and the testbenches deposit the counter only while no record waits.
 
-A read-through of the input, register and output units before release, with a short top-level run for each case, added rows RE-1 to RE-4, and the register tests written from the specification added rows RE-5 and RE-6.
+A read-through of the input, register and output units before release, with a short top-level run for each case, added rows RE-1 to RE-4, the register tests written from the specification added rows RE-5 and RE-6, and a read-through of the decoder core added rows RE-7 and RE-8.
 
 .. list-table::
    :header-rows: 1
@@ -282,8 +282,17 @@ A read-through of the input, register and output units before release, with a sh
      - Low
      - A note that the soft reset drops is counted in the cycle of step 3, on the same cycles as a note sent then.
      - ``top_reject_count`` (``count_before_soft_reset``)
+   * - RE-7
+     - The walk looks up the class of the first fast node in the start cycle, from the set slot as it stood before that cycle's write. The set generator finishes a load with the last word written in the cycle that dispatch may start the core. At ``N`` = 64 the root step takes one cycle, so the walk uses the slot's old class: a wrong decode length, a lost detection or a CRC column read past ``K``. From ``N`` = 128 up the root step takes two cycles or more and the class is read again before use.
+     - Low
+     - None in the RTL. The block never decodes below ``N`` = 128, because ``E`` is a multiple of 108 and the code construction then picks ``N`` of 128 or more, so the case cannot occur at the ports. A core used alone must store the set image a cycle before the start when ``N`` is 64 or less.
+     - ``core_small_start`` fails and is listed in ``dv/known_issues.txt``, and ``core_start`` passes with the last word and row written in the start cycle at ``N`` = 128 to 512.
+   * - RE-8
+     - The core's start ready ignores the flush, so a start offered in the flush cycle completes its handshake and is dropped.
+     - Low
+     - None. The scheduler takes the same flush with the same priority and drops that start too, so no attempt is lost at the ports. Gating the ready with the flush would make the core's output depend on an input within the cycle, which the port budgets between the blocks do not allow.
+     - Not tested at the core alone. The flush tests of ``top_reset`` cover the block.
 
-Readings not taken
 ------------------
 
 The budget reviewer read the 32,000-cycle figure as holding for each of four carriers at once, which would need about 313 cycles per attempt. The requirement sets 1,200 cycles per attempt on two cores, and 48 attempts at 1,200 cycles on two cores is 28,800 cycles, which fits 32,000 only for one carrier on otherwise idle cores. The figure is therefore read as a single worst-case carrier on idle cores, and overlapping carriers are handled by admission against each list's own deadline.

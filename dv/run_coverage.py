@@ -540,6 +540,12 @@ def main(argv=None):
             print("0 passed, 1 failed, 0 known")
             return 1
         entries = [e for e in entries if e["name"] in wanted]
+
+    # Leave out the entries that give a reason, and report each as skipped
+    left_out = [e for e in entries if e.get("coverage")]
+    entries = [e for e in entries if not e.get("coverage")]
+    for e in left_out:
+        print(f"not run under coverage: {e['name']} ({e['coverage']})")
     if not entries:
         print("ERROR: no cocotb entry to run")
         print("0 passed, 1 failed, 0 known")
@@ -569,6 +575,10 @@ def main(argv=None):
         build_and_run(models, runs, jobs, max(1, args.build_jobs or jobs))
     # Merge and report
     results = [(r.name, r.job, r.folder / "run.log") for r in runs]
+    for e in left_out:
+        job = run_tests.Job(e["name"], "cocotb", [], 0, None)
+        job.cases = [("<run>", "skip", f"not run under coverage, because {e['coverage']}")]
+        results.append((e["name"], job, ""))
     try:
         listed = load_cover_points()
         data = [r.coverage for r in runs if r.coverage.is_file()]

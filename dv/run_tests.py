@@ -41,7 +41,7 @@ KNOWN = ROOT / "dv" / "known_issues.txt"
 BUILD = pathlib.Path(os.environ.get("TK_TEST_BUILD", ROOT / "build" / "tests")).resolve()
 PYTEST_TIMEOUT = 900
 ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
-              "timeout", "seed", "random_state", "sim_args"}
+              "timeout", "seed", "random_state", "sim_args", "coverage"}
 REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
 
 # Last known run time of each entry in seconds, from make test beside the other

@@ -12,6 +12,7 @@ Keys:
   timeout     optional wall-clock limit in seconds (default 600)
   seed        optional cocotb random seed (default: fixed by the test or random)
   sim_args    optional list of further simulator arguments
+  coverage    optional reason why make coverage does not run the entry
 A test module named here is not run as a plain pytest module.
 
 unit(), sched() and top() build the entries of the unit testbenches, the
@@ -59,6 +60,10 @@ COCOTB_TESTS = [
     unit("rst_sync", "tk_rst_sync", 6, 300),
     # Decoder core and frozen-set generator against the reference model.
     unit("core", "tk_core", 21, 900),
+    unit("core_start", "tk_core", 22, 600),
+    unit("core_small_start", "tk_core", 23, 600,
+         coverage="its failure, listed in dv/known_issues.txt, trips the core checker's "
+                  "assertions, which end a Verilator run"),
     unit("fset", "tk_fset", 22, 600),
     # Whole block against the reference model, one module per entry to run in parallel.
     top("top", 31),
