@@ -685,9 +685,11 @@ class Bench:
         if self.written.get("flush"):
             self.apply_flush(now)
             return
-        self.watch_timebase(now)
+        # The region report comes a cycle after the first beat, so a strobe in its own cycle
+        # belongs to the next region
         if self.region_now is not None:
             self.region_slot[self.region_now] = (self.slot_seen, self.slot_cycle, self.slot_count)
+        self.watch_timebase(now)
         if self.trigger_now is not None:
             self.on_trigger(now, *self.trigger_now)
         self.hand_over(now)
@@ -2080,12 +2082,20 @@ async def test_region_slot(dut):
     late = await bench.trigger(2)
     await bench.drain(40000)
 
-    bench.log("region's first beat in the cycle of a slot start")
-    bench.pending_region = 3
-    bench.region_open[3] = True
+    bench.log("region reported in the cycle after a slot start, its first beat on the strobe")
     await bench.slot_start(0xB03)
+    new_slot = bench.slot_cycle
+    await bench.region(3)
     await bench.run(2)
     same = await bench.trigger(3)
+    await bench.drain(40000)
+
+    bench.log("region reported in the cycle of a slot start, its first beat the cycle before")
+    bench.pending_region = 0
+    bench.region_open[0] = True
+    await bench.slot_start(0xB04)
+    await bench.run(2)
+    before_strobe = await bench.trigger(0)
     await bench.drain(40000)
 
     if early.resolved != "NO_SLOT":
@@ -2099,6 +2109,13 @@ async def test_region_slot(dut):
     if same.slot_count != 0xB03 << 4 or same.resolved != "admitted":
         bench.error(f"{same.name()}: slot {same.slot_count:#x}, resolved {same.resolved}, "
                     f"expected slot 0xb030, admitted")
+    # Its deadline from the slot before has passed during the drain above
+    if before_strobe.slot_count != 0xB03 << 4 \
+            or before_strobe.deadline != (new_slot + 9000) & MASK32 \
+            or before_strobe.resolved != "LATE_TRIGGER":
+        bench.error(f"{before_strobe.name()}: slot {before_strobe.slot_count:#x}, D "
+                    f"{before_strobe.deadline}, resolved {before_strobe.resolved}, expected slot "
+                    f"0xb030 with D {new_slot + 9000}, LATE_TRIGGER")
     bench.finish()
 
 
