@@ -82,12 +82,12 @@ Results
      - Estimated slack (ps)
    * - ``tk_top``
      - ``make synth SYNTH_TOP=tk_top``
-     - 1,125,961
-     - 193,767
-     - 175,561
-     - −92.8
-     - −10,454
-     - 24
+     - 1,119,387
+     - 193,771
+     - 175,437
+     - −152.9
+     - −12,443
+     - 51
    * - ``tk_core``
      - ``make synth SYNTH_TOP=tk_core``
      - 466,522
@@ -153,7 +153,7 @@ Results
      - 0
      - 65
 
-In the synthesis of ``tk_top`` on the final RTL (``make synth SYNTH_TOP=tk_top``, 2.5 min and 4.3 GB), the layout estimate passes with 24 ps of estimated slack, and the timing report misses by 92.8 ps (its WNS). The worst paths of that run are not recorded here. In the synthesis of ``tk_top`` before lists took their window at the trigger check, with the same core RTL (``make synth SYNTH_TOP=tk_top``), the timing report missed by 257.2 ps with 32 ps of estimated slack, and its worst paths ran in core 0 from the walker's operation register into the RNTI masks of the CRC unit (``g_core[0].u_core.u_walk.op_q`` to ``u_crc.mask_q``). That path is not among the worst of ``tk_core`` synthesized alone, so it comes from the sizing of the larger netlist rather than from the core's logic. The block is laid out as its two parts (section "Layout").
+In the synthesis of ``tk_top`` on the final RTL (``make synth SYNTH_TOP=tk_top``, 2.9 min and 4.2 GB alone on the machine), the layout estimate passes with 51 ps of estimated slack, and the timing report misses by 152.9 ps (its WNS). The synthesis of the ``tk_subsys`` RTL before the fixes of design review rows RE-1, RE-2, RE-5 and RE-6 passed the estimate with 24 ps and missed the report by 92.8 ps. The worst paths of that run are not recorded here. In the synthesis of ``tk_top`` before lists took their window at the trigger check, with the same core RTL (``make synth SYNTH_TOP=tk_top``), the timing report missed by 257.2 ps with 32 ps of estimated slack, and its worst paths ran in core 0 from the walker's operation register into the RNTI masks of the CRC unit (``g_core[0].u_core.u_walk.op_q`` to ``u_crc.mask_q``). That path is not among the worst of ``tk_core`` synthesized alone, so it comes from the sizing of the larger netlist rather than from the core's logic. The block is laid out as its two parts (section "Layout").
 
 Synthesized flat (``make synth SYNTH_TOP=tk_core``), the decoder core passes the layout estimate with 33 ps of estimated slack and misses the timing report by 54.3 ps, on paths that placement is expected to repair. They run through the sorter's compare stage, from the registered candidate metrics through the pairwise compares and the survivor count into ``u_sort.survive_q`` (−54.3 ps), and through the order extraction of the fast-node operands, from ``u_llrpe.u_node.taken_q`` into ``rel0_q`` and ``rel_q`` (−45.5 ps). The paths that missed on the earlier core are gone: the candidate sums and the compares now take a cycle each, the walk drives the next stage in one-hot form to the copy selects of ``tk_psum``, the sort metrics are cleared one cycle after the start handshake, the SPC sum is formed for both flip states, and each PE forms both ``g`` sums before the partial sum picks one (Turku-SCL microarchitecture, sections "Operation stream" and "Leaf timing"). No multicycle or false path was added.
 
@@ -390,31 +390,31 @@ Both blocks are laid out on the final RTL from their netlists with the units kep
      - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
    * - Die area
      - 121,208 µm²
-     - 92,549 µm²
+     - 92,501 µm²
    * - Cell area, macros included
-     - 71,745 µm²
-     - 48,098 µm²
+     - 72,060 µm²
+     - 48,224 µm²
    * - Utilization of the core area
-     - 60.6 %
-     - 53.4 %
+     - 60.9 %
+     - 53.6 %
    * - Standard cells (taps included, fillers not)
-     - 560,766, no macro
-     - 223,900 and 11 macros
+     - 556,458, no macro
+     - 225,584 and 11 macros
    * - Setup at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 12.0 ps)
-     - 0 / 0 ps (worst slack 44.0 ps)
+     - 0 / 0 ps (worst slack 6.7 ps)
+     - 0 / 0 ps (worst slack 7.1 ps)
    * - Hold at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 28.2 ps)
-     - 0 / 0 ps (worst slack 1.5 ps)
+     - 0 / 0 ps (worst slack 28.9 ps)
+     - 0 / 0 ps (worst slack 3.6 ps)
    * - Setup at BC, WNS / TNS
-     - 0 / 0 ps (worst slack 332.0 ps)
-     - 0 / 0 ps (worst slack 419.3 ps)
+     - 0 / 0 ps (worst slack 315.7 ps)
+     - 0 / 0 ps (worst slack 367.7 ps)
    * - Hold at WC, WNS / TNS
-     - 0 / 0 ps (worst slack 65.9 ps)
-     - 0 / 0 ps (worst slack 68.7 ps)
+     - 0 / 0 ps (worst slack 32.9 ps)
+     - 0 / 0 ps (worst slack 69.2 ps)
    * - Clock insertion delay, first to last register
-     - 394.3 to 446.2 ps at WC, 225.5 to 268.4 ps at BC
-     - 272.7 to 344.5 ps at WC, 170.1 to 205.2 ps at BC
+     - 401.4 to 449.4 ps at WC, 235.6 to 270.1 ps at BC
+     - 374.4 to 410.6 ps at WC, 210.3 to 239.6 ps at BC
    * - Unrouted nets
      - 0
      - 0
@@ -422,18 +422,18 @@ Both blocks are laid out on the final RTL from their netlists with the units kep
      - 0
      - 0
    * - Run time of the flow
-     - 20.0 min (placement 3.5 min, clock tree 8.2 min, global routing 3.4 min, routing 1.3 min, final report 0.8 min, GDS merge 1.7 min)
-     - 6.2 min (placement 1.3 min, clock tree 1.6 min, global routing 0.7 min, routing 0.8 min, final report 0.4 min, GDS merge 0.8 min)
+     - 23.6 min (placement 4.6 min, clock tree 8.0 min, global routing 3.2 min, routing 2.9 min, final report 1.5 min, GDS merge 2.1 min)
+     - 9.4 min (placement 2.9 min, clock tree 2.6 min, global routing 0.9 min, routing 0.9 min, final report 0.5 min, GDS merge 0.8 min)
    * - Run time and peak memory of the target, synthesis included
-     - 24.8 min, 7.3 GB
-     - 7.6 min, 3.6 GB
+     - 26.7 min, 7.3 GB
+     - 11.1 min, 3.5 GB
    * - Result
      - Pass
      - Pass
 
-Each block ran alone on the eight-core machine, on eight threads. The peak memory is that of the largest process of the target. ``tk_core`` took the insertion delays of the ``tk_subsys`` layout on the RTL before the scheduler's rework (281 to 342 ps at WC, 173 to 214 ps at BC, section "Earlier layouts"), which differ from the final ones by at most 9 ps and by 3 ps on the figures that its port delays use (the latest at WC, the earliest at BC). ``tk_subsys`` took those of the final ``tk_core`` layout. Both sets are now held in ``pnr/budgets.tcl``.
+Both blocks ran on four router threads, the default of ``make pnr``. ``tk_core`` ran alone on the eight-core machine. ``tk_subsys``, whose peak stays under 4 GB, ran beside small test runs. The peak memory is that of the largest process of the target. ``tk_subsys`` was laid out first, with the insertion delays of the earlier ``tk_core`` layout (394 to 446 ps at WC, 226 to 268 ps at BC), and ``tk_core`` then took those of this ``tk_subsys`` layout. The new ``tk_core`` layout differs from the delays that ``tk_subsys`` took by at most 10 ps. Both sets are held in ``pnr/budgets.tcl``, and the timing of ``tk_top`` checks the crossings with the real clocks of both blocks (section "Timing of tk_top results").
 
-The figures are from the last layout of each block. The layout of ``tk_core`` before it, with the start strobe on the split of 600 and 867 ps, missed setup at WC by 14.9 ps from ``sched_core_start_valid`` into the RNTI registers of ``u_crc`` (``make pnr PNR_BLOCK=tk_core``, 18.8 min, 7.3 GB). The strobe is formed in ``tk_sched_dispatch`` from one compare of the turnaround time with the cycle counter and loads every job register of the core, so it gives the core 50 ps of the subsystem's part. Two layouts of ``tk_subsys`` before the last one missed hold at BC on the write ports to the core, by 7.7 ps with no hold margin and by 4.2 ps with a margin of 20 ps (``make pnr PNR_BLOCK=tk_subsys``, each about 6 min and 3.6 GB).
+The figures are from the last layout of each block. The layouts before them, on the ``tk_subsys`` RTL before the fixes of design review rows RE-1, RE-2, RE-5 and RE-6 and with the earlier insertion delays of ``tk_subsys``, each ran alone on eight threads and passed: ``tk_core`` with 12.0 ps of setup slack at WC and 28.2 ps of hold slack at BC in 24.8 min and 7.3 GB, ``tk_subsys`` with 44.0 ps and 1.5 ps in 7.6 min and 3.6 GB (``make pnr PNR_BLOCK=tk_core``, ``make pnr PNR_BLOCK=tk_subsys``). The layout of ``tk_core`` before those, with the start strobe on the split of 600 and 867 ps, missed setup at WC by 14.9 ps from ``sched_core_start_valid`` into the RNTI registers of ``u_crc`` (``make pnr PNR_BLOCK=tk_core``, 18.8 min, 7.3 GB). The strobe is formed in ``tk_sched_dispatch`` from one compare of the turnaround time with the cycle counter and loads every job register of the core, so it gives the core 50 ps of the subsystem's part. Two layouts of ``tk_subsys`` before the last one missed hold at BC on the write ports to the core, by 7.7 ps with no hold margin and by 4.2 ps with a margin of 20 ps (``make pnr PNR_BLOCK=tk_subsys``, each about 6 min and 3.6 GB).
 
 Synthesized with its units kept, ``tk_core`` misses the timing report by about 1,032 ps and meets the layout estimate by 2 ps (the synthesis step of ``make pnr PNR_BLOCK=tk_core``). The worst paths run inside ``u_sort`` from ``free_before_q`` into ``norm_q`` through one AND4 gate that drives 144 loads without a buffer. Its output is a bit of the sorter's output ``sort_core_parent_hot``, so the loads lie on both sides of the unit's border. The flat netlist of the same RTL (``make synth SYNTH_TOP=tk_core``) misses the timing report by 54.3 ps (section "Results"). The layout buffers the net, and the routed core meets setup at WC.
 
@@ -522,22 +522,22 @@ Timing of ``tk_top`` results
      - WC
      - BC
    * - Setup, WNS / TNS (worst slack)
-     - 0 / 0 ps (33.3 ps)
-     - 0 / 0 ps (645.2 ps)
+     - 0 / 0 ps (63.7 ps)
+     - 0 / 0 ps (654.5 ps)
    * - Hold, WNS / TNS (worst slack)
-     - 0 / 0 ps (65.8 ps)
-     - 0 / 0 ps (26.8 ps)
+     - 0 / 0 ps (62.1 ps)
+     - 0 / 0 ps (27.4 ps)
    * - Worst crossing, ``tk_subsys`` to a core, setup / hold
-     - 88.9 ps, set-image write (``write_word_c2`` of ``tk_fset`` into ``pow_index_q`` of the core's CRC unit)
-     - 173.1 ps, set-image write into the walk's class registers
+     - 150.4 ps, the scheduler's turnaround time into the RNTI registers of the core's CRC unit
+     - 120.3 ps, set-image write (``write_word_c2`` of ``tk_fset``) into the walk's frozen-map registers
    * - Worst crossing, a core to ``tk_subsys``, setup / hold
-     - 493.2 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
-     - 134.8 ps, a decided bit into the result FIFO
+     - 271.6 ps, the core's busy flag into the dispatch queue of the scheduler
+     - 187.5 ps, the CRC unit's attempt index into the result FIFO of ``tk_out``
    * - Reset from the subsystem's synchronizer into each core, recovery / removal
-     - 107.9 ps
-     - 216.9 ps
+     - 175.9 ps
+     - 172.4 ps
 
-The two cores give the same crossing figures to within a picosecond, and the table gives the lower. The timer linked the three blocks in 322 s and left 4,378 drivers without parasitics, the top-level nets between the blocks, which the wire allowance of 100 ps covers, and 1,222 with them in part, the crossing nets whose two halves come from two files. The whole run took 2,441 s (40.7 min) with a peak of 16.6 GB.
+The two cores give the same reset figures, and the table gives the lower crossing figure of the two cores. The timer left 4,586 drivers without parasitics, the top-level nets between the blocks, which the wire allowance of 100 ps covers. The timer ran 2,575 s, and the whole target 43.0 min with a peak of 15.9 GB. On the layouts before the fixes of design review rows RE-1, RE-2, RE-5 and RE-6 the same target passed with 33.3 ps of setup slack at WC and 26.8 ps of hold slack at BC in 40.7 min and 16.6 GB.
 
 Two earlier runs of ``make pnr-top`` gave no slack. The first, on the ``tk_subsys`` layout of the RTL before the scheduler's rework, was stopped before its reports. The second, on the earlier layouts of the final RTL, was ended by the kernel at 10.1 GB when the shared machine ran out of memory with the CI checks running beside it.
 
@@ -598,7 +598,7 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 
 The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own. The flat proof of ``tk_core`` alone took 2,569 s on the earlier RTL and gave no answer on the final RTL (section "Earlier results"), so ``tk_top`` was not tried as one netlist. The wires between the parts inside ``tk_top`` are covered by the gate-level runs only.
 
-The links of both chains on the layouts of the final RTL with the units kept are listed below. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. ``make eqcheck EQ_TOPS=tk_core`` ran every link of ``tk_core`` in 6.6 minutes alone on the machine, the two unit syntheses included, and ended with 8 passed, 0 failed.
+The links of both chains on the layouts of the final RTL with the units kept are listed below. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. ``make eqcheck EQ_TOPS=tk_core EQCHECK_MEM_GB=18`` ran every link of ``tk_core`` in 8.3 minutes alone on the machine, the two unit syntheses included, and ended with 8 passed, 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -612,8 +612,8 @@ The links of both chains on the layouts of the final RTL with the units kept are
    * - ``tk_walk`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care
-     - 30 s
-     - 0.7 GB
+     - 47 s
+     - 0.6 GB
    * - ``tk_llrpe`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
      - 259,222 cells (255,728 in the ``tk_core`` netlist), 47,086 registers
@@ -622,22 +622,22 @@ The links of both chains on the layouts of the final RTL with the units kept are
    * - ``tk_core.tk_llrpe.rtl``: the ``tk_llrpe`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, the stages used
-     - 165 s
-     - 4.3 GB
+     - 179 s
+     - 4.2 GB
    * - ``tk_core.tk_llrpe.net``: ``tk_llrpe`` in the ``tk_core`` netlist against the ``tk_llrpe`` netlist
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, 47,086 registers paired, none renamed or unpaired
-     - 16 s
+     - 17 s
      - 1.3 GB
    * - ``tk_psum`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal
-     - 23 s
+     - 31 s
      - 0.9 GB
    * - ``tk_sort`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care
-     - 7 s
+     - 8 s
      - 0.5 GB
    * - ``tk_crc`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
@@ -647,13 +647,13 @@ The links of both chains on the layouts of the final RTL with the units kept are
    * - ``tk_core.tk_crc.rtl``: the ``tk_crc`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, x as don't care, the stages used
-     - 49 s
-     - 3.8 GB
+     - 73 s
+     - 4.0 GB
    * - ``tk_core.tk_crc.net``: ``tk_crc`` in the ``tk_core`` netlist against the ``tk_crc`` netlist
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal, 15,874 registers paired, none renamed or unpaired
-     - 13 s
-     - 0.7 GB
+     - 19 s
+     - 0.8 GB
    * - ``tk_core`` with the five units boxed against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - equal
@@ -667,45 +667,45 @@ The links of both chains on the layouts of the final RTL with the units kept are
    * - ``tk_regs`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 30 s
+     - 33 s
      - 0.8 GB
    * - ``tk_llrbuf`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal
-     - 3 s
-     - 0.7 GB
+     - 4 s
+     - 0.6 GB
    * - ``tk_rrec`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal
      - 19 s
-     - 0.8 GB
+     - 0.7 GB
    * - ``tk_fset`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 49 s
-     - 0.8 GB
+     - 51 s
+     - 0.7 GB
    * - ``tk_sched`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 24 s
-     - 0.8 GB
+     - 22 s
+     - 0.7 GB
    * - ``tk_out`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal, x as don't care
-     - 23 s
-     - 0.9 GB
+     - 27 s
+     - 0.8 GB
    * - ``tk_subsys`` with the six units boxed against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - equal
-     - 2 s
+     - 3 s
      - 0.6 GB
    * - Routed ``tk_subsys`` against its ``1_2_yosys.v``, which is the netlist of the rows above
      - ``make eqcheck-routed ROUTED_AGAINST=synth``
-     - equal, 42,991 registers paired by name, 215 of the synthesis netlist absent from the routed one, the 11 macros compared at their pins
-     - 12 s
+     - equal, 42,995 registers paired by name, 215 of the synthesis netlist absent from the routed one, the 11 macros compared at their pins
+     - 15 s
      - 0.9 GB
 
-Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` come from one run of ``make eqcheck EQ_TOPS=tk_subsys`` alone on the machine, which ended with 7 passed in 2.6 minutes. Both routed netlists were proved in one run of ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH ROUTED_SUBSYS=PATH``, alone on the machine, which ended with 2 passed. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure.
+Registers that the routed netlist no longer holds are ones that drive no output, and the proof shows that the outputs do not depend on them. The proofs of ``tk_subsys`` come from one run of ``make eqcheck EQ_TOPS=tk_subsys``, which ended with 7 passed in 2.9 minutes, and its routed netlist from one run of ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_SUBSYS=PATH`` (1 passed). Both ran beside small test runs, each proof under 1 GB. Both routed netlists were then proved again in one run of ``make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH ROUTED_SUBSYS=PATH``, alone on the machine after the layout of ``tk_core``, which ended with 2 passed in 51 s. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure.
 
 Every link of both chains has passed on the final RTL, so each routed block is tied to its RTL. Both syntheses of each split unit named every register alike, and those of ``tk_crc`` made the same choices at its reads past the end of an array. The links of ``tk_llrpe`` and ``tk_crc`` to the RTL need the most memory of the chain. A run of ``tk_core.tk_crc.rtl`` on one checker thread with a memory budget of 3 GB (a job of ``make eqcheck EQ_TOPS=tk_core``) gave no answer after 73 s, because the part of the search that follows the stages ran out of its share of that memory. Give these two links a memory cap (``EQCHECK_MEM_GB``) well above their peaks in the table, and run them with nothing large beside them.
 
@@ -842,7 +842,7 @@ The table below comes from the earlier flow, in which ``make eqcheck`` proved ``
      - 22 s
      - not recorded
 
-The final RTL of ``tk_core`` is that of commit ``f1b8ad4``, and that of ``tk_subsys`` that of commit ``523b125``, which holds the scheduler's release windows taken at the trigger check. Neither has changed since. The flat proof of ``tk_core`` gave no answer on the final RTL in three runs, each on the netlist that the earlier layout of ``tk_core`` started from. In the first two the kernel killed the checker when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s, and the run without the stages was killed at 1,339 s. Neither run reached a comparison. A third run, with the memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
+The final RTL of ``tk_core`` is that of commit ``f1b8ad4``, and that of ``tk_subsys`` that of commit ``aef7054``, which holds the region's slot latch, the release of a disabled carrier's open bank, the counter clearing rule and the count of list rejections dropped by a soft reset (design review rows RE-1, RE-2, RE-5 and RE-6). The results above are on that RTL. The paragraphs below are on the ``tk_subsys`` RTL of commit ``523b125``, which differs only in those four fixes. The flat proof of ``tk_core`` gave no answer on the final RTL in three runs, each on the netlist that the earlier layout of ``tk_core`` started from. In the first two the kernel killed the checker when the machine ran out of memory, while simulations, proofs and layouts of other work ran beside it at a load of 30 to 55 on the eight cores. In the first run the part of the search that follows the synthesis stages was killed after about 530 s, and the run that started again without the stages was killed at 792 s. The second run had the checker's memory capped at 10 GB. Its stage-guided part ran out of its share of the time after 960 s, and the run without the stages was killed at 1,339 s. Neither run reached a comparison. A third run, with the memory capped at 12 GB on a quieter machine, ran out of that budget after 465 s. The proof of ``tk_core`` that passed (2,569 s) was made on the earlier RTL.
 
 The routed ``tk_core`` of the earlier flow (``make pnr PNR_BLOCK=tk_core``) held 560,660 cells against 466,522 after synthesis, the difference being tie cells and the buffers of the clock tree, of hold fixing and of timing repair, and the job dropped no cell. Every register was paired to the register of the same name. 72 registers of the PE node (bit 12 of ``order_q`` and the ``rel_q`` and ``rel0_q`` words) are absent from the routed netlist, and the proof shows that no output depends on them. Because its flat synthesis netlist had no proof on the final RTL, the routed core of that flow was not proved equal to the RTL, and the direct proof against the RTL was not run.
 
@@ -868,7 +868,7 @@ Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist)
 
 ``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
 
-Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` writes from the final RTL (section "Results"), one after the other. Small unit syntheses (up to 1.6 GB) and proofs with a memory cap (up to 3 GB) ran beside ``make gls`` for about five minutes, and nothing else large ran beside either run. The figures of the table are from ``make gls`` and ``make gls-reset``, and the peak memory is that of the simulator.
+Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` writes from the final RTL (section "Results"), one after the other, alone on the machine. On the ``tk_subsys`` RTL before the fixes of design review rows RE-1, RE-2, RE-5 and RE-6 both had passed too, ``make gls`` in 1,225 s with 16.9 GB and ``make gls-reset`` in 273 s with 14.9 GB. The figures of the table are from ``make gls`` and ``make gls-reset``, and the peak memory is that of the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -882,15 +882,15 @@ Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` write
    * - ``make gls``
      - 1,186
      - pass, the rejection and both records equal to the model, on their cycles
-     - 1,225 s, of which 813 s after the reset
-     - 16.9 GB
+     - 1,394 s, of which 911 s after the reset
+     - 17.3 GB
    * - ``make gls-reset``
      - 305 edges
      - pass, no control output x on any edge
-     - 273 s, of which 231 s simulating
-     - 14.9 GB
+     - 250 s, of which 227 s simulating
+     - 15.9 GB
 
-The simulator runs the netlist at about 1.5 cycles per second after the reset (``make gls``), and each run needs the memory of the table, so run one simulation at a time with nothing large beside it.
+The simulator runs the netlist at about 1.3 cycles per second after the reset (``make gls``), and each run needs the memory of the table, so run one simulation at a time with nothing large beside it.
 
 What has not been run
 ---------------------
