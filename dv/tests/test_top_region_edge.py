@@ -12,6 +12,7 @@ from tk_env import (ACTIVE, CCE_BEATS, CTRL, MODE_OFF, PLAN_LEAD, RECORD_BEATS, 
                     SYMBOLS, THRESHOLD_OFF, Candidate, Expected, Planner, Settings, TopEnv,
                     blocks_region, carrier_base, check_sent, expect_list, input_error_count,
                     make_block, place_dci, reject_release, rejection, saturate, start_env)
+from test_top_slot_edge import active_settings
 from tkmodel import timing
 from tkmodel.records import STATUS_NAME
 
@@ -65,16 +66,6 @@ def two_tables(rng, noise):
     return old, new, region
 
 
-async def active_words(env, carrier, settings, what):
-    base = carrier_base(carrier) + ACTIVE
-    wrong = []
-    for offset, word in settings.words().items():
-        value = await env.read_ok(base + offset)
-        if value != word:
-            wrong.append(f"0x{offset:03x} reads {value:#x}, want {word:#x}")
-    env.check(not wrong, f"{what}: active settings differ: " + "; ".join(wrong[:6]))
-
-
 async def region_at_strobe(dut, offset, seed):
     """Region whose first beat is offset cycles from the strobe of a slot start with a swap due."""
     label = f"first beat {offset:+d}"
@@ -119,7 +110,7 @@ async def region_at_strobe(dut, offset, seed):
     for _ in range(100):
         if not (await env.read_ok(CTRL)) >> (4 + CARRIER) & 1:
             break
-    await active_words(env, CARRIER, new, f"{label}: after the swap")
+    await active_settings(env, CARRIER, new, f"{label}: after the swap")
 
     # Check the records of the table and slot that the region belongs to
     table, slot = (old, slot0) if held else (new, slot1)
