@@ -35,6 +35,9 @@ Block structure
    * - ``core_out_done_valid[k]``, ``core_out_result[k]``
      - in
      - Done pulse and outcome of core ``k``.
+   * - ``sched_core_pending[k]``, ``regs_core_gate_test``
+     - out
+     - Attempt-pending flag of core ``k`` and the test enable of every clock gate, both flop outputs.
 
 Every signal of this table is named as in the tables of the core and of the shared units, and none passes through logic in ``tk_top``.
 
@@ -71,6 +74,12 @@ External ports of tk_core
    * - ``core_sched_busy``
      - out
      - High from the start handshake to done.
+   * - ``sched_core_pending``
+     - in
+     - Attempt pending, from the cycle after the attempt's first load is issued up to and including its start handshake (see `Clock gating`_).
+   * - ``regs_core_gate_test``
+     - in
+     - Forces every clock gate of the core open (``CTRL.GATES_OPEN``).
 
 Each core has two channel buffers and two set slots. The fill select starts at 0 and toggles at every start handshake. Fill writes go to the buffer and slot that the fill select names, and a started attempt uses the other pair. The scheduler starts no fill for a core's next attempt before its current attempt has started.
 
@@ -183,6 +192,63 @@ Winner and done
 One cycle after ``walk_core_end``, when the last prune has been applied, ``tk_crc`` picks the winner from the live set and metrics of ``tk_sort``. It keeps the decided bits in decoding order and converts the winner's bits to message order in the next cycle, and pulses done ``C`` cycles after the start handshake. ``crc_core_halt`` is high while early termination is on and no path is live. It stops every datapath write in ``tk_llrpe``, ``tk_psum``, ``tk_sort`` and ``tk_crc``, including the node operands, and holds the selection idle.
 
 Two reads in ``tk_crc`` have indices wider than their arrays. Result bit ``m`` reads the winner's decided bits at ``set_crc_inverse[m]``, which holds an information index only for ``m < K``. The entries from ``K`` to 163 keep values of an earlier set, or none after reset, and the ``m < K`` term forces their bits to 0. The column banks of ``tk_crc_set`` have 12 rows, six per slot, and each read row is clamped to the last row of its slot, so no address passes the end. The clamp changes only rows that the node does not use, because a node never reaches past information bit ``K - 1``. The core checker asserts both conditions where the values are used.
+
+Clock gating
+~~~~~~~~~~~~
+
+Each core stops the clock of state that holds no work. Every gate is a ``tk_clock_gate`` (``clk``, ``enable``, ``test_enable``, ``clk_gated``), which is the ASAP7 integrated clock-gating cell, a latch that is transparent while the clock is low followed by an AND. Nothing else sits on a clock net. A gate never replaces an enable. Every flop keeps an explicit enable, and the gate in front of a group opens when any enable of the group is high, so a gate only removes edges in which every flop of its group holds. The test enable of every gate is ``regs_core_gate_test`` (``CTRL.GATES_OPEN``), so a run with the bit set is the same design with every gate open.
+
+The gates form three levels, each gated clock feeding the level below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Level
+     - State
+     - Enable
+   * - Core (``clk_core``)
+     - Walk, PE pipeline, selection and CRC pipelines, job registers, result registers.
+     - ``core_gate_en``: attempt pending, start handshake, busy, done outputs still to be written, or flush.
+   * - Path ``l`` (``clk_path[l]``)
+     - LLR copy ``l``, partial-sum copy ``l``, path ``l``'s metric, CRC state and decided bits, PE lanes of path ``l``.
+     - ``core_path_gate_en[l]``: ``core_gate_en`` and either an attempt pending, flush, or ``l < L`` for the running job while some path is live.
+   * - Write group
+     - Each stage, or chunk of a stage written alone, of an LLR or partial-sum copy; each row group of a channel buffer; each set-image word group. A group holds at least ``GATE_GROUP_MIN`` (32) flops, and smaller state stays on its parent clock.
+     - Any flop enable of the group.
+
+Channel-buffer and set-image groups are written by the subsystem while the core may be idle, so their gates take the free-running ``clk``. A write from the subsystem that is registered in the core before it reaches its group carries the buffer or slot select of its own send cycle, so it lands in the buffer that was selected when it was sent even when the start handshake toggles the select in that cycle. The start handshake, the busy flag and the gate control stay on ``clk``.
+
+Path state of slots at or above the job's ``L`` is never enabled. The PE, memory, metric and CRC enables of slot ``l`` are qualified with ``core_path_used[l]`` (``l < L`` of the running job, set at the start handshake), the pointers of every slot are set to the slot itself at the start, and a slot at or above ``L`` is never live or a parent.
+
+The subsystem raises ``sched_core_pending[k]`` one cycle after dispatch issues the first load (rate recovery or set load) of an attempt of core ``k``, and holds it up to and including the cycle of that attempt's start handshake. It is a flop output. The flag is high at least ``GATE_WAKE_LEAD`` (19) cycles before the start, so the core and path gates are open in the start cycle and the start moves by no cycle. A flush clears it.
+
+Every gate instance is named ``u_gate_*``. The gates of the groups written from the subsystem are ``u_gate_chan_*`` and ``u_gate_set_*``. An idle core with no attempt pending opens no gate but those while they are written.
+
+Signals of the core units for gating:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 10 52
+
+   * - Signal
+     - Units
+     - Use
+   * - ``clk_core``
+     - all
+     - Core-level gated clock.
+   * - ``clk_path[LIST_MAX-1:0]``
+     - llrpe, psum, sort, crc
+     - Path-level gated clocks.
+   * - ``core_gate_en``, ``core_path_gate_en[LIST_MAX-1:0]``
+     - all
+     - Enables of the core and path gates, for the unit's checkers.
+   * - ``core_path_used[LIST_MAX-1:0]``
+     - llrpe, psum, sort, crc
+     - ``l < L`` of the running job, registered at the start handshake.
+   * - ``core_gate_test``
+     - all
+     - Test enable of the unit's own write-group gates.
 
 Shared units
 ------------

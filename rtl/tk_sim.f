@@ -4,6 +4,7 @@
 -f rtl/tk_top.f
 // macro models (simulation only)
 rtl/macros/tk_fakeram_model.sv
+rtl/macros/ICGx1_ASAP7_75t_R.sv
 rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_256x256.sv

@@ -6,6 +6,7 @@ rtl/pkg/tk_pkg.sv
 rtl/pkg/tk_tables_pkg.sv
 // wrappers
 rtl/common/tk_rst_sync.sv
+rtl/common/tk_clock_gate.sv
 rtl/common/tk_ram_1r1w.sv
 rtl/common/tk_ram_sp.sv
 // core

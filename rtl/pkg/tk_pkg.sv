@@ -105,6 +105,10 @@ package tk_pkg;
   localparam int ADMIT_LEAD = 144;
   localparam int REJECT_LATENCY = 64;
 
+  // Clock gating of the cores
+  localparam int GATE_WAKE_LEAD = 19;
+  localparam int GATE_GROUP_MIN = 32;
+
   // Set image word offsets
   localparam int SET_WORD_HEADER = 0;
   localparam int SET_WORD_FROZEN = 1;
