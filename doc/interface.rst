@@ -546,7 +546,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
    * - 0x0004
      - ``CTRL``
      - RW
-     - ``[0]`` ``SOFT_RESET``: write 1 to start, reads 1 while busy. ``[7:4]`` ``COMMIT``: write 1 to bit ``4 + c`` to swap carrier ``c``'s settings at the next slot start, reads 1 until the swap has been taken. Writing 0 to these bits has no effect. ``[8]`` ``GATES_OPEN``: 1 holds every clock gate of both cores open, 0 (the reset value) lets the gates work. It can be changed at any time, because the gates change no result and no cycle.
+     - ``[0]`` ``SOFT_RESET``: write 1 to start, reads 1 while busy. ``[7:4]`` ``COMMIT``: write 1 to bit ``4 + c`` to swap carrier ``c``'s settings at the next slot start, reads 1 until the swap has been taken. Writing 0 to these bits has no effect. ``[8]`` ``GATES_OPEN``: 1 holds every clock gate of both cores open, 0 (the reset value) lets the gates work. Every write of ``CTRL`` sets it from bit 8, so keep bit 8 in writes that start a soft reset or a commit. It can be changed at any time, because the gates change no result and no cycle.
    * - 0x0008
      - ``STATUS``
      - RO

@@ -29,6 +29,8 @@
 #define TK_CTRL_COMMIT_SHIFT      4u
 #define TK_CTRL_COMMIT_MASK       0x000000F0u
 #define TK_CTRL_COMMIT(c)         (0x10u << (unsigned)(c))
+#define TK_CTRL_GATES_OPEN_SHIFT  8u
+#define TK_CTRL_GATES_OPEN_MASK   0x00000100u
 
 /* STATUS fields */
 #define TK_STATUS_BUSY_SHIFT      0u

@@ -69,6 +69,7 @@ module tk_sched_tb
   input  logic [1:0] core_sched_start_ready,
   output logic [2*$bits(tk_core_job_t)-1:0] sched_core_job,
   input  logic [1:0] core_sched_busy,
+  output logic [1:0] sched_core_pending,
   output logic tb_job_per_core,
 
   output logic sched_out_ctx_valid,
@@ -163,7 +164,7 @@ module tk_sched_tb
     .fset_sched_load_done,
     .sched_rrec_valid, .rrec_sched_ready, .sched_rrec_job(rrec_job), .rrec_sched_done,
     .sched_core_start_valid, .core_sched_start_ready, .sched_core_job(core_jobs),
-    .core_sched_busy,
+    .core_sched_busy, .sched_core_pending,
     .sched_out_ctx_valid, .sched_out_ctx_carrier, .sched_out_ctx(out_ctx),
     .sched_out_reject_valid, .sched_out_reject_carrier,
     .sched_out_reject_reason(reject_reason), .sched_out_reject_timestamp,

@@ -23,6 +23,7 @@ module tk_regs_check
   input logic [31:0] s_axil_rdata,
   input logic [ 1:0] s_axil_rresp,
   input logic        regs_all_hold,
+  input logic        regs_core_gate_test,
   input logic        regs_all_flush,
   input logic        out_regs_idle,
   input logic        write_do,
@@ -175,6 +176,31 @@ module tk_regs_check
   windows_apart_a :
   assert property (@(posedge clk) disable iff (!checks_on) windows_apart);
 
+  // Keep the word and the GATES_OPEN bit of the write in flight
+  logic [15:2] write_word_q;
+  logic write_gates_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_word_q <= '0;
+      write_gates_open_q <= 1'b0;
+    end else begin
+      if (aw_accept) write_word_q <= s_axil_awaddr[15:2];
+      if (w_accept) write_gates_open_q <= s_axil_wdata[8];
+    end
+  end
+
+  // CTRL.GATES_OPEN takes each accepted CTRL write and holds over a soft reset
+  gate_test_reset_a :
+  assert property (@(posedge clk) !checks_on && clock_seen |-> !regs_core_gate_test);
+  gate_test_written_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      $rose(s_axil_bvalid) && s_axil_bresp == 2'b00 && write_word_q == 14'h0001 |->
+      regs_core_gate_test == write_gates_open_q);
+  gate_test_kept_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      !write_do |=> $stable(regs_core_gate_test));
+
   // Soft-reset sequence
   flush_when_idle_a :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -206,6 +232,7 @@ bind tk_regs tk_regs_check u_regs_check (
   .s_axil_rdata  (s_axil_rdata),
   .s_axil_rresp  (s_axil_rresp),
   .regs_all_hold (regs_all_hold),
+  .regs_core_gate_test(regs_core_gate_test),
   .regs_all_flush(regs_all_flush),
   .out_regs_idle (out_regs_idle),
   .write_do      (write_do),

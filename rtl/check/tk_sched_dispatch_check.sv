@@ -17,6 +17,11 @@ module tk_sched_dispatch_check
   input logic                       rrec_sched_done,
   input logic [CARRIER_W-1:0]       rrec_carrier,
   input logic [ATTEMPT_W-1:0]       rrec_attempt,
+  input logic                       set_fire,
+  input logic                       fset_sched_load_done,
+  input logic [CARRIER_W-1:0]       set_carrier,
+  input logic [ATTEMPT_W-1:0]       set_attempt,
+  input logic [1:0]                 sched_core_pending,
   input logic [1:0]                 sched_core_start_valid,
   input logic [1:0]                 core_sched_start_ready,
   input tk_core_job_t [1:0]         sched_core_job,
@@ -254,6 +259,155 @@ module tk_sched_dispatch_check
   assert property (@(posedge clk) disable iff (reset_active)
     list_plan_commit |-> !live_q[list_plan_carrier] && !rejected_q[list_plan_carrier]);
 
+  // Attempts with a load issued
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] loaded_q;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] load_now;
+  logic [CARRIERS-1:0][ATTEMPT_MAX-1:0] start_now;
+
+  always_comb begin
+    load_now = '0;
+    start_now = '0;
+    if (rrec_fire) load_now[rrec_carrier][rrec_attempt] = 1'b1;
+    if (set_fire) load_now[set_carrier][set_attempt] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (start_fire[k]) start_now[sched_core_job[k].carrier][sched_core_job[k].attempt] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= '0;
+    end else if (flush) begin
+      loaded_q <= '0;
+    end else begin
+      loaded_q <= loaded_q | load_now;
+      if (list_plan_commit) loaded_q[list_plan_carrier] <= '0;
+    end
+  end
+
+  // Expected pending flag, first loads and the lead of each core
+  localparam int unsigned LeadW = 8;
+
+  logic [1:0] pending_next;
+  logic [1:0] first_load;
+  logic [1:0] pending_model_q;
+  logic [1:0][LeadW-1:0] load_age_q;
+  logic [1:0][LeadW-1:0] high_run_q;
+
+  always_comb begin
+    pending_next = '0;
+    first_load = '0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      for (int a = 0; a < ATTEMPT_MAX; a++) begin
+        if (member_q[c][a] && valid_q[c][a]) begin
+          if ((loaded_q[c][a] || load_now[c][a]) && !started_q[c][a] && !start_now[c][a]) begin
+            pending_next[core_q[c][a]] = 1'b1;
+          end
+          if (load_now[c][a] && !loaded_q[c][a]) begin
+            first_load[core_q[c][a]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_model_q <= '0;
+      load_age_q <= '0;
+      high_run_q <= '0;
+    end else if (flush) begin
+      pending_model_q <= '0;
+      load_age_q <= '0;
+      high_run_q <= '0;
+    end else begin
+      pending_model_q <= pending_next;
+      for (int k = 0; k < 2; k++) begin
+        if (first_load[k]) begin
+          load_age_q[k] <= '0;
+        end else if (load_age_q[k] != '1) begin
+          load_age_q[k] <= load_age_q[k] + 1'b1;
+        end
+        if (!sched_core_pending[k]) begin
+          high_run_q[k] <= '0;
+        end else if (high_run_q[k] != '1) begin
+          high_run_q[k] <= high_run_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Length of each core's last set load
+  // The set loader runs one load at a time and takes the next in the done cycle, so a done
+  // belongs to the last load issued before its cycle.
+  logic set_core;
+  logic set_load_core_q;
+  logic [LeadW-1:0] set_run_q;
+  logic [1:0] set_open_q;
+  logic [1:0][LeadW-1:0] set_took_q;
+  logic [1:0] set_done_now;
+  logic [1:0][LeadW-1:0] set_took;
+
+  assign set_core = core_q[set_carrier][set_attempt];
+
+  for (genvar k = 0; k < 2; k++) begin : g_set_took
+    assign set_done_now[k] = fset_sched_load_done && set_load_core_q == 1'(k);
+    assign set_took[k] = set_done_now[k] ? set_run_q + 1'b1 : set_took_q[k];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_load_core_q <= 1'b0;
+      set_run_q <= '0;
+      set_open_q <= '0;
+      set_took_q <= '0;
+    end else if (flush) begin
+      set_run_q <= '0;
+      set_open_q <= '0;
+      set_took_q <= '0;
+    end else begin
+      if (set_run_q != '1) set_run_q <= set_run_q + 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (set_done_now[k]) begin
+          set_open_q[k] <= 1'b0;
+          set_took_q[k] <= set_took[k];
+        end
+      end
+      if (set_fire) begin
+        set_load_core_q <= set_core;
+        set_run_q <= '0;
+        set_open_q[set_core] <= 1'b1;
+      end
+    end
+  end
+
+  // Pending from the cycle after an attempt's first load to its start, far enough ahead
+  for (genvar k = 0; k < 2; k++) begin : g_pending
+    a_pending_exact :
+    assert property (@(posedge clk) disable iff (reset_active)
+      sched_core_pending[k] == pending_model_q[k]);
+
+    a_pending_at_start :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k] |-> sched_core_pending[k] && high_run_q[k] >= load_age_q[k]);
+
+    a_start_after_set :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k] |-> !set_open_q[k] || set_done_now[k]);
+
+    // Judge the lead of every start whose set load took at least the lead
+    // The lead rests on the set loader, whose loads take SET_LOAD_CYCLES or more. The scheduler's
+    // own testbench answers some loads sooner, and those starts are not judged here.
+    a_pending_lead :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k] && set_took[k] >= LeadW'(GATE_WAKE_LEAD)
+      |-> high_run_q[k] >= LeadW'(GATE_WAKE_LEAD) && load_age_q[k] >= LeadW'(GATE_WAKE_LEAD));
+
+    a_pending_falls :
+    assert property (@(posedge clk) disable iff (reset_active)
+      start_fire[k] && !pending_next[k] |=> !sched_core_pending[k]);
+  end
+
 endmodule : tk_sched_dispatch_check
 
 bind tk_sched tk_sched_dispatch_check u_sched_dispatch_check (
@@ -271,6 +425,11 @@ bind tk_sched tk_sched_dispatch_check u_sched_dispatch_check (
   .rrec_sched_done            (rrec_sched_done),
   .rrec_carrier               (u_dispatch.rrec_entry.carrier),
   .rrec_attempt               (u_dispatch.rrec_entry.attempt),
+  .set_fire                   (sched_fset_load_valid && fset_sched_load_ready),
+  .fset_sched_load_done       (fset_sched_load_done),
+  .set_carrier                (u_dispatch.set_entry.carrier),
+  .set_attempt                (u_dispatch.set_entry.attempt),
+  .sched_core_pending         (sched_core_pending),
   .sched_core_start_valid     (sched_core_start_valid),
   .core_sched_start_ready     (core_sched_start_ready),
   .sched_core_job             (sched_core_job),

@@ -41,6 +41,7 @@ module tk_regs
   output logic                                 regs_all_hold,
   input  logic                                 out_regs_idle,
   output logic                                 regs_all_flush,
+  output logic                                 regs_core_gate_test,
   input  logic            [      CARRIERS-1:0] llrbuf_regs_overrun,
   input  logic            [      CARRIERS-1:0][1:0] llrbuf_regs_input_error,
   input  logic            [      CARRIERS-1:0] llrbuf_regs_write_bank,
@@ -63,6 +64,7 @@ module tk_regs
   localparam int RNTI_WORD_BASE = 8;
   localparam int WINDOW_QUARTERS = 4;
   localparam int INPUT_ERROR_W = 2;
+  localparam int CTRL_GATES_OPEN = 8;
 
   // Global word indices (offset / 4)
   localparam logic [4:0] WORD_ID = 5'd0;
@@ -383,6 +385,15 @@ module tk_regs
 
   assign regs_all_flush = hold_armed && out_regs_idle;
 
+  // Gate test enable of both cores, kept over a soft reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_core_gate_test <= 1'b0;
+    end else if (write_ctrl) begin
+      regs_core_gate_test <= write_data[CTRL_GATES_OPEN];
+    end
+  end
+
   // Interrupts
   logic [IRQS-1:0] irq_status;
   logic [IRQS-1:0] irq_enable;
@@ -546,7 +557,9 @@ module tk_regs
     global_value_s1 = '0;
     case (read_reg_s1.global_word)
       WORD_ID: global_value_s1 = ID_VALUE;
-      WORD_CTRL: global_value_s1 = {24'd0, commit_pending, 3'd0, soft_reset_busy};
+      WORD_CTRL: begin
+        global_value_s1 = {23'd0, regs_core_gate_test, commit_pending, 3'd0, soft_reset_busy};
+      end
       WORD_STATUS: begin
         global_value_s1 = {
           20'd0,

@@ -36,6 +36,7 @@ module tk_sched_dispatch
   output logic [1:0]                       sched_core_start_valid,
   input  logic [1:0]                       core_sched_start_ready,
   output tk_core_job_t [1:0]               sched_core_job,
+  output logic [1:0]                       sched_core_pending,
   output logic [1:0]                       sched_regs_decode,
   output logic                             dispatch_top_done_valid,
   output logic [CARRIER_W-1:0]             dispatch_top_done_carrier,
@@ -471,6 +472,13 @@ module tk_sched_dispatch
     end
   end
 
+  // Attempt pending per core, for the core's clock gates
+  // It follows the fill slot's valid flag, but from a flop of its own, so that layout can place
+  // it by the port.
+  logic [Cores-1:0] pending_q;
+
+  assign sched_core_pending = pending_q;
+
   // Fill slot updates
   for (genvar k = 0; k < Cores; k++) begin : g_fill
     logic rrec_into;
@@ -517,6 +525,19 @@ module tk_sched_dispatch
         if (set_done_now[k]) begin
           fill_set_done_q[k] <= 1'b1;
         end
+      end
+    end
+
+    // Raise after the attempt's first load, drop after its start
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[k] <= 1'b0;
+      end else if (flush) begin
+        pending_q[k] <= 1'b0;
+      end else if (rrec_new || set_new) begin
+        pending_q[k] <= 1'b1;
+      end else if (start_now[k]) begin
+        pending_q[k] <= 1'b0;
       end
     end
   end

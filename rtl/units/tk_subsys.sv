@@ -57,6 +57,10 @@ module tk_subsys
   output tk_core_job_t [CORES-1:0]    sched_core_job,
   input  logic [CORES-1:0]            core_sched_busy,
 
+  // Core clock gates
+  output logic [CORES-1:0]            sched_core_pending,
+  output logic                        regs_core_gate_test,
+
   // Channel-buffer and set-image writes
   output logic [CORES-1:0]            rrec_core_wr_valid,
   output logic [4:0]                  rrec_core_wr_row,
@@ -213,6 +217,7 @@ module tk_subsys
     .regs_all_hold           (regs_all_hold),
     .out_regs_idle           (out_regs_idle),
     .regs_all_flush          (regs_all_flush),
+    .regs_core_gate_test     (regs_core_gate_test),
     .llrbuf_regs_overrun     (llrbuf_regs_overrun),
     .llrbuf_regs_input_error (llrbuf_regs_input_error),
     .llrbuf_regs_write_bank  (llrbuf_regs_write_bank),
@@ -364,6 +369,7 @@ module tk_subsys
     .core_sched_start_ready            (core_sched_start_ready),
     .sched_core_job                    (sched_core_job),
     .core_sched_busy                   (core_sched_busy),
+    .sched_core_pending                (sched_core_pending),
     .sched_out_ctx_valid               (sched_out_ctx_valid),
     .sched_out_ctx_carrier             (sched_out_ctx_carrier),
     .sched_out_ctx                     (sched_out_ctx),

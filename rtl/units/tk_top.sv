@@ -54,6 +54,8 @@ module tk_top
   logic [CORES-1:0]                   core_sched_start_ready;
   tk_core_job_t [CORES-1:0]           sched_core_job;
   logic [CORES-1:0]                   core_sched_busy;
+  logic [CORES-1:0]                   sched_core_pending;
+  logic                               regs_core_gate_test;
   logic [CORES-1:0]                   rrec_core_wr_valid;
   logic [4:0]                         rrec_core_wr_row;
   logic [LANES-1:0][LLR_W-1:0]        rrec_core_wr_data;
@@ -104,6 +106,8 @@ module tk_top
     .core_sched_start_ready (core_sched_start_ready),
     .sched_core_job         (sched_core_job),
     .core_sched_busy        (core_sched_busy),
+    .sched_core_pending     (sched_core_pending),
+    .regs_core_gate_test    (regs_core_gate_test),
     .rrec_core_wr_valid     (rrec_core_wr_valid),
     .rrec_core_wr_row       (rrec_core_wr_row),
     .rrec_core_wr_data      (rrec_core_wr_data),
@@ -131,7 +135,9 @@ module tk_top
       .fset_core_wr_data      (fset_core_wr_data),
       .core_out_done_valid    (core_out_done_valid[core]),
       .core_out_result        (core_out_result[core]),
-      .core_sched_busy        (core_sched_busy[core])
+      .core_sched_busy        (core_sched_busy[core]),
+      .sched_core_pending     (sched_core_pending[core]),
+      .regs_core_gate_test    (regs_core_gate_test)
     );
   end
 
