@@ -34,6 +34,11 @@ namespace eval budget {
   # fan out to a row decode in tk_core, so the core gets the larger part. The
   # start strobe is one compare deep in tk_subsys and loads every job register
   # of tk_core, so it gives the core 50 ps of the subsystem's usual part.
+  # The attempt-pending flag and the gate test enable leave flip-flops of their
+  # own and end at the enable of a clock gate, which is checked at the gate's
+  # clock pin, ahead of the clock at the core's flip-flops. The test enable
+  # also fans out to every gate of the core. Both give the core 100 ps of the
+  # subsystem's usual part.
   variable crossings {
     {rst_n                  rst_sync_n             tk_subsys 400 1067}
     {flush                  regs_all_flush         tk_subsys 400 1067}
@@ -41,6 +46,8 @@ namespace eval budget {
     {sched_core_job*        sched_core_job*        tk_subsys 600  867}
     {rrec_core_wr_*         rrec_core_wr_*         tk_subsys 400 1067}
     {fset_core_wr_*         fset_core_wr_*         tk_subsys 400 1067}
+    {sched_core_pending     sched_core_pending     tk_subsys 300 1167}
+    {regs_core_gate_test    regs_core_gate_test    tk_subsys 300 1167}
     {core_sched_start_ready core_sched_start_ready tk_core   400 1067}
     {core_sched_busy        core_sched_busy        tk_core   400 1067}
     {core_out_done_valid    core_out_done_valid    tk_core   400 1067}
