@@ -11,7 +11,7 @@ module ICGx1_ASAP7_75t_R (
 
   // Hold the enable while the clock is high
   always_latch begin
-    if (!CLK) enable_latched <= ENA | SE;
+    if (!CLK) enable_latched = ENA | SE;
   end
 
   assign GCLK = CLK & enable_latched;
