@@ -209,19 +209,19 @@ The gates form three levels, each gated clock feeding the level below:
      - Enable
    * - Core (``clk_core``)
      - Walk, PE pipeline, selection and CRC pipelines, job registers, result registers.
-     - ``core_gate_en``: attempt pending, start handshake, busy, done outputs still to be written, or flush.
+     - ``core_gate_en``: attempt pending, busy, done, or flush.
    * - Path ``l`` (``clk_path[l]``)
      - LLR copy ``l``, partial-sum copy ``l``, path ``l``'s metric, CRC state and decided bits, PE lanes of path ``l``.
-     - ``core_path_gate_en[l]``: ``core_gate_en`` and either an attempt pending, flush, or ``l < L`` for the running job while some path is live.
+     - ``core_path_gate_en[l]``: ``core_gate_en`` and either flush, an attempt pending while none runs, or ``l < L`` for the running job while some path is live.
    * - Write group
      - Each stage, or chunk of a stage written alone, of an LLR or partial-sum copy; each row group of a channel buffer; each set-image word group. A group holds at least ``GATE_GROUP_MIN`` (32) flops, and smaller state stays on its parent clock.
      - Any flop enable of the group.
 
-Channel-buffer and set-image groups are written by the subsystem while the core may be idle, so their gates take the free-running ``clk``. A write from the subsystem that is registered in the core before it reaches its group carries the buffer or slot select of its own send cycle, so it lands in the buffer that was selected when it was sent even when the start handshake toggles the select in that cycle. The start handshake, the busy flag and the gate control stay on ``clk``.
+Channel-buffer and set-image groups are written by the subsystem while the core may be idle, so their gates take the free-running ``clk``. The CRC column banks of ``tk_crc_set`` are set-image groups whose read registers share their clock, so their gates also open for the decoder's column reads. A write from the subsystem that is registered in the core before it reaches its group carries the buffer or slot select of its own send cycle, so it lands in the buffer that was selected when it was sent even when the start handshake toggles the select in that cycle. The start handshake, the busy flag and the gate control stay on ``clk``.
 
 Path state of slots at or above the job's ``L`` is never enabled. The PE, memory, metric and CRC enables of slot ``l`` are qualified with ``core_path_used[l]`` (``l < L`` of the running job, set at the start handshake), the pointers of every slot are set to the slot itself at the start, and a slot at or above ``L`` is never live or a parent.
 
-The subsystem raises ``sched_core_pending[k]`` one cycle after dispatch issues the first load (rate recovery or set load) of an attempt of core ``k``, and holds it up to and including the cycle of that attempt's start handshake. It is a flop output. The flag is high at least ``GATE_WAKE_LEAD`` (19) cycles before the start, so the core and path gates are open in the start cycle and the start moves by no cycle. A flush clears it.
+The subsystem raises ``sched_core_pending[k]`` one cycle after dispatch issues the first load (rate recovery or set load) of an attempt of core ``k``, and holds it up to and including the cycle of that attempt's start handshake. It is a flop output. The flag is high at least ``GATE_WAKE_LEAD`` (19) cycles before the start, so the core and path gates are open in the start cycle and the start moves by no cycle. A flush clears it. While an attempt runs, a pending next attempt opens no path gate of a slot that the running job does not use, so the path gates follow the running job until its done.
 
 Every gate instance is named ``u_gate_*``. The gates of the groups written from the subsystem are ``u_gate_chan_*`` and ``u_gate_set_*``. An idle core with no attempt pending opens no gate but those while they are written.
 

@@ -7,7 +7,8 @@ module tk_core_check
     localparam int CRC_ROW_W = $clog2(CRC_ROWS + 1),
     localparam int CRC_ADDR_W = $clog2(2 * CRC_ROWS),
     localparam int SORT_STATE_W = LIST_MAX * (1 + PM_W + 1 + FAST_SIZE_MAX) + NORM_W,
-    localparam int CRC_STATE_W = LIST_MAX * (CRC_W + RNTIS + K_MAX)
+    localparam int CRC_STATE_W = LIST_MAX * (CRC_W + RNTIS + K_MAX),
+    localparam int LEAD_W = $clog2(GATE_WAKE_LEAD + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,11 @@ module tk_core_check
     input logic core_out_done_valid,
     input logic [COST_W-1:0] result_measured,
     input logic core_sched_busy,
+    input logic sched_core_pending,
+    input logic core_gate_en,
+    input logic [LIST_MAX-1:0] core_path_gate_en,
+    input logic [LIST_MAX-1:0] core_path_used,
+    input tk_core_result_t core_out_result,
     input logic op_valid,
     input tk_op_e op_kind,
     input logic op_first,
@@ -79,8 +85,15 @@ module tk_core_check
   logic [SORT_STATE_W-1:0] sort_state_q;
   logic [CRC_STATE_W-1:0] crc_state_q;
   logic reset_active;
+  logic in_reset;
   logic rank_op;
   logic unused_bits;
+  logic [LEAD_W-1:0] pending_run_q;
+  logic pending_lead;
+  logic gate_closed_q;
+  logic path_held_q;
+  tk_core_result_t result_q;
+  logic [LIST_MAX-1:0] path_used_q;
 
   assign start = sched_core_start_valid && core_sched_start_ready;
   assign unused_bits = ^sort_core_select.bit_value;
@@ -95,6 +108,7 @@ module tk_core_check
       (op_valid && !crc_core_halt && (op_kind inside {OP_RATE1, OP_SPC}) &&
        (op_phase == PH_COMMIT));
   assign reset_active = !rst_n || flush;
+  assign in_reset = !rst_n;
   assign rank_op = op_valid && !crc_core_halt && (op_phase == PH_RANK);
 
   // Track the running attempt
@@ -123,6 +137,82 @@ module tk_core_check
       end
     end
   end
+
+  // Count the cycles that the pending flag has been high before this one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_run_q <= '0;
+    end else if (!sched_core_pending) begin
+      pending_run_q <= '0;
+    end else if (!pending_lead) begin
+      pending_run_q <= pending_run_q + LEAD_W'(1);
+    end
+  end
+
+  assign pending_lead = (pending_run_q == LEAD_W'(GATE_WAKE_LEAD));
+
+  // Keep the gate state of the cycle before
+  always_ff @(posedge clk) begin
+    gate_closed_q <= !core_gate_en && !in_reset;
+    path_held_q <= !start && !flush && !in_reset;
+    result_q <= core_out_result;
+    path_used_q <= core_path_used;
+  end
+
+  // Check that the subsystem wakes the core ahead of every start
+  a_pending_at_start :
+  assert property (@(posedge clk) disable iff (reset_active)
+    start |-> sched_core_pending && pending_lead);
+
+  // Gate control
+  a_gate_on_flush :
+  assert property (@(posedge clk) disable iff (in_reset) flush |-> core_gate_en);
+
+  a_gate_on_start :
+  assert property (@(posedge clk) disable iff (in_reset) start |-> core_gate_en);
+
+  a_gate_while_busy :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (core_sched_busy || core_out_done_valid) |-> core_gate_en);
+
+  a_gate_closed_idle :
+  assert property (@(posedge clk) disable iff (in_reset)
+    !(sched_core_pending || start || core_sched_busy || core_out_done_valid || flush) |->
+      !core_gate_en);
+
+  a_path_used :
+  assert property (@(posedge clk) disable iff (reset_active)
+    running_q |-> (core_path_used == slot_allowed_q));
+
+  a_path_used_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    path_held_q |-> (core_path_used == path_used_q));
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_path_gate
+    a_path_in_core :
+    assert property (@(posedge clk) disable iff (in_reset) core_path_gate_en[l] |-> core_gate_en);
+
+    a_path_pending :
+    assert property (@(posedge clk) disable iff (in_reset)
+      ((sched_core_pending && !core_sched_busy) || flush) |-> core_path_gate_en[l]);
+
+    // A path of the running job stays open until every path has failed
+    a_path_running :
+    assert property (@(posedge clk) disable iff (reset_active)
+      (running_q && slot_allowed_q[l] && !crc_core_halt) |-> core_path_gate_en[l]);
+
+    // Slots at or above the list size, and every slot of a halted core, stay closed
+    a_path_closed :
+    assert property (@(posedge clk) disable iff (reset_active)
+      (!(sched_core_pending && !core_sched_busy) && !flush &&
+       (!slot_allowed_q[l] || crc_core_halt || !running_q)) |->
+        !core_path_gate_en[l]);
+  end
+
+  // Keep the outcome that tk_out takes while the core clock is stopped
+  a_result_held :
+  assert property (@(posedge clk) disable iff (in_reset)
+    gate_closed_q |-> (core_out_result == result_q));
 
   // Start handshake
   a_ready_when_idle :
@@ -187,9 +277,11 @@ module tk_core_check
   assert property (@(posedge clk) disable iff (reset_active)
     crc_core_halt |-> !sort_core_select.valid);
 
+  // Compare with x as a value, because path state of slots at or above the job's L is never
+  // written and stays x from power-up
   a_halt_no_write :
   assert property (@(posedge clk) disable iff (reset_active)
-    halt_q |-> (sort_state == sort_state_q) && (crc_state == crc_state_q));
+    halt_q |-> (sort_state === sort_state_q) && (crc_state === crc_state_q));
 
   // Steps that split nothing keep every slot where it is
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_identity
@@ -406,6 +498,11 @@ bind tk_core tk_core_check u_core_check (
     .core_out_done_valid(core_out_done_valid),
     .result_measured(core_out_result.measured),
     .core_sched_busy(core_sched_busy),
+    .sched_core_pending(sched_core_pending),
+    .core_gate_en(core_gate_en),
+    .core_path_gate_en(core_path_gate_en),
+    .core_path_used(core_path_used),
+    .core_out_result(core_out_result),
     .op_valid(walk_core_op_s1.valid),
     .op_kind(walk_core_op_s1.op),
     .op_first(walk_core_op_s1.first),
