@@ -4,15 +4,18 @@ module tk_walk
   import tk_pkg::*;
 (
     input  logic                    clk,
+    input  logic                    clk_core,
     input  logic                    rst_n,
     input  logic                    flush,
+    input  logic                    core_gate_en,
+    input  logic                    core_gate_test,
     input  logic                    core_walk_start,
     input  logic   [           1:0] core_walk_list_log,
     input  logic                    fset_core_wr_valid,
     input  logic   [SET_ADDR_W-1:0] fset_core_wr_addr,
     input  logic   [  RECORD_W-1:0] fset_core_wr_data,
     output tk_op_t                  walk_core_op_s0,
-    output logic   [  CODE_LOG_MAX:0] walk_core_step_hot_s0,
+    output logic   [CODE_LOG_MAX:0] walk_core_step_hot_s0,
     output tk_op_t                  walk_core_op_s1,
     output logic   [           3:0] walk_core_code_log,
     output logic                    walk_core_end,
@@ -26,14 +29,52 @@ module tk_walk
   localparam int FG_SHORT_MAX = 6;
   localparam int STEP_COUNT_W = STEP_W + 1;
 
+  // Stored sections of the set image: frozen, CRC and Rate-0 maps, then the classes
+  localparam int SECTIONS = 4;
+  localparam int SECTION_CLASS = 3;
+  localparam int IMAGE_BITS = 5 * CODE_MAX;
+
+  function automatic int section_addr(input int section);
+    case (section)
+      0: return SET_WORD_FROZEN;
+      1: return SET_WORD_CRC;
+      2: return SET_WORD_RATE0;
+      default: return SET_WORD_CLASS;
+    endcase
+  endfunction
+
+  function automatic int section_bits(input int section);
+    return (section == SECTION_CLASS) ? 2 * CODE_MAX : CODE_MAX;
+  endfunction
+
+  function automatic int section_words(input int section);
+    return (section_bits(section) + MAP_WORD_BITS - 1) / MAP_WORD_BITS;
+  endfunction
+
+  function automatic int section_first(input int section);
+    int first;
+    first = 0;
+    for (int earlier = 0; earlier < section; earlier++) first += section_words(earlier);
+    return first;
+  endfunction
+
+  localparam int STORED_WORDS = section_first(SECTIONS);
+
+  // Width of one stored word, short only when a map is below 64 bits
+  function automatic int word_bits(input int section, input int word);
+    int left;
+    left = section_bits(section) - word * MAP_WORD_BITS;
+    return (left < MAP_WORD_BITS) ? left : MAP_WORD_BITS;
+  endfunction
+
   // Set slots
-  logic                     fill_sel_q;
-  logic                     run_sel_q;
-  logic [         3:0]      slot_code_log_q[SLOTS];
-  logic [CODE_MAX-1:0]      slot_frozen_q  [SLOTS];
-  logic [CODE_MAX-1:0]      slot_crc_q     [SLOTS];
-  logic [CODE_MAX-1:0]      slot_rate0_q   [SLOTS];
-  logic [CODE_MAX-1:0][1:0] slot_class_q   [SLOTS];
+  logic                                    fill_sel_q;
+  logic                                    run_sel_q;
+  logic [           3:0]                   slot_code_log_q[SLOTS];
+  logic [IMAGE_BITS-1:0]                   slot_image     [SLOTS];
+  logic [IMAGE_BITS-1:0]                   fill_image;
+  logic [IMAGE_BITS-1:0]                   run_image;
+  logic [     SLOTS-1:0][STORED_WORDS-1:0] set_word_wr;
 
   // Nodes whose first leaf is the next one, one entry per stage
   typedef struct packed {
@@ -48,6 +89,7 @@ module tk_walk
   logic           [      STAGES-1:0]          column_whole_q;
   tk_op_e         [      STAGES-1:0]          column_kind_q;
   logic           [      STAGES-1:0]          column_crc_q;
+  logic                                       column_en;
 
   // Walk state
   tk_op_t                                     op_q;
@@ -66,6 +108,9 @@ module tk_walk
   logic                                       end_q;
   logic                                       walk_done;
   logic                                       taken_d;
+  logic                                       walk_en;
+  logic                                       node_info_en;
+  logic                                       unused_gate_en;
   logic           [             3:0]          start_code_log;
   logic           [        STAGES:0]          stage_hot_q;
   logic           [        STAGES:0]          top_mask_q;
@@ -226,6 +271,8 @@ module tk_walk
   assign unused_header = ^{header.reserved, header.predicted, header.bcast, header.rm_mode,
                            header.k, header.a_prime, header.e};
 
+  assign unused_gate_en = core_gate_en;
+
   // Clamp the stored code length to the built range
   always_comb begin
     start_code_log = slot_code_log_q[fill_sel_q];
@@ -234,7 +281,7 @@ module tk_walk
   end
 
   // Select slots
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       fill_sel_q <= 1'b0;
       run_sel_q  <= 1'b0;
@@ -248,39 +295,81 @@ module tk_walk
   end
 
   // Store the header and the four maps of the set image
+  // Each word of a slot is a write group on the free-running clock, because the
+  // subsystem loads the fill slot while the core clock may be stopped. The write
+  // is taken straight from the ports, so it lands in the slot selected in its
+  // own cycle also when a start toggles the select.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic slot_wr;
+    logic header_wr;
 
-    assign slot_wr = fset_core_wr_valid && (fill_sel_q == 1'(slot));
+    assign slot_wr   = fset_core_wr_valid && (fill_sel_q == 1'(slot));
+    assign header_wr = slot_wr && (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_HEADER));
 
+    // Keep the code length on the free-running clock, too few flops to gate
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_code_log_q[slot] <= 4'(CODE_LOG_MIN);
-        slot_frozen_q[slot] <= '1;
-        slot_crc_q[slot] <= '0;
-        slot_rate0_q[slot] <= '0;
-        slot_class_q[slot] <= '0;
-      end else if (slot_wr) begin
-        if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_HEADER)) begin
-          slot_code_log_q[slot] <= header.code_log;
+      end else if (header_wr) begin
+        slot_code_log_q[slot] <= header.code_log;
+      end
+    end
+
+    for (genvar section = 0; section < SECTIONS; section++) begin : g_section
+      localparam int LOW = section * CODE_MAX;
+
+      for (genvar word = 0; word < section_words(section); word++) begin : g_word
+        localparam int BITS = word_bits(section, word);
+        localparam int ADDR = section_addr(section) + word;
+
+        logic            word_wr;
+        logic            clk_word;
+        logic [BITS-1:0] word_q;
+
+        assign word_wr = slot_wr && (fset_core_wr_addr == SET_ADDR_W'(ADDR));
+        assign set_word_wr[slot][section_first(section)+word] = word_wr;
+
+        tk_clock_gate u_gate_set_word (
+            .clk        (clk),
+            .enable     (set_word_wr[slot][section_first(section)+word]),
+            .test_enable(core_gate_test),
+            .clk_gated  (clk_word)
+        );
+
+        // Reset to an all-frozen set with no CRC bits, Rate-0 nodes or classes
+        always_ff @(posedge clk_word or negedge rst_n) begin
+          if (!rst_n) begin
+            word_q <= (section == 0) ? '1 : '0;
+          end else if (word_wr) begin
+            word_q <= fset_core_wr_data[BITS-1:0];
+          end
         end
-        for (int i = 0; i < CODE_MAX; i++) begin
-          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_FROZEN + i / MAP_WORD_BITS)) begin
-            slot_frozen_q[slot][i] <= fset_core_wr_data[i%MAP_WORD_BITS];
-          end
-          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_CRC + i / MAP_WORD_BITS)) begin
-            slot_crc_q[slot][i] <= fset_core_wr_data[i%MAP_WORD_BITS];
-          end
-          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_RATE0 + i / MAP_WORD_BITS)) begin
-            slot_rate0_q[slot][i] <= fset_core_wr_data[i%MAP_WORD_BITS];
-          end
-          if (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_CLASS + i / SET_CLASS_PER_WORD)) begin
-            slot_class_q[slot][i] <= fset_core_wr_data[2*(i%SET_CLASS_PER_WORD)+:2];
-          end
-        end
+
+        assign slot_image[slot][LOW+word*MAP_WORD_BITS+:BITS] = word_q;
       end
     end
   end
+
+  // Forward a word written in the start cycle into the first column
+  // The set generator may write the last word in the cycle of the start, and at
+  // N = 64 and below the first node is classified in that cycle.
+  for (genvar section = 0; section < SECTIONS; section++) begin : g_forward
+    localparam int LOW = section * CODE_MAX;
+
+    for (genvar word = 0; word < section_words(section); word++) begin : g_word
+      localparam int BITS = word_bits(section, word);
+      localparam int ADDR = section_addr(section) + word;
+      localparam int FIRST = LOW + word * MAP_WORD_BITS;
+
+      logic word_hit;
+
+      assign word_hit = fset_core_wr_valid && (fset_core_wr_addr == SET_ADDR_W'(ADDR));
+      assign fill_image[FIRST+:BITS] = word_hit ? fset_core_wr_data[BITS-1:0] :
+          slot_image[fill_sel_q][FIRST+:BITS];
+    end
+  end
+
+  assign run_image = slot_image[run_sel_q];
 
   // Classify every node whose first leaf is the next one
   // The first column of a walk is looked up at leaf 0 of the slot being
@@ -288,17 +377,17 @@ module tk_walk
   // next cycle. The start only picks between the two lookups, so that it stays
   // off the lookup path.
   assign column_running = node_column(
-      slot_frozen_q[run_sel_q],
-      slot_crc_q[run_sel_q],
-      slot_rate0_q[run_sel_q],
-      slot_class_q[run_sel_q],
+      run_image[0+:CODE_MAX],
+      run_image[CODE_MAX+:CODE_MAX],
+      run_image[2*CODE_MAX+:CODE_MAX],
+      run_image[3*CODE_MAX+:2*CODE_MAX],
       leaf_next_q
   );
   assign column_first = node_column(
-      slot_frozen_q[fill_sel_q],
-      slot_crc_q[fill_sel_q],
-      slot_rate0_q[fill_sel_q],
-      slot_class_q[fill_sel_q],
+      fill_image[0+:CODE_MAX],
+      fill_image[CODE_MAX+:CODE_MAX],
+      fill_image[2*CODE_MAX+:CODE_MAX],
+      fill_image[3*CODE_MAX+:2*CODE_MAX],
       '0
   );
   assign column_d = core_walk_start ? column_first : column_running;
@@ -306,14 +395,17 @@ module tk_walk
   // Register the column one cycle ahead of its use
   // A node taken whole lasts at least one cycle before the G that enters the
   // next column, so the column registered from leaf_next_q is always current.
-  always_ff @(posedge clk or negedge rst_n) begin
+  // An idle walk reads no column, so the column loads only while a walk runs.
+  assign column_en = core_walk_start || op_q.valid;
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       column_whole_q <= '0;
       column_crc_q   <= '0;
       for (int s = 0; s < STAGES; s++) begin
         column_kind_q[s] <= OP_LEAF_FROZEN;
       end
-    end else begin
+    end else if (column_en) begin
       column_whole_q <= column_d.whole;
       column_kind_q  <= column_d.kind;
       column_crc_q   <= column_d.crc;
@@ -464,7 +556,12 @@ module tk_walk
     for (int t = 0; t <= STAGES; t++) start_top_mask[t] = (4'(t + 1) >= start_code_log);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Step the walk while it runs and in the cycle after its end
+  // An idle walk holds the operation at zero and the stage at 0, which is what
+  // it would load.
+  assign walk_en = flush || core_walk_start || op_q.valid || end_q;
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       stage_hot_q <= (STAGES + 1)'(1);
       top_mask_q  <= '1;
@@ -474,27 +571,27 @@ module tk_walk
     end else if (core_walk_start) begin
       stage_hot_q <= start_hot;
       top_mask_q  <= start_top_mask;
-    end else begin
+    end else if (walk_en) begin
       stage_hot_q <= step_hot;
     end
   end
 
   // Register the operation
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       op_q  <= '0;
       end_q <= 1'b0;
     end else if (flush) begin
       op_q  <= '0;
       end_q <= 1'b0;
-    end else begin
+    end else if (walk_en) begin
       op_q  <= op_d;
       end_q <= walk_done;
     end
   end
 
   // Keep the job's code length and list size
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       code_log_q <= 4'(CODE_LOG_MIN);
       list_log_q <= '0;
@@ -510,7 +607,7 @@ module tk_walk
   // Count the steps of each node as it is issued
   assign steps_d = node_steps(op_step.op, op_step.stage, op_step.crc, list_log_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       step_last_q <= '0;
       step_none_q <= 1'b1;
@@ -524,7 +621,7 @@ module tk_walk
   end
 
   // Track leaves and information bits
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       leaf_q <= '0;
       leaf_next_q <= '0;
@@ -541,12 +638,14 @@ module tk_walk
   end
 
   // Note the first information bit of every split node
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign node_info_en = flush || (op_d.valid && op_d.first && (op_d.op == OP_F));
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       node_info_q <= '0;
     end else if (flush) begin
       node_info_q <= '0;
-    end else if (op_d.valid && op_d.first && (op_d.op == OP_F)) begin
+    end else if (node_info_en) begin
       node_info_q[op_d.stage] <= op_d.info;
     end
   end
