@@ -3,18 +3,27 @@
 module tk_llrpe_check
   import tk_pkg::*;
 #(
-  localparam int CHUNKS = (CODE_MAX / 2 > PE_PER_PATH) ? CODE_MAX / 2 / PE_PER_PATH : 1
+  localparam int CHUNKS = (CODE_MAX / 2 > PE_PER_PATH) ? CODE_MAX / 2 / PE_PER_PATH : 1,
+  localparam int ROWS = CODE_MAX / LANES,
+  localparam int PE_LOG = $clog2(PE_PER_PATH),
+  localparam int PARTS = (CODE_LOG_MAX <= PE_LOG + 1) ? CODE_LOG_MAX
+                                                       : PE_LOG + (1 << (CODE_LOG_MAX - PE_LOG)) - 1
 ) (
   input logic                                 clk,
   input logic                                 rst_n,
   input logic                                 flush,
+  input logic                                 core_gate_en,
+  input logic [LIST_MAX-1:0]                  core_path_gate_en,
+  input logic [LIST_MAX-1:0]                  core_path_used,
   input logic                                 core_llrpe_start,
   input tk_op_t                               walk_llrpe_op_s0,
   input logic [3:0]                           walk_llrpe_code_log,
   input logic                                 crc_llrpe_halt,
   input logic                                 rrec_core_wr_valid,
   input logic [4:0]                           rrec_core_wr_row,
+  input logic [LANES-1:0][LLR_W-1:0]          rrec_core_wr_data,
   input tk_select_t                           sort_core_select,
+  input logic [LIST_MAX-1:0][LIST_MAX-1:0]    sort_core_parent_hot,
   input logic [LIST_MAX-1:0][LLR_W-1:0]       llrpe_sort_alpha,
   input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] llrpe_core_node_hard,
   input logic [LIST_MAX-1:0][PM_W-1:0]        llrpe_sort_node_pen0,
@@ -32,10 +41,25 @@ module tk_llrpe_check
   input logic                                 select_q,
   input logic [CODE_LOG_MAX-1:0]              stage_hot_q,
   input logic [LIST_MAX-1:0][LIST_MAX-1:0]    path_hot_q,
-  input logic                                 wr_en
+  input logic                                 wr_en,
+  input logic                                 op_valid_q,
+  input logic                                 decode_load,
+  input logic                                 node_sum_q,
+  input logic [PARTS-1:0]                     part_hot_q,
+  input logic                                 buf_fill_q,
+  input logic                                 buf_run_q,
+  input logic                                 chan_wr_valid_q,
+  input logic                                 chan_wr_buf_q,
+  input logic [4:0]                           chan_wr_row_q,
+  input logic [1:0][ROWS-1:0]                 chan_row_wr,
+  input logic [LLR_W-1:0]                     chan_a [PE_PER_PATH],
+  input logic [LLR_W-1:0]                     chan_b [PE_PER_PATH],
+  input logic [LIST_MAX-1:0]                  copy_wr,
+  input logic [LIST_MAX-1:0]                  path_select,
+  input logic                                 path_hot_load,
+  input logic [LIST_MAX-1:0][PARTS-1:0]       part_wr
 );
 
-  localparam int ROWS = CODE_MAX / LANES;
   localparam int ROW_CODES = 32;
   localparam logic [LLR_W-1:0] LLR_MIN_CODE = LLR_W'(1 << (LLR_W - 1));
 
@@ -96,7 +120,7 @@ module tk_llrpe_check
     op_fg |-> (g_q == (op.op == OP_G)));
 
   a_decode_stage: assert property (@(posedge clk) disable iff (!armed_q)
-    stage_hot_q == stage_hot);
+    op.valid |-> (stage_hot_q == stage_hot));
 
   a_decode_chan: assert property (@(posedge clk) disable iff (!armed_q)
     op_fg |-> ($onehot0(chan_chunk_hot_q)
@@ -105,8 +129,12 @@ module tk_llrpe_check
   a_decode_select: assert property (@(posedge clk) disable iff (!armed_q)
     select_q == op_select);
 
-  a_path_copy: assert property (@(posedge clk) disable iff (!armed_q)
-    path_hot_q == path_hot);
+  // Leave out a slot outside the job, whose pointers stay put while its copy select follows
+  // the parent the sorter names
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_path_copy
+    a_path_copy: assert property (@(posedge clk) disable iff (!armed_q)
+      (op.valid && core_path_used[l]) |-> (path_hot_q[l] == path_hot[l]));
+  end
 
   // Remember the stage read by the last F or G write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -132,11 +160,12 @@ module tk_llrpe_check
 
     for (genvar j = 0; j < PE_PER_PATH; j++) begin : g_pe
       a_pe_range: assert property (@(posedge clk) disable iff (!armed_q)
-        wr_en |-> (pe_out[l][j] != LLR_MIN_CODE));
+        (wr_en && core_path_used[l]) |-> (pe_out[l][j] != LLR_MIN_CODE));
 
       // Lanes above the size of the written stage give 0, which the node operands rely on
       a_pe_upper_zero: assert property (@(posedge clk) disable iff (!armed_q)
-        (wr_en && (j >= (1 << (int'(op.stage) - 1)))) |-> (pe_out[l][j] == '0));
+        (wr_en && core_path_used[l] && (j >= (1 << (int'(op.stage) - 1))))
+        |-> (pe_out[l][j] == '0));
     end
   end
 
@@ -156,8 +185,11 @@ module tk_llrpe_check
     assign unused_row = ^{rrec_core_wr_valid, rrec_core_wr_row};
   end
 
-  a_alpha_known: assert property (@(posedge clk) disable iff (!armed_q)
-    (op_leaf && !crc_llrpe_halt) |-> !$isunknown(llrpe_sort_alpha));
+  // A slot outside the job keeps what an earlier job left, or nothing after reset
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_alpha
+    a_alpha_known: assert property (@(posedge clk) disable iff (!armed_q)
+      (op_leaf && !crc_llrpe_halt && core_path_used[l]) |-> !$isunknown(llrpe_sort_alpha[l]));
+  end
 
   // Read the node through each slot's pointer
   logic [LIST_W-1:0] node_ptr [LIST_MAX];
@@ -247,26 +279,26 @@ module tk_llrpe_check
     // So did the F or G just before a leaf
     a_leaf_own_copy: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
       op_leaf |-> ((ptr_q[l][0] == LIST_W'(l))
-                   && (llrpe_sort_alpha[l] == mem_q[ptr_q[l][0]][1])));
+                   && (!core_path_used[l] || (llrpe_sort_alpha[l] == mem_q[ptr_q[l][0]][1]))));
 
-    a_node_hard: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+    a_node_hard: assert property (@(posedge clk) disable iff (!armed_q || halted_q || !core_path_used[l])
       (op_fast && (op.op != OP_RATE0) && (op.phase != PH_READ))
       |-> (llrpe_core_node_hard[l] == hard_q[l]));
 
-    a_node_pen: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+    a_node_pen: assert property (@(posedge clk) disable iff (!armed_q || halted_q || !core_path_used[l])
       (op.valid && (op.op == OP_REP) && (op.phase != PH_READ))
       |-> ((llrpe_sort_node_pen0[l] == pen0_q[l]) && (llrpe_sort_node_pen1[l] == pen1_q[l])));
 
-    a_node_rate0: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+    a_node_rate0: assert property (@(posedge clk) disable iff (!armed_q || halted_q || !core_path_used[l])
       (op.valid && (op.op == OP_RATE0) && (op.phase == PH_COMMIT))
       |-> (llrpe_sort_node_pen0[l] == pen0_q[l]));
 
-    a_node_rel: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+    a_node_rel: assert property (@(posedge clk) disable iff (!armed_q || halted_q || !core_path_used[l])
       (op_order && (op.phase == PH_CAND) && (int'(op.step) < size_q))
       |-> ((llrpe_sort_rel_mag[l] == order_mag_q[l][FAST_POS_W'(op.step)])
            && (llrpe_sort_rel_pos[l] == order_pos_q[l][FAST_POS_W'(op.step)])));
 
-    a_node_rel0: assert property (@(posedge clk) disable iff (!armed_q || halted_q)
+    a_node_rel0: assert property (@(posedge clk) disable iff (!armed_q || halted_q || !core_path_used[l])
       (op_order && (op.chunk > CHUNK_W'(1)))
       |-> ((llrpe_sort_rel0_mag[l] == order_mag_q[l][0])
            && (llrpe_sort_rel0_pos[l] == order_pos_q[l][0])));
@@ -280,19 +312,116 @@ module tk_llrpe_check
                          op, op_fast, op_order};
 `endif
 
+  // Check the gate enables. A write group's gate takes the group's enable, the path clock l
+  // carries every enable of slot l and the core clock the decode.
+  logic [LIST_MAX-1:0] path_write;
+
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      path_write[l] = flush || core_llrpe_start
+                      || (core_path_used[l] && !crc_llrpe_halt
+                          && (fg_q || select_q));
+    end
+  end
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_gate
+    for (genvar p = 0; p < PARTS; p++) begin : g_part
+      a_gate_llr: assert property (@(posedge clk) disable iff (!armed_q)
+        (fg_q && !crc_llrpe_halt && core_path_used[l] && part_hot_q[p]) |-> part_wr[l][p]);
+    end
+
+    a_gate_path: assert property (@(posedge clk) disable iff (!armed_q)
+      (path_write[l] || copy_wr[l] || path_select[l] || (|part_wr[l])) |-> core_path_gate_en[l]);
+
+    // Only the start handshake and a flush write a slot outside the job
+    a_path_unused: assert property (@(posedge clk) disable iff (!armed_q)
+      (!core_path_used[l] && !core_llrpe_start && !flush)
+      |-> !(copy_wr[l] || path_select[l] || (|part_wr[l])));
+
+    a_path_halted: assert property (@(posedge clk) disable iff (!armed_q)
+      (crc_llrpe_halt && !core_llrpe_start && !flush)
+      |-> !(copy_wr[l] || path_select[l] || (|part_wr[l])));
+
+    a_parent_used: assert property (@(posedge clk) disable iff (!armed_q)
+      (select_q && !crc_llrpe_halt && core_path_used[l])
+      |-> ((sort_core_parent_hot[l] & ~core_path_used) == '0));
+  end
+
+  a_gate_core: assert property (@(posedge clk) disable iff (!armed_q)
+    (flush || decode_load || path_hot_load || wr_en || node_sum_q || op_valid_q) |-> core_gate_en);
+
+  a_gate_start: assert property (@(posedge clk) disable iff (!armed_q)
+    (flush || core_llrpe_start) |-> (core_gate_en && (&core_path_gate_en)));
+
+  for (genvar b = 0; b < 2; b++) begin : g_gate_chan
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      a_gate_chan: assert property (@(posedge clk) disable iff (!armed_q)
+        (chan_wr_valid_q && (chan_wr_buf_q == 1'(b)) && (chan_wr_row_q == 5'(r)))
+        |-> chan_row_wr[b][r]);
+    end
+  end
+
+  // Check that the registered channel write keeps the fill select of its send cycle
+  a_chan_write: assert property (@(posedge clk) disable iff (!armed_q)
+    rrec_core_wr_valid
+    |=> (chan_wr_valid_q && (chan_wr_buf_q == $past(buf_fill_q))
+         && (chan_wr_row_q == $past(rrec_core_wr_row))));
+
+  a_chan_idle: assert property (@(posedge clk) disable iff (!armed_q)
+    !rrec_core_wr_valid |=> !chan_wr_valid_q);
+
+`ifndef FORMAL
+  // Keep the channel buffers as written at the send cycle, and check that the F and G at the
+  // channel stage read them, a row sent in the start cycle included
+  logic [CODE_MAX-1:0][LLR_W-1:0] chan_model_q [2];
+
+  always_ff @(posedge clk) begin
+    if (rrec_core_wr_valid) chan_model_q[buf_fill_q][LANES * rrec_core_wr_row +: LANES] <= rrec_core_wr_data;
+  end
+
+  for (genvar j = 0; j < PE_PER_PATH; j++) begin : g_chan_read
+    logic [LLR_W-1:0] expected_a;
+    logic [LLR_W-1:0] expected_b;
+
+    always_comb begin
+      automatic int half = 1 << (int'(walk_llrpe_code_log) - 1);
+      automatic int index = PE_PER_PATH * int'(op.chunk) + j;
+      expected_a = '0;
+      expected_b = '0;
+      if ((index < half) && (half <= CODE_MAX / 2)) begin
+        expected_a = chan_model_q[buf_run_q][index];
+        expected_b = chan_model_q[buf_run_q][half + index];
+      end
+    end
+
+    a_chan_read: assert property (@(posedge clk) disable iff (!armed_q)
+      (op_fg && (op.stage == walk_llrpe_code_log))
+      |-> ((chan_a[j] == expected_a) && (chan_b[j] == expected_b)));
+  end
+`else
+  logic unused_model;
+
+  assign unused_model = ^{rrec_core_wr_data, buf_run_q, chan_a[0], chan_b[0]};
+`endif
+
 endmodule : tk_llrpe_check
 
 bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .clk(clk),
   .rst_n(rst_n),
   .flush(flush),
+  .core_gate_en(core_gate_en),
+  .core_path_gate_en(core_path_gate_en),
+  .core_path_used(core_path_used),
   .core_llrpe_start(core_llrpe_start),
   .walk_llrpe_op_s0(walk_llrpe_op_s0),
   .walk_llrpe_code_log(walk_llrpe_code_log),
   .crc_llrpe_halt(crc_llrpe_halt),
   .rrec_core_wr_valid(rrec_core_wr_valid),
   .rrec_core_wr_row(rrec_core_wr_row),
+  .rrec_core_wr_data(rrec_core_wr_data),
   .sort_core_select(sort_core_select),
+  .sort_core_parent_hot(sort_core_parent_hot),
   .llrpe_sort_alpha(llrpe_sort_alpha),
   .llrpe_core_node_hard(llrpe_core_node_hard),
   .llrpe_sort_node_pen0(llrpe_sort_node_pen0),
@@ -310,5 +439,21 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .select_q(select_q),
   .stage_hot_q(stage_hot_q),
   .path_hot_q(path_hot_q),
-  .wr_en(wr_en)
+  .wr_en(wr_en),
+  .op_valid_q(op_valid_q),
+  .decode_load(decode_load),
+  .node_sum_q(node_sum_q),
+  .part_hot_q(part_hot_q),
+  .buf_fill_q(buf_fill_q),
+  .buf_run_q(buf_run_q),
+  .chan_wr_valid_q(chan_wr_valid_q),
+  .chan_wr_buf_q(chan_wr_buf_q),
+  .chan_wr_row_q(chan_wr_row_q),
+  .chan_row_wr(chan_row_wr),
+  .chan_a(chan_a),
+  .chan_b(chan_b),
+  .copy_wr(copy_wr),
+  .path_select(path_select),
+  .path_hot_load(path_hot_load),
+  .part_wr(part_wr)
 );

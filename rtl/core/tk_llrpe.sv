@@ -4,7 +4,13 @@ module tk_llrpe
   import tk_pkg::*;
 (
   input  logic                                   clk,
+  input  logic                                   clk_core,
+  input  logic [LIST_MAX-1:0]                    clk_path,
   input  logic                                   rst_n,
+  input  logic                                   core_gate_en,
+  input  logic [LIST_MAX-1:0]                    core_path_gate_en,
+  input  logic [LIST_MAX-1:0]                    core_path_used,
+  input  logic                                   core_gate_test,
   input  logic                                   flush,
   input  logic                                   core_llrpe_start,
   input  tk_op_t                                 walk_llrpe_op_s0,
@@ -105,6 +111,11 @@ module tk_llrpe
   logic  buf_fill_q;
   logic  buf_run_q;
   logic [CODE_MAX-1:0][LLR_W-1:0] chan_q [BUFFERS];
+  logic  chan_wr_valid_q;
+  logic  chan_wr_buf_q;
+  logic [4:0] chan_wr_row_q;
+  logic [LANES-1:0][LLR_W-1:0] chan_wr_data_q;
+  logic [BUFFERS-1:0][ROWS-1:0] chan_row_wr;
 
   // Path memories, stage s of copy c at index 2^s + i
   logic [CODE_MAX-1:1][LLR_W-1:0] mem_q [LIST_MAX];
@@ -126,6 +137,8 @@ module tk_llrpe
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_d;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] step_copy_hot;
   logic  unused_inputs;
+  logic  op_valid_q;
+  logic  decode_load;
 
   // Registered operation decode
   logic  fg_q;
@@ -138,6 +151,10 @@ module tk_llrpe
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
   logic  wr_en;
+  logic [LIST_MAX-1:0] copy_wr;
+  logic [LIST_MAX-1:0] path_select;
+  logic  path_hot_load;
+  logic [LIST_MAX-1:0][PARTS-1:0] part_wr;
   logic  first_q;
   logic  node_sum_q;
   logic  node_sum_first_q;
@@ -191,8 +208,12 @@ module tk_llrpe
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Load the decode while an operation is in flight and in the cycle after it
+  assign decode_load = walk_llrpe_op_s0.valid || op_valid_q;
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
+      op_valid_q <= 1'b0;
       fg_q <= 1'b0;
       g_q <= 1'b0;
       select_q <= 1'b0;
@@ -203,6 +224,7 @@ module tk_llrpe
       chan_part_hot_q <= '0;
       first_q <= 1'b0;
     end else if (flush) begin
+      op_valid_q <= 1'b0;
       fg_q <= 1'b0;
       g_q <= 1'b0;
       select_q <= 1'b0;
@@ -212,7 +234,8 @@ module tk_llrpe
       chan_upper_hot_q <= '0;
       chan_part_hot_q <= '0;
       first_q <= 1'b0;
-    end else begin
+    end else if (decode_load) begin
+      op_valid_q <= walk_llrpe_op_s0.valid;
       fg_q <= fg_d;
       g_q <= (walk_llrpe_op_s0.op == OP_G);
       select_q <= select_d;
@@ -228,6 +251,17 @@ module tk_llrpe
   assign wr_en = fg_q && !crc_llrpe_halt;
   assign ptr_select = select_q && !crc_llrpe_halt;
 
+  assign path_hot_load = flush || core_llrpe_start || decode_load;
+
+  // Qualify the path enables with the list size of the job
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      copy_wr[l] = wr_en && core_path_used[l];
+      path_select[l] = ptr_select && core_path_used[l];
+      for (int p = 0; p < PARTS; p++) part_wr[l][p] = copy_wr[l] && part_hot_q[p];
+    end
+  end
+
   // Select buffers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,14 +276,50 @@ module tk_llrpe
     end
   end
 
-  // Fill the channel buffer
+  // Register the channel write with the fill select of its send cycle. A start in the send
+  // cycle toggles the select, and the row must still land in the buffer it was sent to.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_wr_valid_q <= 1'b0;
+    end else if (rrec_core_wr_valid || chan_wr_valid_q) begin
+      chan_wr_valid_q <= rrec_core_wr_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
+    if (rrec_core_wr_valid) begin
+      chan_wr_buf_q <= buf_fill_q;
+      chan_wr_row_q <= rrec_core_wr_row;
+      chan_wr_data_q <= rrec_core_wr_data;
+    end
+  end
+
+  always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
-        if (rrec_core_wr_valid && (buf_fill_q == 1'(b)) && (rrec_core_wr_row == 5'(r))) begin
-          chan_q[b][LANES * r +: LANES] <= rrec_core_wr_data;
-        end
+        chan_row_wr[b][r] = chan_wr_valid_q && (chan_wr_buf_q == 1'(b)) && (chan_wr_row_q == 5'(r));
       end
+    end
+  end
+
+  // Fill the channel buffers, one gated row at a time
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_chan
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic clk_row;
+      logic [LANES-1:0][LLR_W-1:0] row_q;
+
+      tk_clock_gate u_gate_chan (
+        .clk(clk),
+        .enable(chan_row_wr[b][r]),
+        .test_enable(core_gate_test),
+        .clk_gated(clk_row)
+      );
+
+      always_ff @(posedge clk_row) begin
+        if (chan_row_wr[b][r]) row_q <= chan_wr_data_q;
+      end
+
+      assign chan_q[b][LANES * r +: LANES] = row_q;
     end
   end
 
@@ -257,15 +327,22 @@ module tk_llrpe
   // Only an operation at the channel stage enables a buffer, and it reads no copy. The upper
   // lanes stay 0 for the shortest code, like every lane above a stage's size, so that the
   // outputs there are 0.
+  // A row sent in the start cycle is still in the write register when the first F reads it, so
+  // a read of the row being written takes the write data instead of the stored row.
   always_comb begin
     for (int j = 0; j < PE; j++) begin
+      logic forward_a;
+      logic forward_b;
+      forward_a = 1'b0;
+      forward_b = 1'b0;
       chan_a[j] = '0;
       chan_b[j] = '0;
       for (int b = 0; b < BUFFERS; b++) begin
         for (int c = 0; c < CHUNKS_MAX; c++) begin
           if (PE * c + j < CODE_MAX / 2) begin
             if ((j < PE / 2) ? chan_chunk_hot_q[b][c] : chan_upper_hot_q[b][c]) begin
-              chan_a[j] |= chan_q[b][PE * c + j];
+              if (chan_row_wr[b][(PE * c + j) / LANES]) forward_a = 1'b1;
+              else chan_a[j] |= chan_q[b][PE * c + j];
             end
           end
         end
@@ -273,12 +350,15 @@ module tk_llrpe
           for (int c = 0; c < fg_chunks(n); c++) begin
             if (PE * c + j < (1 << (n - 1))) begin
               if (chan_part_hot_q[b][part_base(n) - CHAN_BASE + c]) begin
-                chan_b[j] |= chan_q[b][(1 << (n - 1)) + PE * c + j];
+                if (chan_row_wr[b][((1 << (n - 1)) + PE * c + j) / LANES]) forward_b = 1'b1;
+                else chan_b[j] |= chan_q[b][(1 << (n - 1)) + PE * c + j];
               end
             end
           end
         end
       end
+      if (forward_a) chan_a[j] |= chan_wr_data_q[j % LANES];
+      if (forward_b) chan_b[j] |= chan_wr_data_q[j % LANES];
     end
   end
 
@@ -302,42 +382,25 @@ module tk_llrpe
     end
   end
 
-  // Keep the last F or G outputs of every own copy beside the memory. They are the LLRs of a
-  // fast node in the cycle after its parent's F or G, so the node operands are formed from
-  // these flops instead of through the wide memory read. Lanes above the stage size are 0.
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        for (int j = 0; j < NODE; j++) node_shadow_q[l][j] <= pe_out[l][j];
-      end
-    end
-  end
-
   // Sum the node penalties in the cycle after every F or G chunk, which adds up a Rate-0 node
   // over its parent's chunks before its own read chunks end
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       node_sum_q <= 1'b0;
-      node_sum_first_q <= 1'b0;
     end else if (flush) begin
       node_sum_q <= 1'b0;
-      node_sum_first_q <= 1'b0;
-    end else begin
+    end else if (wr_en || node_sum_q) begin
       node_sum_q <= wr_en;
-      node_sum_first_q <= first_q;
     end
   end
 
-  // Write stage s-1 of every own copy
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LIST_MAX; l++) begin
-      for (int s = 1; s <= STAGES; s++) begin
-        for (int i = 0; i < (1 << (s - 1)); i++) begin
-          if (wr_en && part_hot_q[part_base(s) + (i >> PE_LOG)]) begin
-            mem_q[l][(1 << (s - 1)) + i] <= pe_out[l][i & (PE - 1)];
-          end
-        end
-      end
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      node_sum_first_q <= 1'b0;
+    end else if (flush) begin
+      node_sum_first_q <= 1'b0;
+    end else if (wr_en) begin
+      node_sum_first_q <= first_q;
     end
   end
 
@@ -355,6 +418,9 @@ module tk_llrpe
     slot_t parent_ptr [STAGES];
     slot_t step_ptr;
     logic [LIST_MAX-1:0] parent_hot;
+    logic [LIST_MAX-1:0] own_path_hot_q;
+    slot_t own_ptr_q [STAGES];
+    logic [NODE-1:0][LLR_W-1:0] own_shadow_q;
 
     // Pick the copy for the next operation from the pointers after this edge. A stage written
     // now reads the own copy, and the channel stage reads no copy. No F or G comes with a
@@ -382,13 +448,17 @@ module tk_llrpe
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    // Keep the copy select with the decode on the core clock. It follows the pointers in every
+    // cycle of a walk, a halted one included, so the operands never depend on the path gates.
+    always_ff @(posedge clk_core or negedge rst_n) begin
       if (!rst_n) begin
-        path_hot_q[l] <= LIST_MAX'(1) << l;
-      end else begin
-        path_hot_q[l] <= path_hot_d[l];
+        own_path_hot_q <= LIST_MAX'(1) << l;
+      end else if (path_hot_load) begin
+        own_path_hot_q <= path_hot_d[l];
       end
     end
+
+    assign path_hot_q[l] = own_path_hot_q;
 
     // Read the operands from the channel or from a copy
     always_comb begin
@@ -436,19 +506,64 @@ module tk_llrpe
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    // Point every slot at itself at the start, so that a slot outside the job is never read
+    always_ff @(posedge clk_path[l] or negedge rst_n) begin
       if (!rst_n) begin
-        for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= slot_t'(l);
+        for (int s = 0; s < STAGES; s++) own_ptr_q[s] <= slot_t'(l);
       end else if (flush || core_llrpe_start) begin
-        for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= slot_t'(l);
-      end else if (ptr_select) begin
-        for (int s = 0; s < STAGES; s++) ptr_q[l][s] <= parent_ptr[s];
-      end else if (wr_en) begin
+        for (int s = 0; s < STAGES; s++) own_ptr_q[s] <= slot_t'(l);
+      end else if (path_select[l]) begin
+        for (int s = 0; s < STAGES; s++) own_ptr_q[s] <= parent_ptr[s];
+      end else if (copy_wr[l]) begin
         for (int s = 0; s < STAGES; s++) begin
-          if (stage_hot_q[s]) ptr_q[l][s] <= slot_t'(l);
+          if (stage_hot_q[s]) own_ptr_q[s] <= slot_t'(l);
         end
       end
     end
+
+    assign ptr_q[l] = own_ptr_q;
+
+    // Write stage s-1 of the own copy, one group per chunk. A group too small to gate stays on
+    // the path clock.
+    for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+      for (genvar c = 0; c < fg_chunks(s); c++) begin : g_chunk
+        localparam int PART = part_base(s) + c;
+        localparam int WIDTH = ((1 << (s - 1)) < PE) ? (1 << (s - 1)) : PE;
+        localparam int BASE = (1 << (s - 1)) + PE * c;
+        logic clk_part;
+        logic [WIDTH-1:0][LLR_W-1:0] part_q;
+
+        if (WIDTH * LLR_W >= GATE_GROUP_MIN) begin : g_gated
+          tk_clock_gate u_gate_llr (
+            .clk(clk_path[l]),
+            .enable(part_wr[l][PART]),
+            .test_enable(core_gate_test),
+            .clk_gated(clk_part)
+          );
+        end else begin : g_path_clock
+          assign clk_part = clk_path[l];
+        end
+
+        always_ff @(posedge clk_part) begin
+          if (part_wr[l][PART]) begin
+            for (int i = 0; i < WIDTH; i++) part_q[i] <= pe_out[l][i];
+          end
+        end
+
+        assign mem_q[l][BASE +: WIDTH] = part_q;
+      end
+    end
+
+    // Keep the last F or G outputs of the own copy beside the memory. They are the LLRs of a
+    // fast node in the cycle after its parent's F or G, so the node operands are formed from
+    // these flops instead of through the wide memory read. Lanes above the stage size are 0.
+    always_ff @(posedge clk_path[l]) begin
+      if (copy_wr[l]) begin
+        for (int j = 0; j < NODE; j++) own_shadow_q[j] <= pe_out[l][j];
+      end
+    end
+
+    assign node_shadow_q[l] = own_shadow_q;
 
     // Read the leaf from the own copy, which the F or G just before every leaf wrote
     assign llrpe_sort_alpha[l] = mem_q[l][1];
@@ -456,8 +571,14 @@ module tk_llrpe
 
   tk_llrpe_node u_node (
     .clk(clk),
+    .clk_core(clk_core),
+    .clk_path(clk_path),
     .rst_n(rst_n),
     .flush(flush),
+    .core_gate_en(core_gate_en),
+    .core_path_gate_en(core_path_gate_en),
+    .core_path_used(core_path_used),
+    .decode_load(decode_load),
     .walk_llrpe_op_s0(walk_llrpe_op_s0),
     .crc_llrpe_halt(crc_llrpe_halt),
     .select_apply(ptr_select),

@@ -4,8 +4,14 @@ module tk_llrpe_node
   import tk_pkg::*;
 (
   input  logic                                            clk,
+  input  logic                                            clk_core,
+  input  logic [LIST_MAX-1:0]                             clk_path,
   input  logic                                            rst_n,
   input  logic                                            flush,
+  input  logic                                            core_gate_en,
+  input  logic [LIST_MAX-1:0]                             core_path_gate_en,
+  input  logic [LIST_MAX-1:0]                             core_path_used,
+  input  logic                                            decode_load,
   input  tk_op_t                                          walk_llrpe_op_s0,
   input  logic                                            crc_llrpe_halt,
   input  logic                                            select_apply,
@@ -54,17 +60,17 @@ module tk_llrpe_node
   logic order_en;
   logic extract_en;
   logic take_en;
+  logic [LIST_MAX-1:0] copy_order;
+  logic [LIST_MAX-1:0] copy_extract;
+  logic [LIST_MAX-1:0] copy_take;
+  logic [LIST_MAX-1:0] slot_read;
+  logic [LIST_MAX-1:0] slot_sum;
+  logic [LIST_MAX-1:0] slot_first;
+  logic [LIST_MAX-1:0] slot_select;
 
-  // Copy state, written by the slot of the same index at the read and fixed to the node's end.
-  // Positions are kept in sorted pairs, and a pair count tells how many of a pair are taken.
-  logic [PAIRS-1:0][FAST_REL_W-1:0] low_mag_q [LIST_MAX];
-  logic [PAIRS-1:0][FAST_REL_W-1:0] high_mag_q [LIST_MAX];
-  logic [PAIRS-1:0] swap_q [LIST_MAX];
-  logic [PAIRS-1:0][1:0] taken_q [LIST_MAX];
-  entry_t order_q [LIST_MAX][1:ORDER-1];
+  // Copy state, written by the slot of the same index at the read and fixed to the node's end
   entry_t order_next [LIST_MAX];
   entry_t winner [LIST_MAX];
-  logic [PAIRS-1:0] winner_hot_q [LIST_MAX];
 
   // Path state
   logic [LIST_MAX-1:0][LIST_MAX-1:0] source_hot_q;
@@ -76,10 +82,12 @@ module tk_llrpe_node
   entry_t rel_source [LIST_MAX];
 
   logic unused_op;
+  logic unused_gating;
 
   assign unused_op = ^{walk_llrpe_op_s0.first, walk_llrpe_op_s0.last, walk_llrpe_op_s0.right, walk_llrpe_op_s0.crc,
                        walk_llrpe_op_s0.leaf, walk_llrpe_op_s0.info, rel_q[0].valid,
                        rel0_q[0].valid};
+  assign unused_gating = ^{clk, core_gate_en, core_path_gate_en};
 
   // Decode the next operation
   assign fast_d = walk_llrpe_op_s0.valid
@@ -104,7 +112,7 @@ module tk_llrpe_node
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
       order_read_q <= 1'b0;
@@ -119,7 +127,7 @@ module tk_llrpe_node
       extract_hot_q <= '0;
       advance_hot_q <= '0;
       inside_q <= '0;
-    end else begin
+    end else if (decode_load) begin
       read_q <= fast_d && (walk_llrpe_op_s0.phase == PH_READ);
       order_read_q <= order_d && (walk_llrpe_op_s0.phase == PH_READ);
       take_q <= take_d;
@@ -135,6 +143,19 @@ module tk_llrpe_node
   assign extract_en = (|extract_hot_q) && !crc_llrpe_halt;
   assign take_en = take_q && !crc_llrpe_halt;
 
+  // Qualify the path enables with the list size of the job
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      copy_order[l] = order_en && core_path_used[l];
+      copy_extract[l] = extract_en && core_path_used[l];
+      copy_take[l] = take_en && core_path_used[l];
+      slot_read[l] = read_en && core_path_used[l];
+      slot_sum[l] = sum_en && core_path_used[l];
+      slot_first[l] = extract_en && extract_hot_q[0] && core_path_used[l];
+      slot_select[l] = select_apply && core_path_used[l];
+    end
+  end
+
   // Find the least reliable untaken position of every copy
   for (genvar c = 0; c < LIST_MAX; c++) begin : g_copy
     logic [SIZE-1:0][FAST_REL_W-1:0] mag;
@@ -143,6 +164,14 @@ module tk_llrpe_node
     logic [PAIRS-1:0] head_valid;
     logic [PAIRS-1:0][PAIRS-1:0] lower_first;
     logic [PAIRS-1:0] winner_hot;
+
+    // Positions are kept in sorted pairs, and a pair count tells how many of a pair are taken
+    logic [PAIRS-1:0][FAST_REL_W-1:0] low_mag_q;
+    logic [PAIRS-1:0][FAST_REL_W-1:0] high_mag_q;
+    logic [PAIRS-1:0] swap_q;
+    logic [PAIRS-1:0][1:0] taken_q;
+    entry_t order_q [1:ORDER-1];
+    logic [PAIRS-1:0] winner_hot_q;
 
     // Take the magnitudes and order each pair, the lower position first on a tie
     always_comb begin
@@ -158,8 +187,8 @@ module tk_llrpe_node
     // lower position on a tie.
     always_comb begin
       for (int j = 0; j < PAIRS; j++) begin
-        head_valid[j] = !taken_q[c][j][1];
-        head_mag[j] = taken_q[c][j][0] ? high_mag_q[c][j] : low_mag_q[c][j];
+        head_valid[j] = !taken_q[j][1];
+        head_mag[j] = taken_q[j][0] ? high_mag_q[j] : low_mag_q[j];
       end
       lower_first = '0;
       for (int k = 0; k < PAIRS; k++) begin
@@ -181,7 +210,7 @@ module tk_llrpe_node
       for (int j = 0; j < PAIRS; j++) begin
         if (winner_hot[j]) begin
           winner[c].mag |= head_mag[j];
-          winner[c].pos |= FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[c][j] ^ taken_q[c][j][0]);
+          winner[c].pos |= FAST_POS_W'(2 * j) | FAST_POS_W'(swap_q[j] ^ taken_q[j][0]);
         end
       end
     end
@@ -190,31 +219,31 @@ module tk_llrpe_node
     always_comb begin
       order_next[c] = '0;
       for (int t = 1; t < ORDER; t++) begin
-        if (advance_hot_q[t]) order_next[c] |= order_q[c][t];
+        if (advance_hot_q[t]) order_next[c] |= order_q[t];
       end
     end
 
     // Latch the sorted pairs at the read, then extract an order entry and mark it taken in
     // turns. A pair outside the node counts as taken.
-    always_ff @(posedge clk) begin
-      if (order_en) begin
+    always_ff @(posedge clk_path[c]) begin
+      if (copy_order[c]) begin
         for (int j = 0; j < PAIRS; j++) begin
-          low_mag_q[c][j] <= swap[j] ? mag[2*j+1] : mag[2*j];
-          high_mag_q[c][j] <= swap[j] ? mag[2*j] : mag[2*j+1];
-          swap_q[c][j] <= swap[j];
-          taken_q[c][j] <= inside_q[2*j] ? 2'd0 : 2'd2;
+          low_mag_q[j] <= swap[j] ? mag[2*j+1] : mag[2*j];
+          high_mag_q[j] <= swap[j] ? mag[2*j] : mag[2*j+1];
+          swap_q[j] <= swap[j];
+          taken_q[j] <= inside_q[2*j] ? 2'd0 : 2'd2;
         end
-      end else if (take_en) begin
+      end else if (copy_take[c]) begin
         for (int j = 0; j < PAIRS; j++) begin
-          if (winner_hot_q[c][j]) taken_q[c][j] <= taken_q[c][j] + 2'd1;
+          if (winner_hot_q[j]) taken_q[j] <= taken_q[j] + 2'd1;
         end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (extract_en) winner_hot_q[c] <= winner_hot;
+    always_ff @(posedge clk_path[c]) begin
+      if (copy_extract[c]) winner_hot_q <= winner_hot;
       for (int t = 1; t < ORDER; t++) begin
-        if (extract_en && extract_hot_q[t]) order_q[c][t] <= winner[c];
+        if (copy_extract[c] && extract_hot_q[t]) order_q[t] <= winner[c];
       end
     end
   end
@@ -232,6 +261,12 @@ module tk_llrpe_node
     logic [PM_W-1:0] parent_pen1;
     entry_t parent_rel;
     entry_t parent_rel0;
+    logic [LIST_MAX-1:0] own_source_q;
+    logic [SIZE-1:0] own_hard_q;
+    logic [PM_W-1:0] own_pen0_q;
+    logic [PM_W-1:0] own_pen1_q;
+    entry_t own_rel_q;
+    entry_t own_rel0_q;
 
     // Sum the magnitudes of each sign, P0 on top of the Rate-0 sum so far. A negative value adds
     // its inverse and a one, which keeps the negation off the adder tree. Every term is added
@@ -284,47 +319,54 @@ module tk_llrpe_node
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge clk_path[l] or negedge rst_n) begin
       if (!rst_n) begin
-        source_hot_q[l] <= LIST_MAX'(1) << l;
+        own_source_q <= LIST_MAX'(1) << l;
       end else if (flush) begin
-        source_hot_q[l] <= LIST_MAX'(1) << l;
-      end else if (order_en) begin
-        source_hot_q[l] <= LIST_MAX'(1) << l;
-      end else if (select_apply) begin
-        source_hot_q[l] <= parent_source;
+        own_source_q <= LIST_MAX'(1) << l;
+      end else if (copy_order[l]) begin
+        own_source_q <= LIST_MAX'(1) << l;
+      end else if (slot_select[l]) begin
+        own_source_q <= parent_source;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (read_en) begin
-        hard_q[l] <= hard;
-      end else if (select_apply) begin
-        hard_q[l] <= parent_hard;
+    always_ff @(posedge clk_path[l]) begin
+      if (slot_read[l]) begin
+        own_hard_q <= hard;
+      end else if (slot_select[l]) begin
+        own_hard_q <= parent_hard;
       end
     end
 
     // No F or G comes with a selection, so a sum never meets one
-    always_ff @(posedge clk) begin
-      if (sum_en) begin
-        pen0_q[l] <= pen0;
-        pen1_q[l] <= sum_pos;
-      end else if (select_apply) begin
-        pen0_q[l] <= parent_pen0;
-        pen1_q[l] <= parent_pen1;
+    always_ff @(posedge clk_path[l]) begin
+      if (slot_sum[l]) begin
+        own_pen0_q <= pen0;
+        own_pen1_q <= sum_pos;
+      end else if (slot_select[l]) begin
+        own_pen0_q <= parent_pen0;
+        own_pen1_q <= parent_pen1;
       end
     end
 
     // Entry 0 comes in the wait chunk, before any selection of the node
-    always_ff @(posedge clk) begin
-      if (extract_en && extract_hot_q[0]) begin
-        rel_q[l] <= winner[l];
-        rel0_q[l] <= winner[l];
-      end else if (select_apply) begin
-        rel_q[l] <= parent_rel;
-        rel0_q[l] <= parent_rel0;
+    always_ff @(posedge clk_path[l]) begin
+      if (slot_first[l]) begin
+        own_rel_q <= winner[l];
+        own_rel0_q <= winner[l];
+      end else if (slot_select[l]) begin
+        own_rel_q <= parent_rel;
+        own_rel0_q <= parent_rel0;
       end
     end
+
+    assign source_hot_q[l] = own_source_q;
+    assign hard_q[l] = own_hard_q;
+    assign pen0_q[l] = own_pen0_q;
+    assign pen1_q[l] = own_pen1_q;
+    assign rel_q[l] = own_rel_q;
+    assign rel0_q[l] = own_rel0_q;
 
     assign llrpe_core_node_hard[l] = hard_q[l];
     assign llrpe_sort_node_pen0[l] = pen0_q[l];
