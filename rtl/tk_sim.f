@@ -18,7 +18,11 @@ rtl/check/tk_regs_settings_check.sv
 rtl/check/tk_sched_check.sv
 rtl/check/tk_sched_dispatch_check.sv
 rtl/check/tk_core_check.sv
+rtl/check/tk_walk_check.sv
 rtl/check/tk_llrpe_check.sv
+rtl/check/tk_llrpe_node_check.sv
 rtl/check/tk_psum_check.sv
+rtl/check/tk_sort_check.sv
+rtl/check/tk_crc_check.sv
 rtl/check/tk_formal_mirror_check.sv
 rtl/check/tk_cover.sv

@@ -16,7 +16,8 @@ module tk_llrpe_mirror_check
   input tk_select_t                          sort_core_select,
   input logic [CODE_MAX-1:1][LLR_W-1:0]      mem_q [LIST_MAX],
   input logic [LIST_W-1:0]                   ptr_q [LIST_MAX][CODE_LOG_MAX],
-  input logic [LLR_W-1:0]                    pe_out [LIST_MAX][PE_PER_PATH]
+  input logic [LLR_W-1:0]                    pe_out [LIST_MAX][PE_PER_PATH],
+  input logic [LIST_MAX-1:0]                 core_path_used
 );
 
   localparam int STAGES = CODE_LOG_MAX;
@@ -94,7 +95,7 @@ module tk_llrpe_mirror_check
       end
 
       a_llr_view: assert property (@(posedge clk) disable iff (reset_active)
-        known_q[l][s] |-> seen == expected);
+        core_path_used[l] && known_q[l][s] |-> seen == expected);
     end
   end
 
@@ -114,7 +115,8 @@ module tk_psum_mirror_check
   input logic [CODE_MAX+CODE_MAX/2-1:2]      psum_q [LIST_MAX],
   input logic [LIST_W-1:0]                   qptr_q [LIST_MAX][1:CODE_LOG_MAX],
   input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x,
-  input logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta
+  input logic [LIST_MAX-1:0][PE_PER_PATH-1:0] psum_llrpe_beta,
+  input logic [LIST_MAX-1:0]                 core_path_used
 );
 
   localparam int STAGES = CODE_LOG_MAX;
@@ -261,15 +263,15 @@ module tk_psum_mirror_check
       end
 
       a_sum_view_low: assert property (@(posedge clk) disable iff (reset_active)
-        low_known_q[l][t] |-> seen_low == expected_low);
+        core_path_used[l] && low_known_q[l][t] |-> seen_low == expected_low);
 
       a_sum_view_high: assert property (@(posedge clk) disable iff (reset_active)
-        high_known_q[l][t] |-> seen_high == expected_high);
+        core_path_used[l] && high_known_q[l][t] |-> seen_high == expected_high);
 
       // The G operands are the lower half of the node's stage
       if (HALF_T <= PE_PER_PATH) begin : g_beta
         a_sum_beta: assert property (@(posedge clk) disable iff (reset_active)
-          (op.valid && op.op == OP_G && op.stage == 4'(t) && low_known_q[l][t])
+          (op.valid && op.op == OP_G && op.stage == 4'(t) && low_known_q[l][t] && core_path_used[l])
           |-> psum_llrpe_beta[l][HALF_T-1:0] == expected_low);
       end
     end
@@ -334,7 +336,8 @@ bind tk_llrpe tk_llrpe_mirror_check u_llrpe_mirror_check (
   .sort_core_select(sort_core_select),
   .mem_q(mem_q),
   .ptr_q(ptr_q),
-  .pe_out(pe_out)
+  .pe_out(pe_out),
+  .core_path_used(core_path_used)
 );
 
 bind tk_psum tk_psum_mirror_check u_psum_mirror_check (
@@ -348,7 +351,8 @@ bind tk_psum tk_psum_mirror_check u_psum_mirror_check (
   .psum_q(psum_q),
   .qptr_q(qptr_q),
   .sort_core_node_x(sort_core_node_x),
-  .psum_llrpe_beta(psum_llrpe_beta)
+  .psum_llrpe_beta(psum_llrpe_beta),
+  .core_path_used(core_path_used)
 );
 
 bind tk_sched_base tk_sched_base_mirror_check u_base_mirror_check (

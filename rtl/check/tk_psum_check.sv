@@ -27,7 +27,15 @@ module tk_psum_check
   input logic [CODE_LOG_MAX-1:0]              target_hot_q,
   input logic [LIST_MAX-1:0][LIST_MAX-1:0]    read_hot_q,
   input logic [LIST_MAX-1:0][LIST_MAX-1:0]    other_hot_q,
-  input logic                                 wr_en
+  input logic                                 wr_en,
+  input logic                                 core_gate_en,
+  input logic [LIST_MAX-1:0]                  core_path_gate_en,
+  input logic [LIST_MAX-1:0]                  core_path_used,
+  input logic                                 step_en,
+  input logic                                 ptr_copy,
+  input logic [LIST_MAX-1:0]                  slot_wr_en,
+  input logic [LIST_MAX-1:0]                  slot_ptr_copy,
+  input logic [LIST_MAX-1:0][CODE_LOG_MAX-1:0] stage_wr_en
 );
 
   tk_op_t op;
@@ -79,6 +87,31 @@ module tk_psum_check
         if (op.stage == 4'(t - 1)) other_hot[l] = LIST_MAX'(1) << qptr_q[l][t];
       end
     end
+  end
+
+  // Check that an idle walk drives an all-zero operation, which the decode enable relies on
+  a_idle_op_zero: assert property (@(posedge clk) disable iff (!armed_q)
+    !walk_psum_op_s0.valid |-> (walk_psum_op_s0 == '0));
+
+  // Check that every enable on the core clock has the core gate open
+  a_core_gate: assert property (@(posedge clk) disable iff (!armed_q)
+    (flush || core_psum_start || step_en || ptr_copy) |-> core_gate_en);
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_gate
+    // Check the path clock and the stage gates of every slot
+    a_path_gate: assert property (@(posedge clk) disable iff (!armed_q)
+      (flush || core_psum_start || slot_wr_en[l] || slot_ptr_copy[l]) |-> core_path_gate_en[l]);
+
+    a_stage_gate: assert property (@(posedge clk) disable iff (!armed_q)
+      (|stage_wr_en[l]) |-> (slot_wr_en[l] && core_path_gate_en[l]));
+
+    // Check that a slot outside the job is written only by the start and the flush
+    a_unused_quiet: assert property (@(posedge clk) disable iff (!armed_q)
+      !core_path_used[l] |-> !slot_wr_en[l] && !slot_ptr_copy[l]);
+
+    // Check that a halted core writes no path
+    a_halt_quiet: assert property (@(posedge clk) disable iff (!armed_q)
+      crc_psum_halt |-> !slot_wr_en[l] && !slot_ptr_copy[l]);
   end
 
   // Check the registered decode
@@ -147,8 +180,12 @@ module tk_psum_check
   a_select_given: assert property (@(posedge clk) disable iff (!armed_q)
     (op_select && !crc_psum_halt) |-> select_valid);
 
-  a_beta_known: assert property (@(posedge clk) disable iff (!armed_q)
-    (op.valid && (op.op == OP_G) && !crc_psum_halt) |-> !$isunknown(psum_llrpe_beta));
+  // A slot outside the job reads a copy that it never wrote, so only the job's slots are known
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_beta
+    a_beta_known: assert property (@(posedge clk) disable iff (!armed_q)
+      (op.valid && (op.op == OP_G) && !crc_psum_halt && core_path_used[l])
+      |-> !$isunknown(psum_llrpe_beta[l]));
+  end
 
 `ifndef FORMAL
   // Follow every slot's decided leaves as the selections move them, and stop at a halt
@@ -209,15 +246,17 @@ module tk_psum_check
     if (armed_q && !flush && !halted_q && !crc_psum_halt && op.valid && op.first
         && (op_fast || (op.op inside {OP_LEAF_FROZEN, OP_LEAF_INFO}))) begin
       for (int l = 0; l < LIST_MAX; l++) begin
-        for (int t = int'(op.stage) + 1; t <= CODE_LOG_MAX; t++) begin
-          if (op.leaf[t-1]) begin
-            automatic int size = 1 << (t - 1);
-            automatic int base = int'(op.leaf) & ~((1 << t) - 1);
-            automatic logic [CODE_MAX-1:0] expected = polar_encode(decided_q[l] >> base, size);
-            for (int k = 0; k < size; k++) begin
-              a_psum_reencode: assert (psum_q[qptr_q[l][t]][(1 << t) + k] == expected[k])
-              else $error("slot %0d leaf %0d stage %0d bit %0d: partial sum differs from re-encoding",
-                          l, op.leaf, t, k);
+        if (core_path_used[l]) begin
+          for (int t = int'(op.stage) + 1; t <= CODE_LOG_MAX; t++) begin
+            if (op.leaf[t-1]) begin
+              automatic int size = 1 << (t - 1);
+              automatic int base = int'(op.leaf) & ~((1 << t) - 1);
+              automatic logic [CODE_MAX-1:0] expected = polar_encode(decided_q[l] >> base, size);
+              for (int k = 0; k < size; k++) begin
+                a_psum_reencode: assert (psum_q[qptr_q[l][t]][(1 << t) + k] == expected[k])
+                else $error("slot %0d leaf %0d stage %0d bit %0d: partial sum differs from re-encoding",
+                            l, op.leaf, t, k);
+              end
             end
           end
         end
@@ -251,5 +290,13 @@ bind tk_psum tk_psum_check u_psum_check (
   .target_hot_q(target_hot_q),
   .read_hot_q(read_hot_q),
   .other_hot_q(other_hot_q),
-  .wr_en(wr_en)
+  .wr_en(wr_en),
+  .core_gate_en(core_gate_en),
+  .core_path_gate_en(core_path_gate_en),
+  .core_path_used(core_path_used),
+  .step_en(step_en),
+  .ptr_copy(ptr_copy),
+  .slot_wr_en(slot_wr_en),
+  .slot_ptr_copy(slot_ptr_copy),
+  .stage_wr_en(stage_wr_en)
 );

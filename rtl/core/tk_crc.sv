@@ -4,6 +4,12 @@ module tk_crc
   import tk_pkg::*;
 (
     input  logic                                                clk,
+    input  logic                                                clk_core,
+    input  logic            [  LIST_MAX-1:0]                    clk_path,
+    input  logic                                                core_gate_en,
+    input  logic            [  LIST_MAX-1:0]                    core_path_gate_en,
+    input  logic            [  LIST_MAX-1:0]                    core_path_used,
+    input  logic                                                core_gate_test,
     input  logic                                                rst_n,
     input  logic                                                flush,
     input  logic                                                core_crc_start,
@@ -27,6 +33,9 @@ module tk_crc
   localparam int BANK_W = FAST_POS_W;
   localparam int REL_SUM_W = PM_W + NORM_W;
   localparam int PARITY_FIRST = RNTI_W;
+  // Decided bits in write groups of GATE_GROUP_MIN, the last one taking the rest
+  localparam bit DECIDED_GATED = (K_MAX >= GATE_GROUP_MIN);
+  localparam int DECIDED_GROUPS = DECIDED_GATED ? K_MAX / GATE_GROUP_MIN : 1;
 
   logic [K_W-1:0] set_crc_k;
   logic set_crc_bcast;
@@ -58,6 +67,11 @@ module tk_crc
   logic [LIST_MAX-1:0][RNTIS-1:0] mask_q;
   logic [LIST_MAX-1:0][K_MAX-1:0] decided_q;
   logic [LIST_MAX-1:0] fail_q;
+  logic [LIST_MAX-1:0] path_en;
+  logic [LIST_MAX-1:0] moved;
+  logic [DECIDED_GROUPS-1:0] window_group;
+  logic [LIST_MAX-1:0][DECIDED_GROUPS-1:0] decided_en;
+  logic fold;
 
   logic [LIST_MAX-1:0][CRC_W-1:0] syndrome_next;
   logic [LIST_MAX-1:0][RNTIS-1:0] mask_next;
@@ -91,10 +105,13 @@ module tk_crc
   assign unused_inputs = ^{core_crc_job.mode, core_crc_job.list_log, core_crc_job.predicted,
       walk_crc_op_s1.first, walk_crc_op_s1.last, walk_crc_op_s1.right, walk_crc_op_s1.leaf,
       walk_crc_op_s1.step, walk_crc_op_s1.stage, walk_crc_op_s1.chunk,
-      sort_core_select.live};
+      sort_core_select.live, core_gate_en, core_path_gate_en};
 
   tk_crc_set u_set (
       .clk                  (clk),
+      .clk_core             (clk_core),
+      .core_gate_en         (core_gate_en),
+      .core_gate_test       (core_gate_test),
       .rst_n                (rst_n),
       .flush                (flush),
       .core_crc_start       (core_crc_start),
@@ -113,7 +130,7 @@ module tk_crc
   );
 
   // Latch the job at start
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       init_q <= 1'b0;
       running_q <= 1'b0;
@@ -131,7 +148,9 @@ module tk_crc
       rnti_mask_q <= '0;
       rnti_q <= '0;
     end else begin
-      init_q <= core_crc_start;
+      if (core_crc_start || init_q) begin
+        init_q <= core_crc_start;
+      end
       if (core_crc_start) begin
         running_q <= 1'b1;
         early_term_q <= core_crc_job.early_term;
@@ -160,7 +179,7 @@ module tk_crc
   // the node's first chunk, to keep the operation off the wide state writes
   assign leaf_offset = (walk_crc_op_s1.op == OP_SPC) ? BANK_W'(1) : '0;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_core) begin
     if (walk_crc_op_s1.valid && walk_crc_op_s1.first) begin
       single_q <= walk_crc_op_s1.op inside {OP_LEAF_INFO, OP_REP};
       bank_shift_q <= leaf_offset - walk_crc_op_s1.info[BANK_W-1:0];
@@ -248,33 +267,85 @@ module tk_crc
     end
   end
 
-  // Update path state at the selection edge or the node's commit edge
-  always_ff @(posedge clk) begin
-    if (init_q) begin
-      for (int l = 0; l < LIST_MAX; l++) begin
-        syndrome_q[l] <= set_crc_syndrome_init;
-        mask_q[l] <= rnti_mask_q;
-        decided_q[l] <= '0;
+  // Note the decided groups that the node's window covers
+  for (genvar g = 0; g < DECIDED_GROUPS; g++) begin : g_window
+    localparam int LOW = g * GATE_GROUP_MIN;
+    localparam int HIGH = (g == DECIDED_GROUPS - 1) ? K_MAX : LOW + GATE_GROUP_MIN;
+
+    assign window_group[g] = |set_crc_window_q[HIGH-1:LOW];
+  end
+
+  // Update path state at the selection edge or the node's commit edge, in the slots that the
+  // job uses. A decided group changes only when the slot takes another parent or the node's
+  // window covers it.
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_state
+    logic [CRC_W-1:0] slot_syndrome_q;
+    logic [RNTIS-1:0] slot_mask_q;
+
+    assign path_en[l] = core_path_used[l] && (init_q || state_write);
+    assign moved[l]   = path_move && (sort_core_select.parent[l] != LIST_W'(l));
+
+    always_ff @(posedge clk_path[l]) begin
+      if (path_en[l]) begin
+        if (init_q) begin
+          slot_syndrome_q <= set_crc_syndrome_init;
+          slot_mask_q <= rnti_mask_q;
+        end else begin
+          slot_syndrome_q <= syndrome_next[l];
+          slot_mask_q <= mask_next[l];
+        end
       end
-    end else if (state_write) begin
-      syndrome_q <= syndrome_next;
-      mask_q <= mask_next;
-      decided_q <= decided_next;
+    end
+
+    assign syndrome_q[l] = slot_syndrome_q;
+    assign mask_q[l] = slot_mask_q;
+
+    for (genvar g = 0; g < DECIDED_GROUPS; g++) begin : g_decided
+      localparam int LOW = g * GATE_GROUP_MIN;
+      localparam int HIGH = (g == DECIDED_GROUPS - 1) ? K_MAX : LOW + GATE_GROUP_MIN;
+
+      logic clk_decided;
+      logic [HIGH-LOW-1:0] decided_group_q;
+
+      // Gate the group on its own
+
+      assign decided_en[l][g] = core_path_used[l] &&
+          (init_q || (state_write && (moved[l] || window_group[g])));
+
+      if (DECIDED_GATED) begin : g_gate
+        tk_clock_gate u_gate_decided (
+            .clk        (clk_path[l]),
+            .enable     (decided_en[l][g]),
+            .test_enable(core_gate_test),
+            .clk_gated  (clk_decided)
+        );
+      end else begin : g_path_clock
+        assign clk_decided = clk_path[l];
+      end
+
+      always_ff @(posedge clk_decided) begin
+        if (decided_en[l][g]) begin
+          decided_group_q <= init_q ? '0 : decided_next[l][HIGH-1:LOW];
+        end
+      end
+
+      assign decided_q[l][HIGH-1:LOW] = decided_group_q;
     end
   end
 
   // Fail the checked paths in the cycle after the fold
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       fail_q <= '0;
     end else if (flush || core_crc_start) begin
       fail_q <= '0;
-    end else begin
+    end else if (fold || (|fail_q)) begin
       fail_q <= fail_next;
     end
   end
 
   assign crc_sort_fail = fail_q;
+  assign fold = leaf_fold || node_fold;
 
   // Pick the winner a cycle after the walk ends, once the last fails are pruned
   always_comb begin
@@ -306,7 +377,7 @@ module tk_crc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       win_decided_q <= '0;
       win_mask_q <= '0;
@@ -349,7 +420,7 @@ module tk_crc
   assign rel_sum = REL_SUM_W'(win_metric_q) + (REL_SUM_W'(win_norm_q) << (PM_W - 1));
   assign rel_metric = (rel_sum > REL_SUM_W'(2 ** REL_W - 1)) ? '1 : rel_sum[REL_W-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       found_r_q <= 1'b0;
       rnti_index_q <= '0;
@@ -369,7 +440,7 @@ module tk_crc
   end
 
   // Pulse done three cycles after the walk ends
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       end_d1_q <= 1'b0;
       end_d2_q <= 1'b0;
@@ -378,7 +449,7 @@ module tk_crc
       end_d1_q <= 1'b0;
       end_d2_q <= 1'b0;
       done_q   <= 1'b0;
-    end else begin
+    end else if (walk_crc_end || end_d1_q || end_d2_q || done_q) begin
       end_d1_q <= walk_crc_end && running_q;
       end_d2_q <= end_d1_q;
       done_q   <= end_d2_q;
@@ -386,7 +457,7 @@ module tk_crc
   end
 
   // Count cycles from the start handshake
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       cycles_q <= '0;
     end else if (flush) begin

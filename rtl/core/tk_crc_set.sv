@@ -5,6 +5,9 @@ module tk_crc_set
   import tk_tables_pkg::*;
 (
     input  logic                                  clk,
+    input  logic                                  clk_core,
+    input  logic                                  core_gate_en,
+    input  logic                                  core_gate_test,
     input  logic                                  rst_n,
     input  logic                                  flush,
     input  logic                                  core_crc_start,
@@ -37,6 +40,7 @@ module tk_crc_set
   localparam int POW_INDEX_W = K_W + 1;
   localparam int TABLE_ENTRIES = 1 << K_W;
   localparam int COUNT_W = FAST_POS_W + 1;
+  localparam int HEADER_BITS = SLOTS * (2 * K_W + 1);
 
   typedef logic [CRC_W-1:0] crc_table_t[TABLE_ENTRIES];
 
@@ -88,6 +92,14 @@ module tk_crc_set
   logic [ADDR_W-1:0] mark_addr;
   logic [SLOTS-1:0][K_MAX-1:0][K_W-1:0] inverse_q;
 
+  logic header_wr;
+  logic mark_wr;
+  logic header_en;
+  logic clk_header;
+  logic clk_mark;
+  logic [GROUPS-1:0] column_wr;
+  logic [SLOTS-1:0] inverse_en;
+
   logic node_read;
   logic node_form;
   logic [K_W-1:0] first_info;
@@ -108,7 +120,7 @@ module tk_crc_set
 
   assign unused_header = ^{wr_header.reserved, wr_header.predicted, wr_header.rm_mode,
       wr_header.code_log, wr_header.e, walk_crc_op_s1.last, walk_crc_op_s1.right,
-      walk_crc_op_s1.leaf, walk_crc_op_s1.step, walk_crc_op_s1.phase};
+      walk_crc_op_s1.leaf, walk_crc_op_s1.step, walk_crc_op_s1.phase, core_gate_en};
 
   // Swap set slots at every start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,8 +138,22 @@ module tk_crc_set
 
   // Keep the header fields of both slots
   assign wr_header = tk_set_header_t'(fset_core_wr_data);
+  assign header_wr = fset_core_wr_valid && (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_HEADER));
+  assign header_en = header_wr || flush;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Gate both slots' headers together, because one slot alone is below the group minimum
+  if (HEADER_BITS >= GATE_GROUP_MIN) begin : g_header_gate
+    tk_clock_gate u_gate_set_header (
+        .clk        (clk),
+        .enable     (header_en),
+        .test_enable(core_gate_test),
+        .clk_gated  (clk_header)
+    );
+  end else begin : g_header_clock
+    assign clk_header = clk;
+  end
+
+  always_ff @(posedge clk_header or negedge rst_n) begin
     if (!rst_n) begin
       header_a_prime_q <= '0;
       header_k_q <= '0;
@@ -136,7 +162,7 @@ module tk_crc_set
       header_a_prime_q <= '0;
       header_k_q <= '0;
       header_bcast_q <= '0;
-    end else if (fset_core_wr_valid && (fset_core_wr_addr == SET_ADDR_W'(SET_WORD_HEADER))) begin
+    end else if (header_wr) begin
       header_a_prime_q[fill_select_q] <= wr_header.a_prime;
       header_k_q[fill_select_q] <= wr_header.k;
       header_bcast_q[fill_select_q] <= wr_header.bcast;
@@ -149,14 +175,16 @@ module tk_crc_set
       ONES_TABLE[header_a_prime_q[run_select_q]];
 
   // Take every mark word a cycle after its write
+  assign mark_wr = fset_core_wr_valid && (fset_core_wr_addr >= SET_ADDR_W'(SET_WORD_MARKS)) &&
+      (fset_core_wr_addr < SET_ADDR_W'(SET_WORD_CRC));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_valid_q <= 1'b0;
     end else if (flush) begin
       mark_valid_q <= 1'b0;
-    end else begin
-      mark_valid_q <= fset_core_wr_valid && (fset_core_wr_addr >= SET_ADDR_W'(SET_WORD_MARKS)) &&
-          (fset_core_wr_addr < SET_ADDR_W'(SET_WORD_CRC));
+    end else if (mark_wr || mark_valid_q) begin
+      mark_valid_q <= mark_wr;
     end
   end
 
@@ -171,7 +199,16 @@ module tk_crc_set
     assign mark_info[i] = {mark_index_q, 3'(i)};
   end
 
-  always_ff @(posedge clk) begin
+  // Register every set word with the slot it was sent to, so that a start in the same cycle
+  // cannot move it into the next slot
+  tk_clock_gate u_gate_set_mark (
+      .clk        (clk),
+      .enable     (fset_core_wr_valid),
+      .test_enable(core_gate_test),
+      .clk_gated  (clk_mark)
+  );
+
+  always_ff @(posedge clk_mark) begin
     if (fset_core_wr_valid) begin
       mark_slot_q <= fill_select_q;
       mark_index_q <= wr_index;
@@ -193,32 +230,62 @@ module tk_crc_set
   assign mark_addr = ADDR_W'(mark_index_q[MARK_INDEX_W-1:GROUP_W]) +
       (mark_slot_q ? ADDR_W'(ROWS) : '0);
 
-  for (genvar b = 0; b < COLUMN_BANKS; b++) begin : g_bank
-    tk_ram_1r1w #(
-        .WIDTH(CRC_W),
-        .DEPTH(DEPTH)
-    ) u_columns (
-        .clk  (clk),
-        .we   (mark_valid_q && (mark_group == GROUP_W'(b / MARKS_PER_WORD))),
-        .waddr(mark_addr),
-        .wdata(mark_column[b%MARKS_PER_WORD]),
-        .re   (node_read),
-        .raddr(bank_raddr[b]),
-        .rdata(bank_column[b])
+  // Clock each group of eight banks for its mark writes and the node reads
+  for (genvar g = 0; g < GROUPS; g++) begin : g_column_group
+    logic clk_column;
+
+    assign column_wr[g] = mark_valid_q && (mark_group == GROUP_W'(g));
+
+    tk_clock_gate u_gate_set_column (
+        .clk        (clk),
+        .enable     (column_wr[g] || node_read),
+        .test_enable(core_gate_test),
+        .clk_gated  (clk_column)
     );
+
+    for (genvar i = 0; i < MARKS_PER_WORD; i++) begin : g_bank
+      tk_ram_1r1w #(
+          .WIDTH(CRC_W),
+          .DEPTH(DEPTH)
+      ) u_columns (
+          .clk  (clk_column),
+          .we   (column_wr[g]),
+          .waddr(mark_addr),
+          .wdata(mark_column[i]),
+          .re   (node_read),
+          .raddr(bank_raddr[g*MARKS_PER_WORD+i]),
+          .rdata(bank_column[g*MARKS_PER_WORD+i])
+      );
+    end
   end
 
-  // Invert the marks for the result, message index to information index
-  always_ff @(posedge clk) begin
-    if (mark_valid_q) begin
-      for (int m = 0; m < K_MAX; m++) begin
-        for (int i = 0; i < MARKS_PER_WORD; i++) begin
-          if (mark_used_q[i] && (mark_q[i] == K_W'(m))) begin
-            inverse_q[mark_slot_q][m] <= mark_info[i];
+  // Invert the marks for the result, message index to information index, with a gate per slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_inverse
+    logic clk_inverse;
+    logic [K_MAX-1:0][K_W-1:0] slot_inverse_q;
+
+    assign inverse_en[slot] = mark_valid_q && (mark_slot_q == 1'(slot));
+
+    tk_clock_gate u_gate_set_inverse (
+        .clk        (clk),
+        .enable     (inverse_en[slot]),
+        .test_enable(core_gate_test),
+        .clk_gated  (clk_inverse)
+    );
+
+    always_ff @(posedge clk_inverse) begin
+      if (inverse_en[slot]) begin
+        for (int m = 0; m < K_MAX; m++) begin
+          for (int i = 0; i < MARKS_PER_WORD; i++) begin
+            if (mark_used_q[i] && (mark_q[i] == K_W'(m))) begin
+              slot_inverse_q[m] <= mark_info[i];
+            end
           end
         end
       end
     end
+
+    assign inverse_q[slot] = slot_inverse_q;
   end
 
   assign set_crc_inverse = inverse_q[run_select_q];
@@ -294,7 +361,7 @@ module tk_crc_set
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_core) begin
     if (node_form) begin
       set_crc_column_q <= node_column;
       set_crc_check_q  <= node_check;

@@ -4,6 +4,12 @@ module tk_psum
   import tk_pkg::*;
 (
   input  logic                                   clk,
+  input  logic                                   clk_core,
+  input  logic [LIST_MAX-1:0]                    clk_path,
+  input  logic                                   core_gate_en,
+  input  logic [LIST_MAX-1:0]                    core_path_gate_en,
+  input  logic [LIST_MAX-1:0]                    core_path_used,
+  input  logic                                   core_gate_test,
   input  logic                                   rst_n,
   input  logic                                   flush,
   input  logic                                   core_psum_start,
@@ -55,12 +61,17 @@ module tk_psum
   logic [CHUNKS_MAX-1:0] chunk_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] read_hot_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] other_hot_q;
+  logic op_valid_q;
+  logic step_en;
   logic wr_en;
   logic ptr_copy;
   logic select_write;
   logic read_written;
   logic other_written;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] read_plain_hot;
+  logic [LIST_MAX-1:0] slot_wr_en;
+  logic [LIST_MAX-1:0] slot_ptr_copy;
+  logic [LIST_MAX-1:0][STAGES-1:0] stage_wr_en;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] other_plain_hot;
 
   // Rows of every copy
@@ -76,7 +87,8 @@ module tk_psum
   assign unused_inputs = ^{walk_psum_op_s0.first, walk_psum_op_s0.leaf, walk_psum_op_s0.info,
                            walk_psum_op_s0.step, walk_psum_op_s0.crc,
                            sort_core_select.valid, sort_core_select.live,
-                           sort_core_select.parent, sort_core_select.erase};
+                           sort_core_select.parent, sort_core_select.erase, clk, core_gate_en,
+                           core_path_gate_en};
 
   always_comb begin
     for (int t = 1; t <= STAGES; t++) begin
@@ -86,8 +98,13 @@ module tk_psum
     for (int c = 0; c < CHUNKS_MAX; c++) chunk_hot_d[c] = (walk_psum_op_s0.chunk == CHUNK_W'(c));
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Load the decode while an operation is in flight or just left. An idle walk drives an all-zero
+  // operation, so the decode held after that equals the one it would load.
+  assign step_en = walk_psum_op_s0.valid || op_valid_q;
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
+      op_valid_q <= 1'b0;
       leaf_q <= 1'b0;
       combine_q <= 1'b0;
       fill_q <= 1'b0;
@@ -99,6 +116,7 @@ module tk_psum
       target_hot_q <= '0;
       chunk_hot_q <= '0;
     end else if (flush) begin
+      op_valid_q <= 1'b0;
       leaf_q <= 1'b0;
       combine_q <= 1'b0;
       fill_q <= 1'b0;
@@ -109,7 +127,8 @@ module tk_psum
       stage_hot_q <= '0;
       target_hot_q <= '0;
       chunk_hot_q <= '0;
-    end else begin
+    end else if (step_en) begin
+      op_valid_q <= walk_psum_op_s0.valid;
       leaf_q <= leaf_d;
       combine_q <= walk_psum_op_s0.valid && (walk_psum_op_s0.op == OP_COMBINE);
       fill_q <= select_d && (walk_psum_op_s0.op inside {OP_LEAF_INFO, OP_REP});
@@ -195,6 +214,7 @@ module tk_psum
   end
 
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_path
+    slot_t ptr_q [1:STAGES];
     slot_t parent_qptr [1:STAGES];
     slot_t read_ptr;
     slot_t other_ptr;
@@ -244,7 +264,7 @@ module tk_psum
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge clk_core or negedge rst_n) begin
       if (!rst_n) begin
         read_hot_q[l] <= LIST_MAX'(1) << l;
         other_hot_q[l] <= LIST_MAX'(1) << l;
@@ -254,7 +274,7 @@ module tk_psum
       end else if (ptr_copy) begin
         read_hot_q[l] <= read_written ? LIST_MAX'(1) << l : read_parent_hot;
         other_hot_q[l] <= other_written ? LIST_MAX'(1) << l : other_parent_hot;
-      end else begin
+      end else if (step_en) begin
         read_hot_q[l] <= LIST_MAX'(1) << read_ptr;
         other_hot_q[l] <= LIST_MAX'(1) << other_ptr;
       end
@@ -300,21 +320,44 @@ module tk_psum
       assign unused_node = ^sort_core_node_x[l][NODE-1:NODE_HALF];
     end
 
-    // Write half right of the target stage of the own copy
+    // Enable the writes of a slot that the job uses
+    assign slot_wr_en[l] = wr_en && core_path_used[l];
+    assign slot_ptr_copy[l] = ptr_copy && core_path_used[l];
+
+    // Write half right of the target stage of the own copy. A stage of at least GATE_GROUP_MIN
+    // bits has its own gate, the smaller ones stay on the path clock.
     for (genvar t = 1; t <= STAGES; t++) begin : g_stage
       localparam int HALF_T = 1 << (t - 1);
       localparam int BITS_T = (t < STAGES) ? 2 * HALF_T : HALF_T;
+
+      logic clk_stage;
+      logic [BITS_T-1:0] sum_q;
+
+      assign stage_wr_en[l][t-1] = slot_wr_en[l] && target_hot_q[t-1];
+
+      if (BITS_T >= GATE_GROUP_MIN) begin : g_gate
+        tk_clock_gate u_gate_psum_stage (
+            .clk        (clk_path[l]),
+            .enable     (stage_wr_en[l][t-1]),
+            .test_enable(core_gate_test),
+            .clk_gated  (clk_stage)
+        );
+      end else begin : g_path_clock
+        assign clk_stage = clk_path[l];
+      end
 
       for (genvar k = 0; k < BITS_T; k++) begin : g_bit
         localparam bit UPPER = (k >= HALF_T);
         localparam int INDEX = k % HALF_T;
 
-        always_ff @(posedge clk) begin
-          if (wr_en && target_hot_q[t-1]) begin
-            psum_q[l][(1 << t) + k] <= (right_q == UPPER) ? write_row[INDEX] : kept_row[INDEX];
+        always_ff @(posedge clk_stage) begin
+          if (stage_wr_en[l][t-1]) begin
+            sum_q[k] <= (right_q == UPPER) ? write_row[INDEX] : kept_row[INDEX];
           end
         end
       end
+
+      assign psum_q[l][(1 << t)+:BITS_T] = sum_q;
     end
 
     // Update pointers. A selection copies every pointer of the parent, and a write then names
@@ -328,21 +371,25 @@ module tk_psum
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    // Point every slot at its own copy at the start, so a slot that the job does not use keeps
+    // no pointer of an earlier job
+    always_ff @(posedge clk_path[l] or negedge rst_n) begin
       if (!rst_n) begin
-        for (int t = 1; t <= STAGES; t++) qptr_q[l][t] <= slot_t'(l);
+        for (int t = 1; t <= STAGES; t++) ptr_q[t] <= slot_t'(l);
       end else if (flush || core_psum_start) begin
-        for (int t = 1; t <= STAGES; t++) qptr_q[l][t] <= slot_t'(l);
+        for (int t = 1; t <= STAGES; t++) ptr_q[t] <= slot_t'(l);
       end else begin
         for (int t = 1; t <= STAGES; t++) begin
-          if (wr_en && target_hot_q[t-1]) begin
-            qptr_q[l][t] <= slot_t'(l);
-          end else if (ptr_copy) begin
-            qptr_q[l][t] <= parent_qptr[t];
+          if (stage_wr_en[l][t-1]) begin
+            ptr_q[t] <= slot_t'(l);
+          end else if (slot_ptr_copy[l]) begin
+            ptr_q[t] <= parent_qptr[t];
           end
         end
       end
     end
+
+    assign qptr_q[l] = ptr_q;
   end
 
 endmodule : tk_psum

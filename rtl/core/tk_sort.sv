@@ -4,6 +4,12 @@ module tk_sort
   import tk_pkg::*;
 (
     input  logic                                         clk,
+    input  logic                                         clk_core,
+    input  logic       [LIST_MAX-1:0]                    clk_path,
+    input  logic                                         core_gate_en,
+    input  logic       [LIST_MAX-1:0]                    core_path_gate_en,
+    input  logic       [LIST_MAX-1:0]                    core_path_used,
+    input  logic                                         core_gate_test,
     input  logic                                         rst_n,
     input  logic                                         flush,
     input  logic                                         core_sort_start,
@@ -68,6 +74,10 @@ module tk_sort
   logic [LIST_MAX-1:0] flipped_q;
   logic pending_q;
   logic start_q;
+  logic step_en;
+  logic [LIST_MAX-1:0] live_en;
+  logic [LIST_MAX-1:0] metric_en;
+  logic [LIST_MAX-1:0] x_en;
 
   logic [LIST_MAX-1:0][PM_W-1:0] cost_zero;
   logic [LIST_MAX-1:0][PM_W-1:0] cost_one;
@@ -235,12 +245,16 @@ module tk_sort
       walk_sort_op_s1.last, walk_sort_op_s1.right, walk_sort_op_s1.leaf, walk_sort_op_s1.info,
       walk_sort_op_s1.crc, walk_sort_op_s0.valid, walk_sort_op_s0.stage, walk_sort_op_s0.chunk,
       walk_sort_op_s0.phase, walk_sort_op_s0.first, walk_sort_op_s0.last, walk_sort_op_s0.right,
-      walk_sort_op_s0.leaf, walk_sort_op_s0.info};
+      walk_sort_op_s0.leaf, walk_sort_op_s0.info, clk, core_gate_en, core_path_gate_en,
+      core_gate_test};
 
   // Decode the candidate costs of the next operation a cycle early, to keep the operation
   // decode off the candidate sums. Every slot has its own copy of the decode to keep the
-  // fan-out of each flag within one slot's cost selects.
-  always_ff @(posedge clk or negedge rst_n) begin
+  // fan-out of each flag within one slot's cost selects. The decode loads while an operation is
+  // in flight or just left, because an idle walk drives an all-zero operation.
+  assign step_en = walk_sort_op_s0.valid || walk_sort_op_s1.valid;
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       cost_leaf_q <= '0;
       cost_crc_leaf_q <= '0;
@@ -257,7 +271,7 @@ module tk_sort
       cost_spc_first_q <= '0;
       cost_spc_q <= '0;
       identity_q <= 1'b0;
-    end else begin
+    end else if (step_en) begin
       cost_leaf_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_LEAF_INFO) && !walk_sort_op_s0.crc}};
       cost_crc_leaf_q <= {LIST_MAX{(walk_sort_op_s0.op == OP_LEAF_INFO) && walk_sort_op_s0.crc}};
       cost_rep_q <= {LIST_MAX{walk_sort_op_s0.op == OP_REP}};
@@ -358,7 +372,7 @@ module tk_sort
   end
 
   // Register the saturated candidates and the node decisions
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= '0;
     end else if (flush || start_q) begin
@@ -368,7 +382,7 @@ module tk_sort
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_core) begin
     if (cand_phase) begin
       cand_metric_q <= cand_metric;
       decide_q <= decide;
@@ -407,7 +421,7 @@ module tk_sort
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_core) begin
     if (compare_phase) begin
       survive_q <= survive_d;
     end
@@ -476,7 +490,7 @@ module tk_sort
   end
 
   // Register the slot assignment ahead of its cycle
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       select_free_q  <= '0;
       select_pair_q  <= '0;
@@ -501,7 +515,7 @@ module tk_sort
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_core) begin
     if (rank_phase) begin
       free_before_q <= free_before;
       pair_before_q <= pair_before;
@@ -577,77 +591,120 @@ module tk_sort
     end
   end
 
-  // Update the live set
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Note the job's list size and the pending fold
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
-      live_q <= '0;
       pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (flush) begin
-      live_q <= '0;
       pending_q <= 1'b0;
       list_log_q <= '0;
     end else if (core_sort_start) begin
-      live_q <= LIST_MAX'(1);
       pending_q <= 1'b0;
       list_log_q <= list_log_start;
-    end else begin
+    end else if (fold_apply || pending_q) begin
       pending_q <= fold_apply;
-      live_q <= select_phase ? select_live_q : pruned_live;
     end
+  end
+
+  // Update the live set. A slot changes only at a selection or when it fails, and a slot that
+  // the job does not use is never set after the start.
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_live
+    logic slot_live_q;
+
+    assign live_en[l] = core_path_used[l] && (select_phase || (live_q[l] && crc_sort_fail[l]));
+
+    always_ff @(posedge clk_path[l] or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_live_q <= 1'b0;
+      end else if (flush) begin
+        slot_live_q <= 1'b0;
+      end else if (core_sort_start) begin
+        slot_live_q <= (l == 0);
+      end else if (live_en[l]) begin
+        slot_live_q <= select_phase ? select_live_q[l] : pruned_live[l];
+      end
+    end
+
+    assign live_q[l] = slot_live_q;
   end
 
   // Clear the metrics in the cycle after the start handshake, which keeps the handshake off the
   // metric enables. The walk's first operation is an F at the root, so no metric is read or
   // written in that cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       start_q <= 1'b0;
     end else if (flush) begin
       start_q <= 1'b0;
-    end else begin
+    end else if (core_sort_start || start_q) begin
       start_q <= core_sort_start;
     end
   end
 
-  // Update the metrics and the normalization count
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Update the metrics of the slots that the job uses
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_metric
+    logic [PM_W-1:0] slot_metric_q;
+
+    assign metric_en[l] = core_path_used[l] && (start_q || select_phase || add_zero
+                                                || fold_normalize);
+
+    always_ff @(posedge clk_path[l] or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_metric_q <= '0;
+      end else if (flush) begin
+        slot_metric_q <= '0;
+      end else if (metric_en[l]) begin
+        if (start_q) begin
+          slot_metric_q <= '0;
+        end else if (select_phase) begin
+          slot_metric_q <= select_metric[l];
+          if (step_apply && step_normalize) begin
+            slot_metric_q[PM_W-1] <= 1'b0;
+          end
+        end else if (add_zero) begin
+          slot_metric_q <= zero_metric[l];
+        end else begin
+          slot_metric_q[PM_W-1] <= 1'b0;
+        end
+      end
+    end
+
+    assign metric_q[l] = slot_metric_q;
+  end
+
+  // Count the normalizations
+  always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
-      metric_q <= '0;
       norm_q <= '0;
     end else if (flush || start_q) begin
-      metric_q <= '0;
       norm_q <= '0;
-    end else begin
-      if (select_phase) begin
-        for (int l = 0; l < LIST_MAX; l++) begin
-          metric_q[l] <= select_metric[l];
-          if (step_apply && step_normalize) begin
-            metric_q[l][PM_W-1] <= 1'b0;
-          end
-        end
-      end else if (add_zero) begin
-        metric_q <= zero_metric;
-      end else if (fold_normalize) begin
-        for (int l = 0; l < LIST_MAX; l++) begin
-          metric_q[l][PM_W-1] <= 1'b0;
-        end
-      end
-      if (((step_apply && step_normalize) || fold_normalize) && (norm_q != '1)) begin
-        norm_q <= norm_q + NORM_W'(1);
-      end
+    end else if (((step_apply && step_normalize) || fold_normalize) && (norm_q != '1)) begin
+      norm_q <= norm_q + NORM_W'(1);
     end
   end
 
   // Keep every slot's codeword of a Rate-1 or SPC node
-  always_ff @(posedge clk) begin
-    if (wait_phase) begin
-      x_q <= llrpe_core_node_hard;
-      flipped_q <= '0;
-    end else if (step_apply) begin
-      x_q <= select_x;
-      flipped_q <= select_flipped;
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_x
+    logic [FAST_SIZE_MAX-1:0] slot_x_q;
+    logic slot_flipped_q;
+
+    assign x_en[l] = core_path_used[l] && (wait_phase || step_apply);
+
+    always_ff @(posedge clk_path[l]) begin
+      if (x_en[l]) begin
+        if (wait_phase) begin
+          slot_x_q <= llrpe_core_node_hard[l];
+          slot_flipped_q <= 1'b0;
+        end else begin
+          slot_x_q <= select_x[l];
+          slot_flipped_q <= select_flipped[l];
+        end
+      end
     end
+
+    assign x_q[l] = slot_x_q;
+    assign flipped_q[l] = slot_flipped_q;
   end
 
   assign sort_core_node_x = x_q;

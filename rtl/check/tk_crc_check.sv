@@ -1,0 +1,158 @@
+// CRC unit gating checks
+
+module tk_crc_check
+  import tk_pkg::*;
+#(
+    parameter int DECIDED_GROUPS = 1,
+    parameter int COLUMN_GROUPS = 1,
+    parameter int SET_SLOTS = 2
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    flush,
+    input logic                                                    core_crc_start,
+    input logic                                                    core_gate_en,
+    input logic            [     LIST_MAX-1:0]                     core_path_gate_en,
+    input logic            [     LIST_MAX-1:0]                     core_path_used,
+    input logic                                                    core_gate_test,
+    input logic                                                    crc_core_halt,
+    input tk_core_result_t                                         crc_core_result,
+    input logic                                                    init_q,
+    input logic                                                    running_q,
+    input logic                                                    done_q,
+    input logic                                                    end_d1_q,
+    input logic                                                    end_d2_q,
+    input logic                                                    walk_crc_end,
+    input logic                                                    op_first,
+    input logic                                                    fold,
+    input logic            [     LIST_MAX-1:0]                     fail_q,
+    input logic            [     LIST_MAX-1:0]                     path_en,
+    input logic            [     LIST_MAX-1:0][DECIDED_GROUPS-1:0] decided_en,
+    input logic                                                    node_read,
+    input logic                                                    node_form,
+    input logic                                                    fset_core_wr_valid,
+    input logic                                                    header_wr,
+    input logic                                                    header_en,
+    input logic                                                    mark_wr,
+    input logic                                                    mark_valid_q,
+    input logic                                                    mark_slot_q,
+    input logic                                                    fill_select_q,
+    input logic            [COLUMN_GROUPS-1:0]                     column_wr,
+    input logic            [    SET_SLOTS-1:0]                     inverse_en
+);
+
+  logic armed_q;
+  logic core_en;
+  logic gate_closed_q;
+
+  // Arm the checks after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b0;
+    else armed_q <= 1'b1;
+  end
+
+  // Collect the enables on the core clock
+  assign core_en = flush || core_crc_start || init_q || done_q || op_first || fold || (|fail_q)
+                   || walk_crc_end || end_d1_q || end_d2_q || running_q || node_form;
+
+  a_core_gate :
+  assert property (@(posedge clk) disable iff (!armed_q) core_en |-> core_gate_en);
+
+  // Check that the result holds while the core clock is stopped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gate_closed_q <= 1'b0;
+    else gate_closed_q <= !core_gate_en && !core_gate_test;
+  end
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!armed_q) gate_closed_q |-> $stable(
+      crc_core_result
+  ));
+
+  for (genvar l = 0; l < LIST_MAX; l++) begin : g_slot
+    // Check the path clock and the decided-bit gates of every slot
+    a_path_gate :
+    assert property (@(posedge clk) disable iff (!armed_q)
+      (path_en[l] || (|decided_en[l])) |-> core_path_gate_en[l]);
+
+    // Check that a slot outside the job is never written, nor any slot of a halted core
+    a_unused_quiet :
+    assert property (@(posedge clk) disable iff (!armed_q)
+      !core_path_used[l] |-> !path_en[l] && (decided_en[l] == '0));
+
+    a_halt_quiet :
+    assert property (@(posedge clk) disable iff (!armed_q)
+      crc_core_halt |-> !path_en[l] && (decided_en[l] == '0));
+
+    // Check that a decided group is written only with the rest of the path state
+    a_decided_group :
+    assert property (@(posedge clk) disable iff (!armed_q) (|decided_en[l]) |-> path_en[l]);
+  end
+
+  // Check the set-image gates: each is open for every write of its group
+  a_set_header :
+  assert property (@(posedge clk) disable iff (!armed_q) (header_wr || flush) |-> header_en);
+
+  a_set_mark :
+  assert property (@(posedge clk) disable iff (!armed_q) mark_wr |-> fset_core_wr_valid);
+
+  // Check that a registered mark keeps the slot of its send cycle
+  a_mark_slot :
+  assert property (@(posedge clk) disable iff (!armed_q) mark_valid_q |-> (mark_slot_q == $past(
+      fill_select_q
+  )));
+
+  for (genvar g = 0; g < COLUMN_GROUPS; g++) begin : g_column
+    a_set_column :
+    assert property (@(posedge clk) disable iff (!armed_q) column_wr[g] |-> mark_valid_q);
+  end
+
+  for (genvar s = 0; s < SET_SLOTS; s++) begin : g_inverse
+    a_set_inverse :
+    assert property (@(posedge clk) disable iff (!armed_q) inverse_en[s] |-> mark_valid_q);
+  end
+
+  // Check that the column reads come from a running core
+  a_column_read :
+  assert property (@(posedge clk) disable iff (!armed_q) node_read |-> core_gate_en);
+
+endmodule : tk_crc_check
+
+bind tk_crc tk_crc_check #(
+    .DECIDED_GROUPS(DECIDED_GROUPS),
+    .COLUMN_GROUPS (FAST_SIZE_MAX / 8),
+    .SET_SLOTS     (2)
+) u_crc_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .core_crc_start(core_crc_start),
+    .core_gate_en(core_gate_en),
+    .core_path_gate_en(core_path_gate_en),
+    .core_path_used(core_path_used),
+    .core_gate_test(core_gate_test),
+    .crc_core_halt(crc_core_halt),
+    .crc_core_result(crc_core_result),
+    .init_q(init_q),
+    .running_q(running_q),
+    .done_q(done_q),
+    .end_d1_q(end_d1_q),
+    .end_d2_q(end_d2_q),
+    .walk_crc_end(walk_crc_end),
+    .op_first(walk_crc_op_s1.valid && walk_crc_op_s1.first),
+    .fold(fold),
+    .fail_q(fail_q),
+    .path_en(path_en),
+    .decided_en(decided_en),
+    .node_read(u_set.node_read),
+    .node_form(u_set.node_form),
+    .fset_core_wr_valid(fset_core_wr_valid),
+    .header_wr(u_set.header_wr),
+    .header_en(u_set.header_en),
+    .mark_wr(u_set.mark_wr),
+    .mark_valid_q(u_set.mark_valid_q),
+    .mark_slot_q(u_set.mark_slot_q),
+    .fill_select_q(u_set.fill_select_q),
+    .column_wr(u_set.column_wr),
+    .inverse_en(u_set.inverse_en)
+);
