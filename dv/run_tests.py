@@ -10,6 +10,10 @@ Results are read from pytest's JUnit report and cocotb's results.xml. A
 missing or unparsable report, a crash, a non-zero exit or a time-out is a
 failure, never a pass; a module that runs no test case is a failure too.
 
+An entry with compare runs with the entry it names, and a case
+ENTRY::results_trace compares the two runs' results-stream traces (every beat
+with its cycle) line by line. A missing or empty trace is a failure.
+
 Test names are ENTRY::CASE (ENTRY is the pytest module's stem or the manifest
 entry's name). dv/known_issues.txt lists names (ENTRY or ENTRY::CASE) with a
 one-line reason each: a listed failure is reported and counted as known; a
@@ -41,7 +45,8 @@ KNOWN = ROOT / "dv" / "known_issues.txt"
 BUILD = pathlib.Path(os.environ.get("TK_TEST_BUILD", ROOT / "build" / "tests")).resolve()
 PYTEST_TIMEOUT = 900
 ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
-              "timeout", "seed", "random_state", "sim_args", "coverage"}
+              "timeout", "seed", "random_state", "sim_args", "coverage", "env", "compare"}
+TRACE = "res_trace.txt"
 REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
 
 # Last known run time of each entry in seconds, from make test beside the other
@@ -60,6 +65,10 @@ LAST_SECONDS = {
     "top_reject_count": 120, "sched_limits": 30, "top_attempt_count": 27, "sched_window": 10,
     "out_wrap": 3, "top_region_edge": 133, "top_irq": 69, "top_counters": 53,
     "sched_dispatch": 10,
+    "top_latency_gates_open": 350, "top_list_sizes_gates_open": 120,
+    "top_reset_gates_open": 110, "top_gating_in_traffic": 110, "top_blind_gates_open": 70,
+    "top_early_term_gates_open": 60, "top_modes_gates_open": 50, "top_blind": 45,
+    "top_gating_idle": 40, "top_gating_path_gates": 35, "top_gating_registers": 20,
 }
 
 
@@ -131,6 +140,7 @@ class Job:
         self.tags = (name, *tags)  # what -k matches
         self.report, self.env = report, env
         self.folder = BUILD / name
+        self.compare = None  # entry whose results trace must match this one's
         self.cases = []      # (case name, 'pass' | 'fail' | 'skip', message)
         self.error = None    # why the run as a whole failed
         self.seconds = 0.0
@@ -169,10 +179,41 @@ def cocotb_jobs(entries, python):
             cmd += ["-r", str(e["random_state"])]
         if e.get("sim_args"):
             cmd += ["--", *e["sim_args"]]
-        env = dict(os.environ, PYTHON=python)
-        jobs.append(Job(e["name"], "cocotb", cmd, int(e.get("timeout", 600)),
-                        folder / "results.xml", env, tags=(e["module"], e["toplevel"])))
+        env = dict(os.environ, PYTHON=python, **(e.get("env") or {}))
+        job = Job(e["name"], "cocotb", cmd, int(e.get("timeout", 600)), folder / "results.xml",
+                  env, tags=(e["module"], e["toplevel"]))
+        job.compare = e.get("compare")
+        jobs.append(job)
     return jobs
+
+
+def compare_traces(job, partner):
+    """Add the case results_trace: both runs' traces exist and match line by line."""
+    case = "results_trace"
+    if partner is None:
+        job.cases.append((case, "fail", f"no entry {job.compare} to compare with"))
+        return
+    texts = []
+    for run in (partner, job):
+        path = run.folder / TRACE
+        if not path.is_file() or not path.stat().st_size:
+            job.cases.append((case, "fail", f"no results trace {shown(path)}"))
+            return
+        texts.append(path.read_text().splitlines())
+    want, seen = texts
+    for number, (one, two) in enumerate(zip(want, seen), 1):
+        if one != two:
+            job.cases.append((case, "fail", f"line {number} differs from {partner.name}: "
+                              f"'{two}', want '{one}'"))
+            return
+    if len(want) != len(seen):
+        job.cases.append((case, "fail", f"{len(seen)} lines, {partner.name} has {len(want)}"))
+        return
+    beats = sum(1 for line in want if line[:1].isdigit())
+    if not beats:
+        job.cases.append((case, "fail", "the traces hold no results beat"))
+        return
+    job.cases.append((case, "pass", ""))
 
 
 def parse_junit(job):
@@ -272,10 +313,18 @@ def main(argv=None):
     unlisted = [j.name for j in jobs if j.kind == "pytest"
                 and "import cocotb" in (TESTS / f"{j.name}.py").read_text()]
 
+    everything = {j.name: j for j in jobs}
     if args.filter:
         jobs = [j for j in jobs if any(args.filter in t for t in j.tags)]
     if args.entry:
         jobs = [j for j in jobs if j.name == args.entry]
+
+    # Take along the entry that each chosen entry compares its trace with
+    chosen = {j.name for j in jobs}
+    for j in list(jobs):
+        if j.compare in everything and j.compare not in chosen:
+            jobs.append(everything[j.compare])
+            chosen.add(j.compare)
     if args.list:
         for j in jobs:
             print(f"{j.kind:7s} {j.name}")
@@ -297,6 +346,14 @@ def main(argv=None):
                 extra = f"; {j.error}" if j.error else ""
                 print(f"[{done}/{len(jobs)}] {state:4s} {j.kind} {j.name}: {np} passed, "
                       f"{nf} failed{extra} ({j.seconds:.1f} s)", flush=True)
+
+    by_name = {j.name: j for j in jobs}
+    for j in jobs:
+        if j.compare is not None:
+            compare_traces(j, by_name.get(j.compare))
+            case, state, msg = j.cases[-1]
+            print(f"{'ok' if state == 'pass' else 'FAIL':4s} trace {j.name} against "
+                  f"{j.compare}{': ' + msg if msg else ''}", flush=True)
 
     passed = failed = known_failed = skipped = 0
     failures, known_hits, known_passing, skips = [], [], [], []

@@ -13,6 +13,8 @@ Keys:
   seed        optional cocotb random seed (default: fixed by the test or random)
   sim_args    optional list of further simulator arguments
   coverage    optional reason why make coverage does not run the entry
+  env         optional {NAME: value} environment variables of the run
+  compare     optional name of an entry whose results trace must match this one's
 A test module named here is not run as a plain pytest module.
 
 unit(), sched() and top() build the entries of the unit testbenches, the
@@ -41,6 +43,23 @@ def top(name, seed, timeout=600, module=None, **keys):
                 seed=seed, timeout=timeout, **keys)
 
 
+# Gate runs: TK_GATES=working or open has the testbench write CTRL.GATES_OPEN before traffic and
+# trace the results stream, and an entry run with the gates open compares its trace with the
+# entry it names.
+WORKING = {"TK_GATES": "working"}
+
+
+def gates_open(entry):
+    """The entry run again with every clock gate held open, compared with it."""
+    env = dict(entry.get("env") or {}, TK_GATES="open")
+    return dict(entry, name=f"{entry['name']}_gates_open", env=env, compare=entry["name"],
+                coverage=f"it repeats {entry['name']} with the gates held open")
+
+
+GATE_PAIRS = ["top_blind", "top_modes", "top_list_sizes", "top_early_term", "top_reset",
+              "top_latency"]
+GATING_TESTS = ["registers", "in_traffic", "idle", "path_gates"]
+
 # Tests of test_top_window_own, one entry each (the module picks its test from the entry's name)
 WINDOW_OWN_TESTS = ["stray_in_flight", "packed_deadlines", "checks_at_the_lead",
                     "result_latency", "rejected_after_check", "consecutive_checks",
@@ -58,17 +77,22 @@ COCOTB_TESTS = [
          parameters={"WIDTH": 64, "DEPTH": 192}),
     unit("ram_1r1w", "tk_ram_1r1w", 5, 300, parameters={"WIDTH": 16, "DEPTH": 48}),
     unit("rst_sync", "tk_rst_sync", 6, 300),
-    # Decoder core and frozen-set generator against the reference model.
-    unit("core", "tk_core", 21, 900),
-    unit("core_start", "tk_core", 22, 600),
-    unit("core_small_start", "tk_core", 23, 600,
-         coverage="its failure, listed in dv/known_issues.txt, trips the core checker's "
-                  "assertions, which end a Verilator run"),
+    # Decoder core and frozen-set generator against the reference model, the core's entries
+    # again with every clock gate held open.
+    *[entry for core in (unit("core", "tk_core", 21, 900),
+                         unit("core_start", "tk_core", 22, 600),
+                         unit("core_small_start", "tk_core", 23, 600))
+      for entry in (core, gates_open(core))],
+    # Clock gates of the core: starts with the last fill writes, a detection after a pruned
+    # attempt, an idle core and an L = 2 decode after an L = 8 one.
+    unit("core_gating", "tk_core", 24, 900, coverage="it reads the clock gates inside tk_core, "
+         "which the coverage build does not make visible"),
+    gates_open(unit("core_gating", "tk_core", 24, 900)),
     unit("fset", "tk_fset", 22, 600),
     # Whole block against the reference model, one module per entry to run in parallel.
     top("top", 31),
     top("top_errors", 32),
-    top("top_reset", 33),
+    top("top_reset", 33, env=WORKING),
     # Design review cases at the top level, one module per entry.
     top("top_review", 41),
     top("top_review_swap", 42),
@@ -91,11 +115,11 @@ COCOTB_TESTS = [
     # A list planned to the last cycle of its deadline.
     top("top_margin", 96),
     # Broadcast, known-candidate and blind modes against the model.
-    top("top_modes", 97),
+    top("top_modes", 97, env=WORKING),
     # List sizes one after another and mixed across carriers.
-    top("top_list_sizes", 98),
+    top("top_list_sizes", 98, env=WORKING),
     # Early termination on and off: the same records on the same cycles.
-    top("top_early_term", 99),
+    top("top_early_term", 99, env=WORKING),
     # Next region into the other bank while the last attempt reads.
     top("top_bank_overlap", 100),
     # Four full lists in one slot, admitted and rejected as planned, then held by the sink.
@@ -116,7 +140,7 @@ COCOTB_TESTS = [
     # Output unit's release and late records across the wrap of the cycle counter.
     unit("out_wrap", "tk_out", 26, 300),
     # Decode lengths against the attempt and carrier budgets, and exact timing in every mode.
-    top("top_latency", 111, 1500),
+    top("top_latency", 111, 1500, env=WORKING),
     # Paths pruned midway, wide repetition, the puncturing boundary and CRC-only fast nodes.
     top("top_corner", 112, 1200),
     # TOO_MANY rejection, two input errors in one cycle, and both cores starting and ending together.
@@ -139,4 +163,15 @@ COCOTB_TESTS = [
     top("top_wrap", 171, 900),
     top("top_counters", 211, 900),
     top("top_region_edge", 223, 900),
+    # Blind search at L = 8 alone, as the first of a gate pair.
+    top("top_blind", 31, module="test_top",
+        env=dict(WORKING, COCOTB_TEST_FILTER=r"\.blind_search$")),
+    # Gate register, gate bit toggled in traffic, idle cores and unused paths, one entry each.
+    *[top(f"top_gating_{test}", seed, 900, module="test_top_gating",
+          coverage="it reads the clock gates inside the cores, which the coverage build "
+                   "keeps private")
+      for seed, test in enumerate(GATING_TESTS, 401)],
 ]
+
+# The main tests again with every gate held open, each compared with its gates-working run
+COCOTB_TESTS += [gates_open(entry) for entry in COCOTB_TESTS if entry["name"] in GATE_PAIRS]

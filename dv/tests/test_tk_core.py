@@ -1,6 +1,8 @@
 """tk_core against the reference model"""
 
+import inspect
 import os
+import pathlib
 import random
 
 import numpy as np
@@ -22,6 +24,8 @@ DONE_SLACK = 64
 TURNAROUND = 4
 ATTEMPT_BUDGET = 1200
 SET_ADDR_BITS = 6
+GATE_WAKE_LEAD = 19
+TRACE = "res_trace.txt"
 
 # Packed layouts, most significant field first
 JOB_FIELDS = [("carrier", 2), ("attempt", 6), ("mode", 2), ("list_log", 2), ("early_term", 1),
@@ -45,6 +49,13 @@ def unpack(fields, word):
         values[name] = word & ((1 << width) - 1)
         word >>= width
     return values
+
+
+def gates_forced_open():
+    """True when the run asks for every clock gate held open (TK_GATES=open)."""
+    setting = os.environ.get("TK_GATES", "working")
+    assert setting in ("working", "open"), f"TK_GATES={setting}, want working or open"
+    return setting == "open"
 
 
 def as_bits(seq):
@@ -158,6 +169,22 @@ class CoreBench:
         self.last_valid = 0
         self.last_ready = 0
         self.idle_since = None
+        self.test_name = None
+        build = os.environ.get("TK_BUILD_DIR")
+        self.trace = pathlib.Path(build) / TRACE if build else None
+        self.pending_armed = False
+        self.pending_rise = None
+        self.pending = 0
+        self.gates_open = gates_forced_open()
+        self.has_pending = hasattr(dut, "sched_core_pending")
+        self.has_gate_test = hasattr(dut, "regs_core_gate_test")
+        if self.gates_open:
+            assert self.has_gate_test, "gates forced open, but tk_core has no regs_core_gate_test"
+        for port, there in (("sched_core_pending", self.has_pending),
+                            ("regs_core_gate_test", self.has_gate_test)):
+            if not there:
+                dut._log.warning("tk_core has no %s, left undriven", port)
+        dut._log.info("clock gates %s", "forced open" if self.gates_open else "working")
         for name, width in (("sched_core_job", JOB_FIELDS), ("core_out_result", RESULT_FIELDS)):
             size = sum(w for _, w in width)
             assert len(getattr(dut, name)) == size, (
@@ -179,6 +206,29 @@ class CoreBench:
         dut.fset_core_wr_valid.value = word is not None
         dut.fset_core_wr_addr.value = word[0] if word else 0
         dut.fset_core_wr_data.value = word[1] if word else 0
+        if self.has_pending:
+            dut.sched_core_pending.value = self.pending
+        if self.has_gate_test:
+            dut.regs_core_gate_test.value = int(self.gates_open)
+
+    def track_pending(self, values):
+        """Raise the pending flag after an attempt's first write, drop it after the handshake."""
+        if values.get("flush") or not int(self.dut.rst_n.value):
+            self.pending_armed = False
+        elif self.last_valid and self.last_ready:
+            # A write in the handshake cycle still belongs to the attempt being started
+            self.pending_armed = False
+        elif ("row" in values or "word" in values) and not self.pending_armed:
+            self.pending_armed = True
+            self.pending_rise = self.cycle + 1
+
+    async def wake(self):
+        """Hold the start until the pending flag has been high for GATE_WAKE_LEAD cycles."""
+        if not self.pending_armed:
+            self.pending_armed = True
+            self.pending_rise = self.cycle + 1
+        while self.cycle + 1 - self.pending_rise < GATE_WAKE_LEAD:
+            await self.step()
 
     def value(self, signal, name):
         raw = signal.value
@@ -195,10 +245,12 @@ class CoreBench:
             raise AssertionError(f"watchdog: cycle {self.cycle} passed the limit {self.limit}")
         if int(self.dut.rst_n.value):
             self.monitor()
+        self.pending = int(self.pending_armed)
         self.drive(values)
         self.last_valid = values.get("start", 0)
         self.last_ready = (self.value(self.dut.core_sched_start_ready, "ready")
                            if int(self.dut.rst_n.value) else 0)
+        self.track_pending(values)
 
     def monitor(self):
         dut = self.dut
@@ -235,6 +287,7 @@ class CoreBench:
     async def reset(self, cycles=4):
         self.dut.rst_n.value = 0
         self.running = None
+        self.pending_armed = False
         for _ in range(cycles):
             await self.step()
         self.dut.rst_n.value = 1
@@ -264,6 +317,7 @@ class CoreBench:
         attempt.offered = self.cycle + 1
         self.limit = self.cycle + attempt.job["predicted"] + 4 * DONE_SLACK + 200
         job = pack(JOB_FIELDS, attempt.job)
+        await self.wake()
         while True:
             await self.step(start=1, job=job)
             if self.last_ready:
@@ -284,6 +338,15 @@ class CoreBench:
         cycle, run, result = self.done_seen[attempt.done_index]
         attempt.done_cycle = cycle
         return self.check(attempt, cycle, result)
+
+    def log_result(self, attempt, cycle, result):
+        """Append the outcome with its cycles to the run's trace, which a gates-open run repeats."""
+        if self.trace is None:
+            return
+        fields = " ".join(f"{name}={result[name]:x}" for name, _ in RESULT_FIELDS)
+        with open(self.trace, "a") as trace:
+            trace.write(f"{cycle} {attempt.start_cycle} {self.test_name} "
+                        f"{attempt.label.replace(' ', '_')} {fields}\n")
 
     def check(self, attempt, cycle, result):
         expect, job, label = attempt.expect, attempt.job, attempt.label
@@ -308,6 +371,7 @@ class CoreBench:
             wrong = [i for i, (a, b) in enumerate(zip(bits, expect["bits"])) if a != b]
             if wrong:
                 problems.append(f"{len(wrong)} message bits differ, first c_{wrong[0]}")
+        self.log_result(attempt, cycle, result)
         status = "ok" if not problems else "FAIL"
         self.dut._log.info("%s %s: found=%d metric=%d cycles=%d", status, label,
                            result["found"], result["metric"], elapsed)
@@ -346,6 +410,8 @@ def report(dut, problems, count):
 
 async def setup(dut):
     bench = CoreBench(dut)
+    caller = inspect.currentframe().f_back
+    bench.test_name = caller.f_code.co_name if caller else "?"
     assert len(dut.fset_core_wr_addr) == SET_ADDR_BITS, (
         f"fset_core_wr_addr is {len(dut.fset_core_wr_addr)} bits, the set image needs "
         f"{SET_ADDR_BITS}")

@@ -16,6 +16,7 @@ async def start_with_last_writes(bench, attempt, last_row=False):
         await bench.step(**entry)
 
     # Start in the cycle of the last writes
+    await bench.wake()
     bench.pending_start = attempt
     attempt.done_index = len(bench.done_seen)
     bench.limit = bench.cycle + attempt.job["predicted"] + 4 * DONE_SLACK + 200
