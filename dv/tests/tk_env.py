@@ -14,6 +14,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge, Timer
 from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame,
@@ -44,10 +45,20 @@ ID, CTRL, STATUS_REG, IRQ_STATUS, IRQ_ENABLE = 0x0000, 0x0004, 0x0008, 0x000C, 0
 CYCLE, SLOT_START, SLOT_COUNT = 0x0014, 0x0018, 0x001C
 RECORD_COUNT, DETECT_COUNT, LATE_COUNT, DECODE_COUNT = 0x0020, 0x0024, 0x0028, 0x002C
 ID_VALUE = 0x544B0100
+GATES_OPEN = 1 << 8
 ACTIVE = 0x200
 MODE_OFF, WINDOW_OFF, DEADLINE_OFF, THRESHOLD_OFF, SIZES_OFF = 0x000, 0x004, 0x008, 0x00C, 0x010
 IRQ_LIST_DONE, IRQ_REJECT, IRQ_OVERRUN, IRQ_INPUT_ERROR, IRQ_LATE, IRQ_DETECTION = (
     1, 2, 4, 8, 16, 32)
+
+
+# Gate runs: TK_GATES=working or open writes CTRL.GATES_OPEN after the first reset of each
+# test and traces every results beat into TK_BUILD_DIR, so that two runs can be compared.
+GATE_MODES = {"working": 0, "open": GATES_OPEN}
+GATE_MODE = os.environ.get("TK_GATES") or None
+if GATE_MODE is not None and GATE_MODE not in GATE_MODES:
+    raise ValueError(f"TK_GATES={GATE_MODE!r}, want one of {sorted(GATE_MODES)}")
+TRACE_NAME = "res_trace.txt"
 
 
 def overrun_count(c):
@@ -504,6 +515,23 @@ class TopEnv:
                                   reset_active_level=False)
         self.monitor_task = cocotb.start_soon(self.monitor())
 
+        # Set up the gate mode and the results trace
+        self.gates_bit = GATE_MODES.get(GATE_MODE, 0)
+        self.resets = 0
+        self.trace = None
+        if GATE_MODE is not None:
+            TopEnv.traces += 1
+            folder = pathlib.Path(os.environ.get("TK_BUILD_DIR", "."))
+            self.trace = open(folder / TRACE_NAME, "a")
+            self.trace_line(f"env {TopEnv.traces} seed {seed} symbol {symbol_cycles}")
+
+    traces = 0
+
+    def trace_line(self, text):
+        if self.trace is not None:
+            self.trace.write(text + "\n")
+            self.trace.flush()
+
     # Cycle counter: cycle 0 is the first rising edge with rst_n high
     @property
     def cycle(self):
@@ -530,6 +558,19 @@ class TopEnv:
         self._last_tready = None
         self._beats, self._presented, self._first = [], None, None
         self.log.info("reset released, cycle %d", self.cycle)
+        self.trace_line("reset")
+        self.resets += 1
+        if GATE_MODE is not None and self.resets == 1:
+            await self.set_gate_mode()
+
+    async def set_gate_mode(self):
+        """Write CTRL.GATES_OPEN for the gate run and read it back."""
+        await self.write_ok(CTRL, 0)
+        ctrl = await self.read_ok(CTRL)
+        self.log.info("gates %s: CTRL reads %#x on cycle %d", GATE_MODE, ctrl, self.cycle)
+        self.trace_line(f"gate bit written, cycle {self.cycle}")
+        self.check(ctrl & GATES_OPEN == self.gates_bit,
+                   f"CTRL.GATES_OPEN reads {ctrl >> 8 & 1} in the gates-{GATE_MODE} run")
 
     def start_watchdog(self, cycles, what):
         async def watch():
@@ -595,6 +636,7 @@ class TopEnv:
                 if last != (len(self._beats) == RECORD_BEATS):
                     self.error(f"cycle {cycle}: res_tlast={last} on beat {len(self._beats) - 1}")
                 self.beat_event.set()
+                self.trace_line(f"{cycle} {data:016x} {last}")
                 if len(self._beats) == RECORD_BEATS or last:
                     self.records.append(Seen(self._beats, self._presented, self._first, cycle))
                     self._beats, self._presented, self._first = [], None, None
@@ -645,6 +687,9 @@ class TopEnv:
         return int.from_bytes(resp.data, "little"), resp.resp
 
     async def write(self, address, value):
+        # Keep the gate bit, since every CTRL write sets GATES_OPEN too
+        if address == CTRL:
+            value |= self.gates_bit
         resp = await self.axil.write(address, (value & MASK32).to_bytes(4, "little"))
         return resp.resp
 
@@ -1433,3 +1478,93 @@ class HeldSwap:
         await env.check_stream(start, expected,
                                expected[-1].release - env.cycle + self.slot_cycles + 400,
                                "held list")
+
+
+def find_gates(scope, path=""):
+    """{path: handle} of every clock-gate instance u_gate_* below scope."""
+    gates = {}
+    for child in scope:
+        name = child._name
+        if isinstance(child, HierarchyArrayObject):
+            for element in child:
+                gates.update(find_gates(element, f"{path}{element._name}."))
+        elif isinstance(child, HierarchyObject):
+            # Take a gate by its ports too, so that a misnamed one is still seen
+            if name.startswith("u_gate_") or (hasattr(child, "clk_gated")
+                                              and hasattr(child, "test_enable")):
+                gates[f"{path}{name}"] = child
+            else:
+                gates.update(find_gates(child, f"{path}{name}."))
+    return gates
+
+
+def core_scope(dut, core):
+    return dut.g_core[core].u_core
+
+
+class GateWatch:
+    """Pulses of every gated clock below each core, with the core's handshakes.
+
+    Between start() and stop() it collects the cycle of every rising edge of each
+    watched gate's clk_gated, and per cycle the start handshake, done, attempt-pending
+    flag and channel and set writes of each core, sampled before the edge.
+    """
+
+    def __init__(self, env, cores=2, gates=True):
+        self.env = env
+        self.cores = cores
+        self.gates = {}
+        for core in range(cores if gates else 0):
+            found = find_gates(core_scope(env.dut, core))
+            env.log.info("core %d: %d clock gates", core, len(found))
+            for path, handle in found.items():
+                self.gates[core, path] = handle
+        self.pulses = {}
+        self.cycles = []
+        self.tasks = []
+
+    def names(self, core, match=None):
+        return sorted(p for c, p in self.gates if c == core and (match is None or match(p)))
+
+    def net(self, name):
+        dut = self.env.dut
+        for scope in (dut, dut.u_subsys):
+            if hasattr(scope, name):
+                return getattr(scope, name)
+        raise AssertionError(f"no net {name} in tk_top or tk_subsys")
+
+    async def count(self, key, handle):
+        while True:
+            await RisingEdge(handle.clk_gated)
+            self.pulses[key].append(self.env.cycle)
+
+    async def sample(self):
+        env = self.env
+        nets = {name: self.net(name) for name in (
+            "sched_core_start_valid", "core_sched_start_ready", "core_out_done_valid",
+            "sched_core_pending", "rrec_core_wr_valid", "fset_core_wr_valid")}
+        while True:
+            await RisingEdge(env.dut.clk)
+            values = {name: env.bit(net) for name, net in nets.items()}
+            start = values["sched_core_start_valid"] & values["core_sched_start_ready"]
+            self.cycles.append((env.cycle, start, values["core_out_done_valid"],
+                                values["sched_core_pending"],
+                                values["rrec_core_wr_valid"] | values["fset_core_wr_valid"]))
+
+    def start(self, keys=None):
+        """Watch the gates of keys (every gate by default) from the next edge on."""
+        self.stop()
+        self.pulses = {key: [] for key in (self.gates if keys is None else keys)}
+        self.cycles = []
+        self.tasks = [cocotb.start_soon(self.count(key, self.gates[key])) for key in self.pulses]
+        self.tasks.append(cocotb.start_soon(self.sample()))
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+
+    def busy_cycles(self, core, since=None):
+        """Cycles of this core's flags: (cycle, start, done, pending, written)."""
+        return [(c, s >> core & 1, d >> core & 1, p >> core & 1, w >> core & 1)
+                for c, s, d, p, w in self.cycles if since is None or c >= since]
