@@ -285,13 +285,55 @@ A read-through of the input, register and output units before release, with a sh
    * - RE-7
      - The walk looks up the class of the first fast node in the start cycle, from the set slot as it stood before that cycle's write. The set generator finishes a load with the last word written in the cycle that dispatch may start the core. At ``N`` = 64 the root step takes one cycle, so the walk uses the slot's old class: a wrong decode length, a lost detection or a CRC column read past ``K``. From ``N`` = 128 up the root step takes two cycles or more and the class is read again before use.
      - Low
-     - None in the RTL. The block never decodes below ``N`` = 128, because ``E`` is a multiple of 108 and the code construction then picks ``N`` of 128 or more, so the case cannot occur at the ports. A core used alone must store the set image a cycle before the start when ``N`` is 64 or less.
-     - ``core_small_start`` fails and is listed in ``dv/known_issues.txt``, and ``core_start`` passes with the last word and row written in the start cycle at ``N`` = 128 to 512.
+     - In the start cycle the walk takes the class from the set word being written, when that word holds it. No cycle changes at any code length, so the cost table, the prediction and the model stay as they were.
+     - ``core_small_start`` (the last word and row written in the start cycle at ``N`` = 32 and 64) and ``core_start`` (the same at ``N`` = 128 to 512).
    * - RE-8
      - The core's start ready ignores the flush, so a start offered in the flush cycle completes its handshake and is dropped.
      - Low
      - None. The scheduler takes the same flush with the same priority and drops that start too, so no attempt is lost at the ports. Gating the ready with the flush would make the core's output depend on an input within the cycle, which the port budgets between the blocks do not allow.
      - Not tested at the core alone. The flush tests of ``top_reset`` cover the block.
+
+Review of clock gating
+----------------------
+
+The plan for clock gating of idle cores was reviewed against the requirements and the release 1.0 documents by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CG-1
+     - At ``N`` = 512, F(9) writes stage 8 of copy ``l`` in eight chunks of 32 LLRs. With stage 8 gated as one group and its enable removed, every chunk loads all 256 LLRs and 224 of them are wrong. With the gates forced open, every channel-buffer row group loads the shared write data in every cycle and overwrites the buffer being decoded.
+     - High
+     - A gate never replaces an enable. Every flop keeps an explicit enable, and the gate of a group opens when any enable of the group is high.
+     - ``make eqcheck-gates`` (test enable tied to 1 against 0), and the entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start`` and ``core_gating``.
+   * - CG-2
+     - On an idle core with its gate closed, the job registers and the walk's first operation load at the end of the handshake cycle, and only the start input from the subsystem says so, too late for a gate at the root of the core's clock tree. Registering the start moves every decode by a cycle (``N`` = 512, ``K`` = 164, ``L`` = 8, ``E`` = 432 would take 957 cycles instead of 956).
+     - High
+     - The subsystem sends a registered attempt-pending flag from the cycle after the attempt's first load up to its start handshake, at least 19 cycles before the start. The core and path gates are open while it is high.
+     - ``top_latency`` with unchanged figures, the exact-timing checks of every top-level and core test with the gates working, and the assertions that the flag is high for the lead before every start (``tk_sched_dispatch_check``, ``tk_core_check``). The flag's crossing is a port budget of both blocks.
+   * - CG-3
+     - The first attempt on an idle core at AL 16, ``N`` = 512, with its set pinned, is planned to start in the cycle of row 31's write. A write registered in the core lands a cycle later in the buffer that the select then names, the next attempt's, so the decode uses stale positions 496 to 511. The same holds for the last set-image word.
+     - High
+     - A write that is registered in the core carries the buffer or slot select of its send cycle.
+     - ``core_gating`` (``last_write_at_start``: starts in the cycle of the last row write, of the last set word and of both, at AL 1, 2, 4, 8 and 16, from idle and back to back) and ``core_start``.
+   * - CG-4
+     - At ``L`` = 2, F and G write copy ``l`` of every slot and the sort clears all eight metrics at the start, so enables of slots 2 to 7 are high while their gates are closed. Slots 2 to 7 also keep stale pointers of an earlier ``L`` = 8 decode.
+     - Medium
+     - The enables of path state are qualified with ``l < L``, every slot's pointers are set to the slot itself at the start, and a slot at or above ``L`` is never live or a parent.
+     - The proof of the gate enables in ``make formal`` (``tk_gate``, one core at ``L`` = 4, ``N`` = 32, jobs at ``L`` = 1, 2 and 4), ``top_gating_path_gates`` and ``core_gating`` (``narrow_after_wide``).
+   * - CG-5
+     - After an ``L`` = 8 decode the idle core's job registers still say ``L`` = 8, so all eight path gates stay open while idle. After an attempt that ends with every path pruned under early termination, slot 0's state loaded at the next handshake is lost (its RNTI mask, for example), and a present DCI is reported ``NOT_FOUND``.
+     - Medium
+     - A path gate opens only while the core gate is open and either an attempt is pending or the running job needs the path.
+     - ``top_gating_idle`` and ``core_gating`` (``idle_core_gates``, ``detection_after_pruned``: a fully pruned attempt with early termination on, then a detection started in the cycle after its done, at ``L`` = 8, 4, 2 and 1).
+
+Checked with no fault: the result registers that the output unit reads after done hold under a closed gate, and the soft reset and the flush open the gates of every state that they clear.
 
 ------------------
 
