@@ -415,7 +415,7 @@ module tk_sort
         2'd0: in_list = (ahead_count == '0);
         2'd1: in_list = (ahead_count[RANK_W-1:1] == '0);
         2'd2: in_list = (ahead_count[RANK_W-1:2] == '0);
-        default: in_list = (ahead_count[RANK_W-1:3] == '0);
+        default: in_list = ((ahead_count >> 3) == '0);
       endcase
       survive_d[i] = cand_valid_q[i] && in_list;
     end
