@@ -55,7 +55,13 @@ module tk_ptr_props
 
   tk_llrpe u_llrpe (
     .clk(clk),
+    .clk_core(clk),
+    .clk_path({LIST_MAX{clk}}),
     .rst_n(rst_n),
+    .core_gate_en(1'b1),
+    .core_path_gate_en('1),
+    .core_path_used('1),
+    .core_gate_test(1'b1),
     .flush(flush),
     .core_llrpe_start(start),
     .walk_llrpe_op_s0(next_op),
@@ -80,6 +86,12 @@ module tk_ptr_props
 
   tk_psum u_psum (
     .clk(clk),
+    .clk_core(clk),
+    .clk_path({LIST_MAX{clk}}),
+    .core_gate_en(1'b1),
+    .core_path_gate_en('1),
+    .core_path_used('1),
+    .core_gate_test(1'b1),
     .rst_n(rst_n),
     .flush(flush),
     .core_psum_start(start),
@@ -136,7 +148,16 @@ module tk_ptr_props
     end
   end
 
-  assign channel = u_llrpe.chan_q[u_llrpe.buf_run_q];
+  // See a row still in the write register as written
+  always_comb begin
+    channel = u_llrpe.chan_q[u_llrpe.buf_run_q];
+    for (int r = 0; r < CODE_MAX / LANES; r++) begin
+      if (u_llrpe.chan_wr_valid_q && (u_llrpe.chan_wr_buf_q == u_llrpe.buf_run_q)
+          && (u_llrpe.chan_wr_row_q == 5'(r))) begin
+        channel[LANES * r +: LANES] = u_llrpe.chan_wr_data_q;
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < LIST_MAX; l++) begin

@@ -11,4 +11,12 @@ rtl/pkg/tk_tables_pkg.sv
 rtl/common/tk_rst_sync.sv
 rtl/common/tk_ram_1r1w.sv
 // units under proof
+rtl/core/tk_walk.sv
+rtl/core/tk_llrpe_node.sv
+rtl/core/tk_llrpe.sv
+rtl/core/tk_psum.sv
+rtl/core/tk_sort.sv
+rtl/core/tk_crc_set.sv
+rtl/core/tk_crc.sv
+rtl/core/tk_core.sv
 // checkers
