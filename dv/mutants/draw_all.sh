@@ -14,3 +14,13 @@ python3 dv/mutants/draw.py --seed 2 \
 # The third draw replaces the two scheduler rows whose lines the admission
 # rework removed.
 python3 dv/mutants/draw.py --seed 3 --unit tk_sched=sched:2
+# The fourth draw plants faults in the gate control of clock gating, one line of each unit,
+# each caught by a test that watches the gates or by the bound checkers.
+python3 dv/mutants/draw.py --gate --seed 4 \
+  --unit tk_core=core_gating:1 --unit tk_walk=core_gating:1 --unit tk_psum=core_gating:1 \
+  --unit tk_sort=core_gating:1 --unit tk_crc=core_gating:1 --unit tk_sched=top_gating_idle:1 \
+  --unit tk_regs=top_gating_registers:1
+# The fifth draw replaces M03, whose line went with the gated channel-buffer writes, and adds
+# the gate-control row of tk_llrpe.
+python3 dv/mutants/draw.py --seed 5 --unit tk_llrpe=core:1
+python3 dv/mutants/draw.py --gate --seed 5 --unit tk_llrpe=core_gating:1

@@ -45,6 +45,22 @@ def read_list(name):
     return entries
 
 
+# Run times of the tests that the test runner has no figure for, in seconds on a loaded CI
+# machine. Each is the run time on a quiet machine scaled as that of the core testbench.
+EXTRA_SECONDS = {"core_gating": 400, "sched": 1200}
+
+
+def estimate(rows, jobs):
+    """Wall time of the simulated rows on jobs workers, each row taking its test's full time."""
+    unknown = sorted({r["test"] for r in rows} - set(run_tests.LAST_SECONDS) - set(EXTRA_SECONDS))
+    times = sorted((run_tests.LAST_SECONDS.get(r["test"], EXTRA_SECONDS.get(r["test"], 900))
+                    for r in rows), reverse=True)
+    workers = [0.0] * max(jobs, 1)
+    for seconds in times:
+        workers[workers.index(min(workers))] += seconds
+    return max(workers), unknown
+
+
 def run_one(row, python):
     copy = WORK / row["id"]
     if copy.exists():
@@ -100,6 +116,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--all", action="store_true", help="ignore enabled.txt")
     parser.add_argument("--id", action="append", help="run only these rows")
+    parser.add_argument("--estimate", action="store_true",
+                        help="print the expected wall time of the run and stop")
     args = parser.parse_args()
     python = os.environ.get("PYTHON", sys.executable)
 
@@ -121,6 +139,12 @@ def main():
     # Start the mutants of the longest tests first
     simulated = run_tests.longest_first([r for r in rows if r["id"] not in equivalent],
                                         lambda r: r["test"])
+    seconds, unknown = estimate(simulated, args.jobs)
+    print(f"mutants: {len(simulated)} to simulate, about {seconds / 60:.0f} min on {args.jobs} jobs "
+          f"if every test runs to its end" + (f" (taken as 900 s: {', '.join(unknown)})" if unknown else ""),
+          flush=True)
+    if args.estimate:
+        return 0
 
     def timed(row):
         start = time.monotonic()

@@ -50,8 +50,12 @@ def main():
     lines = source.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        print(f"FAIL apply {ident}: {row['file']}:{row['line']} no longer holds the table's line")
-        return 1
+        # Follow a line that edits above it have moved, if it is still unique
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            print(f"FAIL apply {ident}: {row['file']}:{row['line']} no longer holds the table's line")
+            return 1
+        number = matches[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     texts = {source.stem: "".join(lines)}
@@ -75,7 +79,7 @@ def main():
     outdir.mkdir(parents=True, exist_ok=True)
     for name, text in texts.items():
         (outdir / (name + SUFFIX + ".sv")).write_text(text)
-    print(f"apply {ident}: {row['file']}:{row['line']} mutated, "
+    print(f"apply {ident}: {row['file']}:{number + 1} mutated, "
           f"{', '.join(sorted(m + SUFFIX for m in declared))} written to {OUT / ident}")
     return 0
 

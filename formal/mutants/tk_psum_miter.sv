@@ -4,6 +4,10 @@ module tk_psum_miter
   import tk_pkg::*;
 (
   input logic                              clk,
+  input logic                              core_gate_en,
+  input logic [LIST_MAX-1:0]               core_path_gate_en,
+  input logic [LIST_MAX-1:0]               core_path_used,
+  input logic                              core_gate_test,
   input logic                              rst_n,
   input logic                              flush,
   input logic                              core_psum_start,
@@ -15,11 +19,19 @@ module tk_psum_miter
   input logic [LIST_MAX-1:0][FAST_SIZE_MAX-1:0] sort_core_node_x
 );
 
+  // Both copies run on the free clock. The gates only drop edges in which every flop of their
+  // group holds, and the fault moves no enable, so the gated copies agree when these do.
   logic [LIST_MAX-1:0][PE_PER_PATH-1:0] gold_beta;
   logic [LIST_MAX-1:0][PE_PER_PATH-1:0] mutant_beta;
 
   tk_psum u_gold (
     .clk(clk),
+    .clk_core(clk),
+    .clk_path({LIST_MAX{clk}}),
+    .core_gate_en(core_gate_en),
+    .core_path_gate_en(core_path_gate_en),
+    .core_path_used(core_path_used),
+    .core_gate_test(core_gate_test),
     .rst_n(rst_n),
     .flush(flush),
     .core_psum_start(core_psum_start),
@@ -34,6 +46,12 @@ module tk_psum_miter
 
   tk_psum_mutant u_mutant (
     .clk(clk),
+    .clk_core(clk),
+    .clk_path({LIST_MAX{clk}}),
+    .core_gate_en(core_gate_en),
+    .core_path_gate_en(core_path_gate_en),
+    .core_path_used(core_path_used),
+    .core_gate_test(core_gate_test),
     .rst_n(rst_n),
     .flush(flush),
     .core_psum_start(core_psum_start),
