@@ -144,10 +144,39 @@ The inputs are free except for these assumptions:
 * Each core runs its attempt for the predicted length and ends it in the cycle after. The core's start ready is free, so the turnaround in dispatch alone keeps starts apart.
 * The output unit ends a list only after its last release command and no earlier than the cycle before the list's window ends, and only once as many of the list's attempts have ended as it has valid attempts. The last condition stands in for the plan, which is free here. In the product the plan makes every attempt end before its record's release cycle.
 
+Clock gates
+-----------
+
+``formal/tk_gate.sby`` proves the gate rules of the Turku-SCL microarchitecture, section "Clock gating", on one core of the small build. Its wrapper ``formal/tk_gate_props.sv`` instantiates ``tk_core`` whole, with every unit and gate, so the gate enables are the product's. The test enable (``regs_core_gate_test``) is tied to 0, because a run with it set has every gate open and nothing to prove.
+
+A gate is replaced by a formal view, ``formal/tk_clock_gate_view.sv``, which passes the clock through. The proof runs on one clock, not in multiclock mode. A gate only removes edges, so the gated design and the design with every gate open take the same state in every cycle as long as no flip-flop has its enable high while a gate above it is closed. Starting from reset and arguing cycle by cycle, the two designs stay equal exactly while that condition holds, so the condition is checked on the open design, whose states are then also those of the gated one. This is the property stated below. A multiclock model would carry the gate's latch and each gated clock as a signal of its own, double the steps and prove no more. That the enable is stable while the clock is high is a timing matter, which the clock-gating checks of the timer cover.
+
+The gate rules are not written by hand. ``formal/tk_gate_enables.tcl`` runs in Yosys after the design is read with ``tk_clock_gate`` as a black box. It folds every flip-flop's hold into its enable (``opt_dff``) and gives each memory write port a cell of its own. For every flip-flop and write port whose clock comes from a gate, and for every gate on the way from that clock to ``clk``, it then adds the assertion that the enable implies the gate's enable. A write port counts as enabled when any bit of its enable is set, and a flip-flop's enable does not count while its own asynchronous reset is asserted. A flip-flop with no enable on a gated clock gets the assertion that its gates are always open, and the log lists it. The script fails when the design has no gate, no gated flip-flop, or a storage cell whose enable it cannot read (a latch, or a flip-flop with per-bit set and reset). It prints the gate tree and the number of rules, and the gates are then replaced by the formal view.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Gate enables
+     - Every enable of a flip-flop or memory write port under a gate implies the enable of that gate and of every gate above it (write group, path and core). This covers every enable of each gate's group, whether or not a checker names it.
+   * - Slots above the job
+     - A slot at or above the job's ``L`` is never live, neither in ``sort_crc_live`` nor in the live set of a select, and is never the parent of another slot. ``core_path_used`` equals the wrapper's own record of the job's ``L``, taken at the start handshake.
+
+The inputs are free except for these assumptions:
+
+* The design starts from reset, and the test enable is 0.
+* Every job has ``L`` = 1, 2 or 4, so the proof covers jobs of each size one after the other, an ``L`` = 4 job followed by a smaller one among them.
+* A set header written has the code length of the build (``N`` = 32), channel rows are below ``N / 16`` and set words below ``SET_WORDS``.
+* A start handshake comes only while its attempt is pending. The 19 cycles of lead are not assumed, because a gate only needs the flag in the start cycle.
+
+The LLR, partial-sum and node data that the units pass to each other (``llrpe_sort_alpha``, the node operands, ``psum_llrpe_beta`` and ``sort_core_node_x``) are cut to free values after the rules are added. Every enable keeps its logic, and the metrics, decisions and partial sums may take any value, which covers every channel input. The task ``rules`` is proved unbounded with ``abc pdr``. The task ``reach`` covers a start, a select at each ``L`` and a done within 16 cycles. Fast nodes make a walk at ``N`` = 32 short, so the first done comes at cycle 11. The earliest select of a smaller job after an ``L`` = 4 job has ended, the case of stale slots, comes at cycle 18.
+
 Results
 -------
 
-A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores. Of its tasks, ``release`` took 80 s, ``list`` 65 s and ``dispatch`` 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again.
+A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores. Of its tasks, ``release`` took 80 s, ``list`` 65 s and ``dispatch`` 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again. With the clock gates, ``make formal FORMAL_PROOFS=formal/tk_gate.sby MUTANT_PROOFS=`` passed in 231 s under a falling load of about 10 on eight cores, ``rules`` taking 230 s and ``reach`` 73 s, with a peak of 1.1 GB. About two minutes of ``rules`` go to writing the model for the solver. Under a load of about 26 the unbounded proof took 474 s.
 
 .. list-table::
    :header-rows: 1
@@ -185,6 +214,14 @@ A bounded proof covers every trace of that many cycles from reset, and the reset
      - abc bmc3
      - bounded, 20 cycles
      - passed
+   * - ``tk_gate`` ``rules``
+     - abc pdr
+     - unbounded
+     - proved, 1,812 rules on 35 gates and 1,008 gated flip-flops and write ports
+   * - ``tk_gate`` ``reach``
+     - smtbmc yices
+     - cover, 16 cycles
+     - every cover reached
 
 The unbounded attempt of ``make formal-induct`` was run on the same RTL with each task under a limit of 30 minutes. The base case passed in every task.
 
@@ -222,6 +259,7 @@ What is not proved
 * The k-induction of ``make formal-induct`` has been attempted twice and has not closed. The first attempt had the list controller's helper invariants alone, at depth 2 in every task. The second added the window table's invariants, and its base case passed at depth 3 in ``release`` and depth 2 in ``list`` and ``dispatch``. In ``release`` and ``list`` the induction step was still undecided after 30 minutes, and its last counterexamples before that pointed to a missing invariant on the order of the prepared commands of two windows. In ``dispatch`` the step fails on "Released once", because the watched attempt is not tied to the entries of dispatch's queues.
 * No time constant of the scheduler is shortened in the small build. ``ADMIT_LEAD``, ``REJECT_LATENCY``, ``OUT_PREP`` and the other constants are fixed in the package for every build, so a bounded proof would need about 150 cycles to reach a list's release command.
 * The pointer proofs fix the code length at 32, so the F and G operations of several chunks in larger builds are covered only by simulation.
+* The gate proof covers ``L`` up to 4 and ``N`` = 32, so the gates of stages and chunks that only larger builds have are covered by simulation alone. The data cut to free values also covers values that no channel gives, so a counterexample must be checked against a simulation before it counts as a fault.
 
 Simulation mirrors
 ------------------
@@ -268,6 +306,10 @@ Each formal property has a concurrent assertion that simulation runs.
      - ``a_read_once`` and ``a_done_after_reads`` in ``tk_sched_dispatch_check``
    * - Released once
      - ``a_release_once``, ``a_list_end_complete`` and ``a_admit_free`` in ``tk_sched_dispatch_check``. In simulation ``a_list_end_complete`` also checks that every valid attempt has ended, which the proof assumes.
+   * - Gate enables
+     - ``a_gate_on_flush``, ``a_gate_on_start``, ``a_gate_while_busy``, ``a_path_in_core``, ``a_path_pending`` and ``a_path_running`` in ``tk_core_check``, ``a_gate_core``, ``a_gate_start``, ``a_gate_path``, ``a_gate_llr`` and ``a_gate_chan`` in ``tk_llrpe_check``, and ``a_core_gate``, ``a_path_gate`` and ``a_stage_gate`` in ``tk_psum_check``. These name the enables of each group, where the proof takes every enable from the netlist.
+   * - Slots above the job
+     - ``a_path_used`` in ``tk_core_check``, ``a_path_unused`` and ``a_parent_used`` in ``tk_llrpe_check``
 
 The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``rtl/check/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release``. It runs in the scheduler testbench (``dv/tests/tk_sched_tb.f``) and not in the top-level tests. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 
@@ -276,9 +318,11 @@ Equivalent planted faults
 
 The mutant run (``make mutants``) plants the faults of ``dv/mutants/mutants.tsv`` one at a time and runs each against its test. A fault that survives its test either gets a test that kills it, is proved equivalent here, or is waived with its written reason. Equivalent means that no input sequence allowed at the unit's ports tells the faulty unit from the original, so no test can kill it.
 
-Each proof in ``formal/mutants/`` is named after its row (``M07.sby``, ``M22.eqy``). Before it runs, ``formal/mutants/apply.py`` applies the row's fault to a copy of the file in ``build/formal/mutants/<id>/`` and adds ``_mutant`` to the name of every module in the copy, so no faulty RTL is kept in the repository. When the proof also reads a parent of the faulty module from that folder (``tk_fset_walk_mutant.sv`` for a fault in ``tk_fset_marks``), the script copies the parent as well and points it at the faulty child. The script fails when the row's line is no longer in the source.
+Each proof in ``formal/mutants/`` is named after its row (``M07.sby``, ``M22.eqy``). Before it runs, ``formal/mutants/apply.py`` applies the row's fault to a copy of the file in ``build/formal/mutants/<id>/`` and adds ``_mutant`` to the name of every module in the copy, so no faulty RTL is kept in the repository. When the proof also reads a parent of the faulty module from that folder (``tk_fset_walk_mutant.sv`` for a fault in ``tk_fset_marks``), the script copies the parent as well and points it at the faulty child. When edits above the row's line have moved it, the script finds the line by its text, provided that the text occurs once in the file. It fails when the line is gone or its text is no longer unique.
 
 A fault in combinational logic is checked with eqy, which compares the original and the faulty unit partition by partition. A fault in a reset value or in a register update is checked with a miter in SymbiYosys. The wrapper instantiates the original and the faulty copy with the same inputs, asserts reset in the first cycle and asserts that every output of the two copies is equal in every cycle, during reset too. Reset, flush and every other input stay free afterwards. A memory without reset (``psum_q`` in ``tk_psum``) gets the same power-up content in both copies.
+
+A unit with gated clocks (``tk_psum``, ``tk_crc_set``) is read with the formal view of the clock gate (section "Clock gates"), which passes the clock, and the miter of M07 drives the core and path clock ports of ``tk_psum`` with its one clock. The two copies are therefore compared with every gate open. Neither fault changes a flip-flop enable or a gate enable, so the gate rules hold in the faulty copy as they do in the original, and the copies also agree with their gates working.
 
 Run the proofs from the repository root::
 
@@ -326,7 +370,7 @@ The target runs every file of ``formal/mutants/`` through the same runner as ``m
      - eqy, sat
      - equivalent, combinational, with the inverse-mark update cut in both copies
 
-Row M02 left the table with its line when the walker was rebuilt for fast nodes. Each proof was run alone with ``make mutant-proofs MUTANT_PROOFS=<file>`` on a shared machine under a load of about 28 on eight cores. On the final RTL M07 took 156 s, M22 164 s and M34 1,468 s. After the retiming of the frozen-set generator, whose new registers the wrapper lists, M14 and M16 passed within a limit of 1,500 s each, M16 in about 23 minutes. M15 passed its base case, but its induction step had not closed after 54 minutes before the retiming nor after 25 minutes after it. M15 is therefore waived with its reason in ``dv/mutants/waivers.txt``, and its proof file is kept so that ``make mutant-proofs`` keeps trying it. The reasons below do not depend on the classifier, which starts only after the reliability walk.
+Row M02 left the table with its line when the walker was rebuilt for fast nodes, and row M03 when the channel-buffer writes of ``tk_llrpe`` were rebuilt for clock gating. Each proof was run alone with ``make mutant-proofs MUTANT_PROOFS=<file>`` on a shared machine under a load of about 28 on eight cores. On the release 1.0 RTL M07 took 156 s, M22 164 s and M34 1,468 s. On the RTL with clock gating, run the same way under a load of about 10, M07 took 53 s and M34 164 s. After the retiming of the frozen-set generator, whose new registers the wrapper lists, M14 and M16 passed within a limit of 1,500 s each, M16 in about 23 minutes. M15 passed its base case, but its induction step had not closed after 54 minutes before the retiming nor after 25 minutes after it. M15 is therefore waived with its reason in ``dv/mutants/waivers.txt``, and its proof file is kept so that ``make mutant-proofs`` keeps trying it. The reasons below do not depend on the classifier, which starts only after the reliability walk.
 
 M33, which changes the winner among paths that pass every CRC check, is caught by the core testbench's winner cases.
 
@@ -334,6 +378,6 @@ The reasons are short. ``right_q`` in M07 is read only together with the write t
 
 The fault in M14 and M15 lies in ``tk_fset_marks``, but the proof compares the ports of ``tk_fset_walk``, its only parent, because the flag is visible at the ports of the marks unit itself. The wrapper ``formal/mutants/tk_fset_walk_miter.sv`` strengthens the induction with the equality of every other register of the two copies, and allows the two changed registers to differ only while the engine is idle or in its first setup step. The proofs of ``tk_fset_walk`` run on the full build, because its image holds frozen-map words only with ``CODE_MAX`` of 64 or more. A build with ``CODE_MAX`` = 64 was tried for M16. Its class words past the second are read out of range and return undefined values, so the wrapper must then limit the word index to the words that exist. With that limit the base case passed in about 4 minutes, but the induction step had not closed when it was stopped after 6 minutes with bitwuzla and 2 minutes with yices, and ``abc pdr`` does not accept the undefined values. No make target runs that build, and its proof file is not in the tree. M07 is proved on the small build, like the other proofs of the core.
 
-M34 reads ``tk_crc_set`` with its column memories as black boxes, so their addresses and write data are compared as outputs. The update of ``inverse_q`` (the message-to-information index map) is removed from both copies and ``inverse_q`` is made an input of both, because the front end spends minutes on its 1,312-way update. The fault does not reach that update, and its text is the same in both copies. The proof file checks that exactly one process starts on the update's line, so it fails if the line moves.
+M34 reads ``tk_crc_set`` with its column memories as black boxes, so their addresses and write data are compared as outputs. The update of ``inverse_q`` (the message-to-information index map) is removed from both copies and ``inverse_q`` is made an input of both, because the front end spends minutes on its 1,312-way update. The fault does not reach that update, and its text is the same in both copies. The update has one process per set slot, and the proof file checks that exactly two processes start on the update's line, so it fails if the line moves.
 
 No proof takes an assumption beyond reset in the first cycle.
