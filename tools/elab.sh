@@ -5,12 +5,13 @@
 #   tools/elab.sh FILELIST JOB...        (JOB is TOP or TOP:PARAM=VALUE,...)
 #
 # The macro models under rtl/macros are read as trusted black boxes. Runs
-# every job, writes logs to build/elab/, exits 1 if any failed or none given.
+# every job, writes logs to ELAB_BUILD (build/elab), exits 1 if any failed or
+# none given.
 set -uo pipefail
 
 flist=${1:?file list}; shift
 ELAB_CMD=${ELAB_CMD:-gatesyn lint --rules chip --no-latches}
-logdir=build/elab; mkdir -p "$logdir"
+logdir=${ELAB_BUILD:-build/elab}; mkdir -p "$logdir"
 if (($# == 0)); then echo "FAIL elab: no top to elaborate"; exit 1; fi
 if [[ ! -f $flist ]]; then echo "FAIL elab: no file list $flist"; exit 1; fi
 

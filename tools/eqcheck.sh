@@ -17,7 +17,11 @@
 # hints), EQCHECK_CONTROL_RULE_OFF (tops whose job drops the check for pulses
 # on clocks and clears when proved whole against the RTL; the pass line then
 # says so), EQCHECK_BOXES (modules of a netlist that keeps its hierarchy, taken
-# as black boxes on both sides and compared at their pins only).
+# as black boxes on both sides and compared at their pins only),
+# EQCHECK_CLOCKS (the clock inputs of TOP; by default its inputs named clk and
+# clk_*), EQCHECK_GATE_TEST (an input of TOP that forces every clock gate
+# open: the netlist with it tied to 1 is proved against the same netlist with
+# it tied to 0, from reset).
 set -uo pipefail
 
 name=${1:?job name}
@@ -33,6 +37,7 @@ mem_gb=${EQCHECK_MEM_GB:-}
 ignored=${EQCHECK_IGNORED:-}
 golden_net=${EQCHECK_GOLDEN_NETLIST:-}
 boxes=(${EQCHECK_BOXES:-})
+gate_test=${EQCHECK_GATE_TEST:-}
 PYTHON=${PYTHON:-python3}
 
 # Keep the control rule for a proof against a netlist
@@ -139,15 +144,139 @@ if ((${#boxes[@]})); then
     skip && /^endmodule/ { skip = 0 }
   ' "$work/in/net.v" >"$work/in/net.cut" && mv "$work/in/net.cut" "$work/in/net.v" || fail "cannot cut the boxes"
 fi
-if [[ -n $hints && -z $golden_net ]]; then
+if [[ -n $hints && -z $golden_net && -z $gate_test ]]; then
   cp -r "$hints" "$work/in/hints" || fail "cannot copy $hints"
 fi
 libs_yaml=$(printf "'%s', " "${cells[@]}" "${macros[@]}")
 
+# List the clocks of the top
+# A unit takes the gated clocks of its block as inputs of its own, and every
+# one of them is a clock of the proof, bit by bit.
+if [[ -n ${EQCHECK_CLOCKS:-} ]]; then
+  clocks=(${EQCHECK_CLOCKS})
+else
+  mapfile -t clocks < <(awk -v top="$top" '
+    $1 == "module" { name = $2; sub(/[(;].*$/, "", name); inside = (name == top); next }
+    inside && $1 == "endmodule" { exit }
+    inside && $1 == "input" {
+      line = $0; sub(/^[ \t]*input[ \t]*/, "", line); sub(/;.*$/, "", line)
+      width = 1; low = 0
+      if (match(line, /^\[[0-9]+:[0-9]+\]/)) {
+        split(substr(line, 2, RLENGTH - 2), bounds, ":")
+        width = bounds[1] - bounds[2] + 1; low = bounds[2]
+        line = substr(line, RLENGTH + 1)
+      }
+      gsub(/[ \t]/, "", line)
+      n = split(line, names, ",")
+      for (i = 1; i <= n; i++) {
+        if (names[i] !~ /^clk(_[A-Za-z0-9_]+)?$/) continue
+        if (width == 1) print names[i]
+        else for (b = low; b < low + width; b++) print names[i] "[" b "]"
+      }
+    }' "$work/in/net.v")
+fi
+((${#clocks[@]})) || fail "no clock input of $top in the netlist (set EQCHECK_CLOCKS)"
+clocks_yaml=$(printf "'%s', " "${clocks[@]}")
+clocks_yaml="[${clocks_yaml%, }]"
+
+# Drop the control rule where the top has several clocks against the RTL
+# The gated clocks of a unit are inputs that the proof cannot relate, so the
+# checker refuses to judge pulses between them. A proof that pairs registers
+# keeps the rule.
+if ((${#clocks[@]} > 1)) && [[ -z $golden_net && -z $gate_test ]]; then
+  control_rule=off
+  echo "eqcheck $name: ${#clocks[@]} clocks at the ports of $top (${clocks[*]}), so the control rule is off"
+fi
+
+# Prove the gated netlist against itself with every gate forced open
+# Both copies hold the same cells and register names. Each is wrapped in a
+# top without the test input, tied to 1 in the golden and to 0 in the
+# candidate. The gates are read as enables of their flip-flops, and both run
+# from reset, since a gate may close only in states that the reset reaches.
+# A register that the reset leaves unset powers up alike in both, as the two
+# copies stand for one chip with the test input set either way.
+if [[ -n $gate_test ]]; then
+  [[ -z $golden_net ]] || fail "EQCHECK_GATE_TEST and EQCHECK_GOLDEN_NETLIST exclude each other"
+  ((${#boxes[@]} == 0)) || fail "EQCHECK_GATE_TEST takes no boxes"
+
+  # Drive a unit's gated clock inputs from clk
+  # The checker cannot read a gate as an enable when its clock or enable
+  # comes from another clock input, so the unit is proved as if the gates
+  # of its block were open. Its own gates stand or fall by the enables of
+  # their groups alone, whatever reaches their clock pins.
+  clock_ties=$(printf '%s\n' "${clocks[@]}" | sed 's/\[.*$//' | sort -u | grep -vx clk | tr '\n' ' ')
+  if [[ -n $clock_ties ]]; then
+    printf '%s\n' "${clocks[@]}" | grep -qx clk || fail "no input clk to drive $clock_ties from"
+    echo "eqcheck $name: ${clock_ties% } driven from clk in both designs"
+    clocks=(clk)
+    clocks_yaml="['clk']"
+  fi
+  for value in 1 0; do
+    "$PYTHON" - "$work/in/net.v" "$top" "$gate_test" "$value" "$clock_ties" >"$work/in/tied$value.v" <<'PY' \
+      || fail "cannot tie $gate_test in the netlist"
+import re
+import sys
+
+path, top, port, value, clock_ties = sys.argv[1:]
+clock_ties = clock_ties.split()
+text = open(path).read()
+header = re.search(r"^module\s+" + re.escape(top) + r"\s*\((.*?)\);", text, re.M | re.S)
+if not header:
+    sys.exit(f"no module {top}")
+ports = [p.strip() for p in header.group(1).split(",")]
+if port not in ports:
+    sys.exit(f"no port {port} on {top}")
+body = text[header.end():text.index("endmodule", header.end())]
+declared = {}
+for direction, width, names in re.findall(r"^\s*(input|output)\s*(\[[^\]]*\])?\s*([^;]+);", body, re.M):
+    for item in names.split(","):
+        declared[item.strip()] = (direction, width)
+kept = [p for p in ports if p != port and p not in clock_ties]
+missing = [p for p in kept + clock_ties if p not in declared]
+if missing:
+    sys.exit(f"no direction for {missing[:3]}")
+print(text[:header.start()] + text[header.start():].replace("module " + top, "module " + top + "__tied", 1))
+print(f"module {top}({', '.join(kept)});")
+for item in kept:
+    direction, width = declared[item]
+    print(f"  {direction} {width + ' ' if width else ''}{item};")
+links = [f".{item}({item})" for item in kept]
+for item in clock_ties:
+    width = declared[item][1]
+    bits = int(width[1:-1].split(":")[0]) - int(width[1:-1].split(":")[1]) + 1 if width else 1
+    links.append(f".{item}({{{bits}{{clk}}}})" if width else f".{item}(clk)")
+print(f"  {top}__tied u_tied ({', '.join(links)}, .{port}(1'b{value}));")
+print("endmodule")
+PY
+  done
+  echo "eqcheck $name: $top of $netlist with $gate_test tied to 1 (golden) and to 0 (candidate), from reset"
+  {
+    echo "input_paths: ['in/tied1.v', 'in/tied0.v']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${libs_yaml%, }]"
+    echo "mode: reset"
+    echo "reset: {rst_n: 0}"
+    echo "reset_cycles: ${EQCHECK_RESET_CYCLES:-2}"
+    echo "unset_registers: coupled"
+    echo "clock_gates: as_enables"
+    echo "clock: $clocks_yaml"
+    [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
+    echo "budget_wall_s: $budget"
+    [[ -n $mem_gb ]] && echo "budget_rss_gb: $mem_gb"
+    echo "threads: $threads"
+    echo "report_json: report.json"
+    echo "log_file: eqcheck.log"
+    echo "trace_vcd: difference.vcd"
+  } >"$work/job.yaml"
+fi
+
 # Prove against another netlist when one is named
 # Both sides are library cells with the same register names, so the job pairs
 # registers one to one and needs neither a reference nor hints.
-if [[ -n $golden_net ]]; then
+if [[ -n $gate_test ]]; then
+  :
+elif [[ -n $golden_net ]]; then
   cut_to_top "$golden_net" "$work/in/golden.v" || fail "cannot copy module $top out of $golden_net"
   echo "eqcheck $name: golden is the netlist $golden_net, not the RTL; registers paired"
   {
@@ -156,7 +285,7 @@ if [[ -n $golden_net ]]; then
     echo "verilog_design2_top: '$top'"
     echo "liberty_files: [${libs_yaml%, }]"
     echo "registers: paired"
-    echo "clock: ['clk']"
+    echo "clock: $clocks_yaml"
     [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
     [[ -n $control_rule ]] && echo "control_rule: $control_rule"
     echo "budget_wall_s: $budget"
@@ -168,8 +297,10 @@ if [[ -n $golden_net ]]; then
 else
   # Write the reference
   echo "eqcheck $name: reference of $top from $flist"
+  # Give the cell libraries too, so that a cell placed by the RTL (the clock
+  # gate) stays that library cell in the reference, as in the netlist
   lib_args=()
-  for lib in "${macros[@]}"; do lib_args+=(--lib "$lib"); done
+  for lib in "${cells[@]}" "${macros[@]}"; do lib_args+=(--lib "$lib"); done
   for box in "${boxes[@]}"; do lib_args+=(--blackbox "$box"); done
   $REF_CMD --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.findings" \
     "${files[@]}" >"$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; fail "no reference (see $work/ref.log)"; }
@@ -200,7 +331,7 @@ else
     echo "mode: replace"
     echo "golden_x: $golden_x"
     echo "coarse_cells: true"
-    echo "clock: ['clk']"
+    echo "clock: $clocks_yaml"
     [[ -n $hints ]] && echo "hints: ['in/hints']"
     [[ -n $ignored ]] && echo "ignored_cells: [$ignored]"
     [[ -n $control_rule ]] && echo "control_rule: $control_rule"
@@ -251,7 +382,7 @@ PY
 read -r peak_gb paired unpaired_golden unpaired_net renamed dropped_golden dropped_net <<<"$figures"
 
 # Say whether the stages served
-if [[ -n $hints && -z $golden_net ]]; then
+if [[ -n $hints && -z $golden_net && -z $gate_test ]]; then
   "$PYTHON" -c 'import json, sys; print("  hints:", json.load(open(sys.argv[1])).get("hints", "none"))' \
     "$work/report.json" 2>/dev/null | cut -c1-300
 fi
@@ -259,9 +390,13 @@ fi
 boxed=
 ((${#boxes[@]})) && boxed=", ${#boxes[@]} modules boxed"
 [[ -n $control_rule ]] && boxed="$boxed, control rule off"
+((${#clocks[@]} > 1)) && boxed="$boxed, ${#clocks[@]} clocks"
 ((rc == 0)) && [[ -z $figures ]] && { echo "FAIL eqcheck $name: $verdict, but no readable $work/report.json"; exit 1; }
 if ((rc == 0)); then
-  if [[ -n $golden_net ]]; then
+  if [[ -n $gate_test ]]; then
+    echo "PASS eqcheck $name: $verdict with $gate_test at 1 and at 0, clock gates read as enables, from reset," \
+      "$seconds s, peak $peak_gb GB"
+  elif [[ -n $golden_net ]]; then
     echo "  registers: $paired paired, $renamed of them under another name; unpaired $unpaired_golden in" \
       "the golden and $unpaired_net in the netlist; instances dropped $dropped_golden and $dropped_net"
     echo "PASS eqcheck $name: $verdict to $golden_net, registers paired, $seconds s, peak $peak_gb GB"

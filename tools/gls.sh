@@ -5,9 +5,12 @@
 #
 # Runs TEST_MODULE on NETLIST in Poppy with the ASAP7 cell models, the
 # project's macro models and no specify blocks, so every cell is a zero-delay
-# four-state model and every flop starts at x. Work folder: build/gls/NAME.
-# Passes only when every test case of results.xml passed and the simulator
-# reported no error. GLS_THREADS (2) caps the simulator's threads.
+# four-state model and every flop and clock-gate latch starts at x. Work
+# folder: GLS_BUILD/NAME (build/gls). Every clock gate of the netlist is
+# watched from the fourth clock edge after TOP's rst_n rises: a latch or gated
+# clock at x on an edge of TOP's clk is a simulator error. Passes only when
+# every test case of results.xml passed and the simulator reported no error.
+# GLS_THREADS (2) caps the simulator's threads.
 set -uo pipefail
 
 name=${1:?run name}
@@ -27,14 +30,47 @@ fail() { echo "FAIL gls $name: $*"; exit 1; }
 celldir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$celldir"/*RVT*.v "$celldir/empty.v")
 for f in "${models[@]}"; do [[ -f $f ]] || fail "missing cell model $f"; done
-macros=(rtl/macros/*.sv)
-[[ -f ${macros[0]} ]] || fail "no macro models in rtl/macros"
+# Take the project's macro models, but not those of kit cells
+# The clock gate's own model stands in for the kit's in RTL runs only.
+macros=()
+for model in rtl/macros/*.sv; do
+  cell=$(basename "$model" .sv)
+  grep -qE "^module $cell[ (]" "${models[@]}" && continue
+  macros+=("$model")
+done
+((${#macros[@]})) || fail "no macro models in rtl/macros"
 
 # Write the file list
-work=build/gls/$name
+work=${GLS_BUILD:-build/gls}/$name
 rm -rf "$work"; mkdir -p "$work"
-printf '%s\n' "${models[@]}" "${macros[@]}" "$netlist" >"$work/gls.f"
-echo "gls $name: $top from $netlist with $((${#models[@]} + ${#macros[@]})) model files, log in $work/sim.log"
+
+# Watch every clock gate of the netlist
+# The kit's gate model keeps its latch in int_fwire_IQ. The watcher is bound
+# to each gate cell that the netlist uses and reads TOP's clock and reset by
+# their full names.
+gate_cells=($(grep -oE '^ *ICG[A-Za-z0-9]*_ASAP7_75t_R ' "$netlist" | sort -u))
+for cell in "${gate_cells[@]}"; do
+  awk -v cell="$cell" '$1 == "module" && index($2, cell) == 1 { found = 1 } END { exit !found }' "${models[@]}" \
+    || fail "no kit model of the gate cell $cell"
+done
+{
+  echo '`timescale 1ns/1ps'
+  echo 'module tk_gls_gate_watch (input logic state, input logic GCLK);'
+  echo '  int edges = 0;'
+  echo "  always @(posedge $top.clk) begin"
+  echo "    if (!$top.rst_n) edges <= 0;"
+  echo '    else if (edges < 4) edges <= edges + 1;'
+  echo '    else if ($isunknown(state) || $isunknown(GCLK))'
+  echo '      $error("clock gate %m holds %b, gated clock %b", state, GCLK);'
+  echo '  end'
+  echo 'endmodule'
+  for cell in "${gate_cells[@]}"; do
+    echo "bind $cell tk_gls_gate_watch u_gate_watch (.state(int_fwire_IQ), .GCLK(GCLK));"
+  done
+} >"$work/gate_watch.sv"
+printf '%s\n' "${models[@]}" "${macros[@]}" "$netlist" "$work/gate_watch.sv" >"$work/gls.f"
+echo "gls $name: $top from $netlist with $((${#models[@]} + ${#macros[@]})) model files," \
+  "${#gate_cells[@]} gate cell types watched, log in $work/sim.log"
 
 # Run the test
 start=$(date +%s)
@@ -43,6 +79,10 @@ bash tools/sim_cocotb.sh -b "$work" -t "$top" -m "$module" -f "$work/gls.f" -s 1
 rc=$?
 seconds=$(($(date +%s) - start))
 grep -E 'INFO +cocotb\.'"$top"' |ERROR|FAIL|PASS ' "$work/sim.log" | grep -v 'VPI: Cannot' | tail -n 40
+if grep -q 'clock gate .* holds' "$work/sim.log"; then
+  fail "$(grep -c 'clock gate .* holds' "$work/sim.log") unknown clock-gate states after reset, first:" \
+    "$(grep -m1 -o 'clock gate .* holds.*' "$work/sim.log")"
+fi
 ((rc == 0)) || fail "simulator run exited $rc after $seconds s (see $work/run.log)"
 
 # Judge the report

@@ -7,14 +7,14 @@
 # A JOB is TOP or TOP:PARAM=VALUE,PARAM=VALUE. LIBFILEs are library files
 # (modules that are never tops), e.g. the macro models for the synthesis
 # view. Any warning fails the job; the script runs every job, writes logs to
-# build/lint/, and exits 1 if any job failed or no job was given.
+# LINT_BUILD (build/lint), and exits 1 if any job failed or no job was given.
 set -uo pipefail
 
 libs=()
 while [[ ${1:-} == -l ]]; do libs+=("$2"); shift 2; done
 name=${1:?build name}; flist=${2:?file list}; shift 2
 VERILATOR=${VERILATOR:-verilator}; SLANG=${SLANG:-slang}
-logdir=build/lint; mkdir -p "$logdir"
+logdir=${LINT_BUILD:-build/lint}; mkdir -p "$logdir"
 if (($# == 0)); then echo "FAIL lint $name: no top to lint"; exit 1; fi
 if [[ ! -f $flist ]]; then echo "FAIL lint $name: no file list $flist"; exit 1; fi
 

@@ -8,14 +8,15 @@
 # own, with the ports of the RTL and no logic moved across them; the list is
 # written to keep.txt beside the netlist. SYNTH_LEVELS names modules that stay
 # levels of the netlist without fixed ports, as the layout of tk_subsys takes
-# them. SYNTH_OUT overrides the output folder.
+# them. SYNTH_BUILD moves the folders of every top (build/synth), and
+# SYNTH_OUT names this top's folder outright.
 set -uo pipefail
 
 top=${1:?top module}
 flist=${2:-rtl/tk_top.f}
 SYNTH_CMD=${SYNTH_CMD:-gatesyn}
 sdc=syn/tk_top.sdc
-outdir=${SYNTH_OUT:-build/synth/$top}
+outdir=${SYNTH_OUT:-${SYNTH_BUILD:-build/synth}/$top}
 threads=${SYNTH_THREADS:-$(nproc)}
 
 fail() { echo "FAIL synth $top: $*" >&2; exit 1; }
@@ -96,6 +97,22 @@ cells=$(field results.rpt cells) || exit 1
 area=$(field results.rpt area) || exit 1
 [[ -s $outdir/$top.v ]] || fail "no netlist"
 
+# Check the clock gates
+# A barred cell left in the netlist would not be sized by the layout.
+if grep -q 'OUT-012' "$log"; then
+  grep 'OUT-012' "$log" | head -5
+  fail "the netlist holds barred cells"
+fi
+gates=$(awk '/^clock gates / { print $3; exit }' "$outdir/gating.rpt" 2>/dev/null)
+[[ -n $gates ]] || fail "no gate count in $outdir/gating.rpt"
+placed=$(grep -cE '^ *ICG[^ ]*_ASAP7_75t_R ' "$outdir/$top.v")
+((placed == gates)) || fail "$gates clock gates timed, but $placed in the netlist"
+gating=none
+if ((gates > 0)); then
+  gating=$(awk '/^Endpoint .*\/ENA, slack / { v = $4; sub(/,$/, "", v); print v; exit }' "$outdir/gating.rpt")
+  [[ -n $gating ]] || fail "no clock-gating check in $outdir/gating.rpt"
+fi
+
 # List the worst paths
 paths=$(awk '
   /^Endpoint / { end = $2; sub(/,$/, "", end) }
@@ -122,10 +139,12 @@ fi
   echo "area_um2  $area"
   echo "estimated_slack_ps  $estimate_slack"
   echo "estimate  $estimate"
+  echo "clock_gates  $gates"
+  echo "gating_slack_ps  $gating"
   echo "worst paths (slack ps, start -> end):"
   echo "$paths"
 } | tee "$outdir/summary.txt"
 verdict=met
 [[ $wns == -* ]] && verdict="missed by ${wns#-} ps"
 echo "synth $top done: WNS $wns ps, TNS $tns ps, $cells cells, area $area um2, clock $verdict" \
-  "(estimated slack after layout $estimate_slack ps)"
+  "(estimated slack after layout $estimate_slack ps), $gates clock gates (worst gating slack $gating ps)"

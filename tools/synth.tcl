@@ -33,8 +33,14 @@ if {$top eq "" || [llength $libs] == 0 || [llength $files] == 0} {
 foreach lib $libs {
   read_liberty $lib
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 set_thread_count $threads
+
+# Keep the clock gates of the RTL and add none
+# The platform bars ICG*, but a barred cell placed by the RTL would stay
+# unsized in the layout. Gates of gatesyn's own choosing would differ from the
+# RTL, which the equivalence check compares cell for cell.
+set_clock_gating -off
 
 # Read the design
 read_rtl -top $top $files
@@ -71,5 +77,15 @@ report_checks -path_count 100 -format end > $outdir/endpoints.rpt
 report_estimate -path_count 4 > $outdir/estimate.rpt
 report_design_area > $outdir/area.rpt
 report_cell_usage >> $outdir/area.rpt
+
+# Report the clock-gating checks on the gate enables
+set gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+set gating [open $outdir/gating.rpt w]
+puts $gating "clock gates [llength $gates]"
+close $gating
+if {[llength $gates]} {
+  report_checks -to [get_pins -hierarchical */ENA] -format end -path_count 1000 >> $outdir/gating.rpt
+  report_checks -to [get_pins -hierarchical */ENA] -path_count 3 >> $outdir/gating.rpt
+}
 write_netlist $outdir/$top.v
 puts "synth: reports written to $outdir"

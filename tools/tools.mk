@@ -33,7 +33,8 @@ PNR_TOP     := bash tools/top_timing.sh
 
 # Equivalence of one netlist with its RTL: gatesyn writes the reference,
 # eqcheck proves the netlist against it with synthesis' stages as hints.
-# Run by tools/eqcheck.sh per netlist.
+# Run by tools/eqcheck.sh per netlist. With EQCHECK_GATE_TEST the script
+# proves a netlist with every clock gate forced open against itself.
 EQCHECK     := bash tools/eqcheck.sh
 EQCHECK_BUDGET_S ?= 3600
 
@@ -56,8 +57,9 @@ EQCHECK_ROUTED := EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" bash tools/eqcheck
 # registers are paired by name, the rule stays on.
 EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 
-# Gate-level simulation: Poppy with the ASAP7 cell models, the macro models
-# and -nospecify, run by tools/gls.sh through tools/sim_cocotb.sh.
+# Gate-level simulation: Poppy with the ASAP7 cell models (the clock gates
+# included), the macro models and -nospecify, run by tools/gls.sh through
+# tools/sim_cocotb.sh. The script binds a watcher into every clock gate.
 GLS         := bash tools/gls.sh
 
 export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD STA_CMD EQCHECK_CMD EQCHECK_BUDGET_S \

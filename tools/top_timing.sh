@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Timing of tk_top from the routed blocks
 #
-#   tools/top_timing.sh        (layouts of make pnr in build/pnr/tk_core and build/pnr/tk_subsys)
+#   tools/top_timing.sh        (layouts of make pnr in PNR_BUILD/tk_core and PNR_BUILD/tk_subsys)
 #
+# PNR_BUILD is build/pnr unless set.
 # CORE_RESULTS and SUBSYS_RESULTS name other results folders of the flow.
 # PNR_TOP_MODELS=1 first extracts a timing model of each block at WC and BC
 # and times tk_top from the models, in build/pnr/tk_top_models.
@@ -14,13 +15,15 @@ YOSYS=${YOSYS:-yosys}
 PYTHON=${PYTHON:-python3}
 flist=${SYNTH_FLIST:-rtl/tk_top.f}
 use_models=${PNR_TOP_MODELS:-0}
-core=${CORE_RESULTS:-$root/build/pnr/tk_core/results/asap7/tk_core/base}
-subsys=${SUBSYS_RESULTS:-$root/build/pnr/tk_subsys/results/asap7/tk_subsys/base}
+mkdir -p "${PNR_BUILD:-build/pnr}"
+pnr_build=$(cd "${PNR_BUILD:-build/pnr}" && pwd)
+core=${CORE_RESULTS:-$pnr_build/tk_core/results/asap7/tk_core/base}
+subsys=${SUBSYS_RESULTS:-$pnr_build/tk_subsys/results/asap7/tk_subsys/base}
 if [[ $use_models == 1 ]]; then
-  work=$root/build/pnr/tk_top_models
+  work=$pnr_build/tk_top_models
   label="pnr tk_top from models"
 else
-  work=$root/build/pnr/tk_top
+  work=$pnr_build/tk_top
   label="pnr tk_top"
 fi
 libdir=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
