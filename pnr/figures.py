@@ -20,6 +20,7 @@ SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]
 PATH = re.compile(r"^path (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
 UNROUTED = re.compile(r"^unrouted_nets ([0-9]+)$")
 INSERTION = re.compile(r"^insertion (\w+) early (-?[0-9.]+) late (-?[0-9.]+)$")
+GATING = re.compile(r"^gating (\w+) (setup|hold) gates ([0-9]+) worst (?:none|(-?[0-9.]+) (\S+) (\S+))$")
 
 
 class Missing(Exception):
@@ -59,7 +60,7 @@ def read_metric(path, key):
 def read_figures(path):
     if not path.is_file():
         raise Missing(f"no figures {path}")
-    slack, paths, unrouted, insertion = {}, [], None, {}
+    slack, paths, unrouted, insertion, gating = {}, [], None, {}, {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if m := SLACK.match(line):
             slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
@@ -69,6 +70,12 @@ def read_figures(path):
             unrouted = int(m.group(1))
         elif m := INSERTION.match(line):
             insertion[m.group(1)] = (float(m.group(2)), float(m.group(3)))
+        elif m := GATING.match(line):
+            gates = int(m.group(3))
+            if (gates == 0) != (m.group(4) is None):
+                raise Missing(f"line {number} of {path} gives no check for {gates} gates: {line!r}")
+            worst = None if m.group(4) is None else (float(m.group(4)), m.group(5), m.group(6))
+            gating[m.group(1), m.group(2)] = (gates, worst)
         else:
             raise Missing(f"unparsed line {number} of {path}: {line!r}")
     for corner in CORNERS:
@@ -77,15 +84,19 @@ def read_figures(path):
                 raise Missing(f"no {check} slack at {corner} in {path}")
         if corner not in insertion:
             raise Missing(f"no clock insertion delay at {corner} in {path}")
+        for check in CHECKS:
+            if (corner, check) not in gating:
+                raise Missing(f"no clock-gating {check} checks at {corner} in {path}")
     if unrouted is None:
         raise Missing(f"no unrouted net count in {path}")
-    return slack, paths, unrouted, insertion
+    return slack, paths, unrouted, insertion, gating
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("block")
     parser.add_argument("--work", default="build/pnr", help="folder of the layout runs")
+    parser.add_argument("--gates", action="store_true", help="the block must hold clock gates")
     args = parser.parse_args()
 
     block = args.block
@@ -103,7 +114,9 @@ def main():
         macros = read_metric(finish, "finish__design__instance__count__macros")
         die = read_metric(finish, "finish__design__die__area")
         drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        slack, paths, unrouted, insertion = read_figures(reports / "6_figures.rpt")
+        slack, paths, unrouted, insertion, gating = read_figures(reports / "6_figures.rpt")
+        if args.gates and not gating["WC", "setup"][0]:
+            raise Missing(f"no clock gate in {block}, which must hold them")
     except (Missing, ValueError) as error:
         print(f"FAIL pnr {block}: {error}")
         return 1
@@ -120,6 +133,12 @@ def main():
             worst, total = slack[corner, check]
             print(f"  {check:5} {corner}  WNS {min(worst, 0.0):9.1f} ps  TNS {total:11.1f} ps"
                   f"  (worst slack {worst:.1f} ps)")
+    print(f"  clock gates        {gating['WC', 'setup'][0]:12d}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = gating[corner, check][1]
+            if worst:
+                print(f"  gating {check:5} {corner}  worst slack {worst[0]:9.1f} ps  {worst[1]} -> {worst[2]}")
     for corner in CORNERS:
         early, late = insertion[corner]
         print(f"  clock insertion {corner}  {early:7.1f} to {late:7.1f} ps")
@@ -139,6 +158,10 @@ def main():
         misses.append(f"setup at WC misses by {-slack['WC', 'setup'][0]:.1f} ps")
     if slack["BC", "hold"][0] < 0:
         misses.append(f"hold at BC misses by {-slack['BC', 'hold'][0]:.1f} ps")
+    for corner, check in (("WC", "setup"), ("BC", "hold")):
+        worst = gating[corner, check][1]
+        if worst and worst[0] < 0:
+            misses.append(f"clock-gating {check} at {corner} misses by {-worst[0]:.1f} ps")
     if paths:
         print("  failing paths (corner, check, slack ps, start -> end):")
         for corner, check, value, start, end in paths:

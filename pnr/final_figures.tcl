@@ -27,6 +27,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Write the clock-gating checks of each corner
+source $::env(TK_ROOT)/pnr/clock_gates.tcl
+set gates [clock_gates]
+set gate_pins [clock_gate_pins $gates]
+foreach corner $::env(CORNERS) {
+  foreach check {setup hold} {
+    puts $figures "gating [gating_line $gates $gate_pins $corner $check]"
+  }
+}
+if {[llength $gates]} {
+  report_checks -to $gate_pins -corner WC -path_delay max -group_path_count 5 \
+    -format full_clock_expanded > $::env(REPORTS_DIR)/6_gating_WC_setup.rpt
+  report_checks -to $gate_pins -corner BC -path_delay min -group_path_count 5 \
+    -format full_clock_expanded > $::env(REPORTS_DIR)/6_gating_BC_hold.rpt
+}
+
 # Write the clock tree's insertion delay at each corner
 # These are the first and last arrivals at a register clock pin, for the port
 # budgets of pnr/budgets.tcl.

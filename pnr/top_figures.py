@@ -9,11 +9,13 @@ from pathlib import Path
 CORNERS = ["WC", "BC"]
 CHECKS = ["setup", "hold"]
 JUDGED = [("WC", "setup"), ("BC", "hold")]
-DIRECTIONS = ["core0-subsys", "subsys-core0", "reset-core0",
-              "core1-subsys", "subsys-core1", "reset-core1"]
+DIRECTIONS = ["core0-subsys", "subsys-core0", "reset-core0", "pending-core0", "gatetest-core0",
+              "core1-subsys", "subsys-core1", "reset-core1", "pending-core1", "gatetest-core1"]
+CORES = ["core0", "core1"]
 WHOLE_REPORTS = ["setup_WC.rpt", "hold_BC.rpt"]
 SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
 CROSSING = re.compile(r"^crossing (\S+) (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
+GATING = re.compile(r"^gating (core\d) (\w+) (setup|hold) (?:(in_model)|gates ([0-9]+) worst (-?[0-9.]+) (\S+) (\S+))$")
 RESOURCES = re.compile(r"^run_time_s (\d+) peak_memory_gb ([0-9.]+)$")
 UNANNOTATED = re.compile(r"^Found (\d+) unannotated drivers\.$")
 REPORT_SLACK = re.compile(r"^\s*-?[0-9.]+\s+slack \((MET|VIOLATED)\)$")
@@ -23,16 +25,21 @@ class Missing(Exception):
     pass
 
 
-def read_figures(path):
+def read_figures(path, models):
     if not path.is_file():
         raise Missing(f"no figures {path}")
-    slack, crossings, resources = {}, {}, None
+    slack, crossings, resources, gating = {}, {}, None, {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if m := SLACK.match(line):
             slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
         elif m := CROSSING.match(line):
             key = (m.group(1), m.group(2), m.group(3))
             crossings.setdefault(key, []).append((float(m.group(4)), m.group(5), m.group(6)))
+        elif m := GATING.match(line):
+            if bool(m.group(4)) != models:
+                raise Missing(f"line {number} of {path} does not fit the run: {line!r}")
+            gating[m.group(1), m.group(2), m.group(3)] = None if models else (
+                int(m.group(5)), float(m.group(6)), m.group(7), m.group(8))
         elif m := RESOURCES.match(line):
             resources = (int(m.group(1)), float(m.group(2)))
         else:
@@ -45,14 +52,20 @@ def read_figures(path):
         for corner, check in JUDGED:
             if (direction, corner, check) not in crossings:
                 raise Missing(f"no {check} crossing {direction} at {corner} in {path}")
+    for core in CORES:
+        for corner, check in JUDGED:
+            if (core, corner, check) not in gating:
+                raise Missing(f"no clock-gating {check} checks of {core} at {corner} in {path}")
     if resources is None:
         raise Missing(f"no run time and memory in {path}")
-    return slack, crossings, resources
+    return slack, crossings, resources, gating
 
 
-def check_reports(reports):
+def check_reports(reports, models):
     names = [f"{direction}.{corner}.{check}.rpt"
              for direction in DIRECTIONS for corner, check in JUDGED] + WHOLE_REPORTS
+    if not models:
+        names += [f"gating-{core}.{corner}.{check}.rpt" for core in CORES for corner, check in JUDGED]
     for name in names:
         path = reports / name
         if not path.is_file():
@@ -81,9 +94,9 @@ def main():
 
     # Read the reports
     try:
-        slack, crossings, resources = read_figures(reports / "top_figures.rpt")
+        slack, crossings, resources, gating = read_figures(reports / "top_figures.rpt", args.models)
         unannotated = read_annotation(reports / "annotation.rpt")
-        check_reports(reports)
+        check_reports(reports, args.models)
     except (Missing, ValueError) as error:
         print(f"FAIL {name}: {error}")
         return 1
@@ -98,6 +111,14 @@ def main():
                   f"  (worst slack {worst:.1f} ps)")
     print(f"  drivers without parasitics  {unannotated}  (top-level nets, covered by the wire allowance)")
     print(f"  timer run time {resources[0]} s, peak memory {resources[1]:.2f} GB")
+    if args.models:
+        print("  clock-gating checks: inside the models, judged in the layout of each block")
+    else:
+        print("  clock-gating checks (core, corner, check, gates, worst slack ps, start -> end):")
+        for core in CORES:
+            for corner, check in JUDGED:
+                gates, worst, start, end = gating[core, corner, check]
+                print(f"    {core} {corner} {check:5} {gates:4d} {worst:8.1f}  {start} -> {end}")
     print("  worst crossings (direction, corner, check, slack ps, start -> end):")
     for direction in DIRECTIONS:
         for corner, check in JUDGED:
@@ -110,6 +131,10 @@ def main():
         worst = slack[corner, check][0]
         if worst < 0:
             misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
+        for core in CORES:
+            if not args.models and gating[core, corner, check][1] < 0:
+                misses.append(f"clock-gating {check} of {core} at {corner} misses by"
+                              f" {-gating[core, corner, check][1]:.1f} ps")
     if misses:
         print(f"FAIL {name}: " + ", ".join(misses))
         return 1

@@ -23,6 +23,7 @@ if {$models eq ""} {
   }
 }
 source $TK_ROOT/pnr/budgets.tcl
+source $TK_ROOT/pnr/clock_gates.tcl
 
 proc find_scene_named {name} {
   if {[info commands sta::find_scene] ne ""} {
@@ -168,7 +169,9 @@ foreach core $core_instances index {0 1} {
     }
   }
   set crossings [list core$index-subsys $outputs subsys-core$index $inputs \
-    reset-core$index [block_pin $core rst_n]]
+    reset-core$index [block_pin $core rst_n] \
+    pending-core$index [block_pin $core sched_core_pending] \
+    gatetest-core$index [block_pin $core regs_core_gate_test]]
   foreach {direction pins} $crossings {
     foreach {corner check min_max} {WC setup max BC hold min} {
       set ends [find_timing_paths -through $pins -scenes $corner -path_delay $min_max \
@@ -186,6 +189,33 @@ foreach core $core_instances index {0 1} {
         -format full_clock_expanded -fields {input_pin net} \
         > $TOP_REPORTS/$direction.$corner.$check.rpt
     }
+  }
+}
+
+# Write the clock-gating checks of each core
+# The models hold a core's gates only as checks at its input ports, so they
+# are judged in the layout of the block.
+foreach core $core_instances index {0 1} {
+  if {$models ne ""} {
+    foreach {corner check} {WC setup BC hold} {
+      puts $figures [format "gating core%d %s %s in_model" $index $corner $check]
+    }
+    continue
+  }
+  set gates {}
+  foreach gate [clock_gates] {
+    if {[string first "$core/" [get_full_name $gate]] == 0} {
+      lappend gates $gate
+    }
+  }
+  if {[llength $gates] == 0} {
+    error "top_timing: no clock gate in $core"
+  }
+  set gate_pins [clock_gate_pins $gates]
+  foreach {corner check} {WC setup BC hold} {
+    puts $figures "gating core$index [gating_line $gates $gate_pins $corner $check]"
+    report_checks -to $gate_pins -scenes $corner -path_delay [expr {$check eq "setup" ? "max" : "min"}] \
+      -group_path_count 5 -format full_clock_expanded > $TOP_REPORTS/gating-core$index.$corner.$check.rpt
   }
 }
 

@@ -7,6 +7,10 @@
 create_clock -name clk -period 1667 [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
+# The clock gates pass clk on through their Liberty arcs, so the gated clocks
+# need no clock of their own, and their enables are timed as clock-gating
+# checks at each gate's clock pin.
+
 # Data ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set data_outputs [all_outputs]

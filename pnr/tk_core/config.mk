@@ -10,6 +10,12 @@ export DESIGN_NICKNAME  = tk_core
 export SYNTH_NETLIST_FILES = $(TK_ROOT)/build/synth/tk_core/tk_core.v
 export SDC_FILE            = $(TK_ROOT)/pnr/tk_core/tk_core.sdc
 
+# Cells barred from the layout
+# The platform's list less ICG*, so that the clock gates of the RTL can be
+# sized and the clock tree built through them. The platform sets its list
+# after this file is read, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
 # Corners
 # Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).
 export CORNER       = WC

@@ -25,6 +25,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Cells barred from the layout
+# The platform's list less ICG*, so that the clock gates of the RTL can be
+# sized and the clock tree built through them. The platform sets its list
+# after this file is read, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
 # Corners
 # Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).
 export CORNER       = WC
