@@ -69,7 +69,7 @@ FORMAL_BUILD ?= build/formal
 FORMAL_RUN := $(filter-out $(MUTANT_PROOFS_SLOW),$(MUTANT_PROOFS)) $(FORMAL_PROOFS)
 # Start the longest files first (tk_ptr holds the longest task, then M34 and
 # the scheduler's dispatch), so that none of them starts last and runs alone.
-FORMAL_FIRST := formal/tk_ptr.sby formal/mutants/M34.eqy formal/tk_sched_conserve.sby
+FORMAL_FIRST := formal/tk_ptr.sby formal/tk_gate.sby formal/mutants/M34.eqy formal/tk_sched_conserve.sby
 formal: formal-tools-check
 	@$(FORMAL) $(FORMAL_BUILD) $(filter $(FORMAL_RUN),$(FORMAL_FIRST)) \
 	  $(filter-out $(FORMAL_FIRST),$(FORMAL_RUN))
@@ -96,19 +96,25 @@ header-test:
 	    && echo "PASS header-test $$h" || exit 1; \
 	done
 
-# Synthesis of one top at the slow corner, outside CI (reports in build/synth/)
+# Synthesis of one top at the slow corner, outside CI (reports in
+# SYNTH_BUILD/TOP). SYNTH_BUILD, PNR_BUILD, EQCHECK_OUT and GLS_BUILD move the
+# folders of synthesis, layout, equivalence and gate-level runs.
 SYNTH_TOP   ?= tk_top
 SYNTH_FLIST ?= rtl/tk_top.f
+SYNTH_BUILD ?= build/synth
+PNR_BUILD   ?= build/pnr
+GLS_BUILD   ?= build/gls
+export SYNTH_BUILD PNR_BUILD GLS_BUILD
 .PHONY: synth
 synth:
 	@bash tools/synth.sh $(SYNTH_TOP) $(SYNTH_FLIST)
 
 # Layout of tk_core and tk_subsys from their synthesis netlists, outside CI
-# (runs in build/pnr/). PNR_BLOCK=tk_core or tk_subsys picks one. With both
+# (runs in PNR_BUILD). PNR_BLOCK=tk_core or tk_subsys picks one. With both
 # blocks (the default), tk_top is then timed from the two routed blocks;
-# make pnr-top times it alone from the layouts in build/pnr/. With
+# make pnr-top times it alone from the layouts in PNR_BUILD. With
 # PNR_TOP_MODELS=1, or as make pnr-top-models, tk_top is timed from a timing
-# model of each routed block at each corner (build/pnr/tk_top_models/).
+# model of each routed block at each corner (PNR_BUILD/tk_top_models/).
 # Synthesis is called without $(MAKE), so that make -n runs nothing: a line
 # that names $(MAKE) runs even then, and the layout starts by deleting its
 # earlier run.
@@ -120,13 +126,15 @@ SUBSYS_UNITS := tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out
 CORE_UNITS   := tk_walk tk_llrpe tk_psum tk_sort tk_crc
 PNR_KEEP_tk_subsys := $(SUBSYS_UNITS)
 PNR_KEEP_tk_core   := $(CORE_UNITS)
+# The core holds the clock gates, so its figures must show their checks
+PNR_FIGURES_tk_core := --gates
 PNR_TOP_MODELS     ?= 0
 .PHONY: pnr pnr-top pnr-top-models
 pnr:
 	@rc=0; \
 	$(foreach b,$(PNR_BLOCK),echo "RUN  pnr $(b)"; \
 	  SYNTH_STAGES=1 SYNTH_KEEP="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
-	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) || rc=1; ) \
+	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) --work $(PNR_BUILD) $(PNR_FIGURES_$(b)) || rc=1; ) \
 	$(if $(filter-out $(PNR_BLOCK),$(PNR_BLOCKS)),,echo "RUN  pnr tk_top"; \
 	  PNR_TOP_MODELS=$(PNR_TOP_MODELS) $(PNR_TOP) || rc=1; ) \
 	exit $$rc
@@ -157,11 +165,11 @@ EQ_HINTED_UNITS ?=
 eqcheck:
 	@passed=0; failed=0; \
 	count() { if "$$@"; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; }; \
-	fresh() { [ -s build/synth/$$1/$$1.v ] && [ -f build/synth/$$1/stages/ladder.txt ] \
-	  && [ "$$(cat build/synth/$$1/keep.txt 2>/dev/null)" = "$$2" ]; }; \
+	fresh() { [ -s $(SYNTH_BUILD)/$$1/$$1.v ] && [ -f $(SYNTH_BUILD)/$$1/stages/ladder.txt ] \
+	  && [ "$$(cat $(SYNTH_BUILD)/$$1/keep.txt 2>/dev/null)" = "$$2" ]; }; \
 	for t in $(EQ_TOPS); do \
 	  keep=; case $$t in tk_subsys) keep="$(SUBSYS_UNITS)";; tk_core) keep="$(CORE_UNITS)";; esac; \
-	  net=build/synth/$$t/$$t.v; stages=build/synth/$$t/stages; \
+	  net=$(SYNTH_BUILD)/$$t/$$t.v; stages=$(SYNTH_BUILD)/$$t/stages; \
 	  if ! fresh $$t "$$keep" && ! SYNTH_STAGES=1 SYNTH_KEEP="$$keep" bash tools/synth.sh $$t $(SYNTH_FLIST); then \
 	    for u in $$keep $$t; do echo "FAIL eqcheck $$u: not run, no netlist of $$t"; failed=$$((failed + 1)); done; \
 	    continue; \
@@ -171,15 +179,15 @@ eqcheck:
 	    case " $(EQ_SPLIT_UNITS) " in *" $$u "*) links="rtl net";; esac; \
 	    case " $(EQ_HINTED_UNITS) " in *" $$u "*) links=hints;; esac; \
 	    if [ -z "$$links" ]; then count $(EQCHECK) $$t.$$u $$u $$net $$stages $(SYNTH_FLIST); continue; fi; \
-	    echo "eqcheck $$t.$$u: proved through the stages of build/synth/$$u ($$links)"; \
+	    echo "eqcheck $$t.$$u: proved through the stages of $(SYNTH_BUILD)/$$u ($$links)"; \
 	    if ! fresh $$u "" && ! SYNTH_STAGES=1 SYNTH_KEEP= bash tools/synth.sh $$u $(SYNTH_FLIST); then \
 	      for link in $$links; do echo "FAIL eqcheck $$t.$$u.$$link: not run, no netlist of $$u"; failed=$$((failed + 1)); done; \
 	      continue; \
 	    fi; \
 	    for link in $$links; do case $$link in \
-	      rtl) count $(EQCHECK) $$t.$$u.rtl $$u build/synth/$$u/$$u.v build/synth/$$u/stages $(SYNTH_FLIST);; \
-	      net) count env EQCHECK_GOLDEN_NETLIST=build/synth/$$u/$$u.v $(EQCHECK) $$t.$$u.net $$u $$net;; \
-	      hints) count $(EQCHECK) $$t.$$u.hints $$u $$net build/synth/$$u/stages $(SYNTH_FLIST);; \
+	      rtl) count $(EQCHECK) $$t.$$u.rtl $$u $(SYNTH_BUILD)/$$u/$$u.v $(SYNTH_BUILD)/$$u/stages $(SYNTH_FLIST);; \
+	      net) count env EQCHECK_GOLDEN_NETLIST=$(SYNTH_BUILD)/$$u/$$u.v $(EQCHECK) $$t.$$u.net $$u $$net;; \
+	      hints) count $(EQCHECK) $$t.$$u.hints $$u $$net $(SYNTH_BUILD)/$$u/stages $(SYNTH_FLIST);; \
 	    esac; done; \
 	  done; \
 	  count env EQCHECK_BOXES="$$keep" $(EQCHECK) $$t $$t $$net $$stages $(SYNTH_FLIST); \
@@ -207,7 +215,7 @@ eqcheck-routed:
 	    echo "SKIP eqcheck $${t}_routed: not run, no netlist named in $$var"; \
 	    skipped=$$((skipped + 1)); continue; \
 	  fi; \
-	  hints=; [ -d build/synth/$$t/stages ] && hints=build/synth/$$t/stages; \
+	  hints=; [ -d $(SYNTH_BUILD)/$$t/stages ] && hints=$(SYNTH_BUILD)/$$t/stages; \
 	  keep=; [ $$t = tk_subsys ] && [ "$(ROUTED_AGAINST)" != synth ] && for u in $(SUBSYS_UNITS); do \
 	    grep -qE "^module $$u\b" $$net 2>/dev/null && keep="$$keep $$u"; done; \
 	  for u in $$keep; do \
@@ -215,11 +223,11 @@ eqcheck-routed:
 	    then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	  done; \
 	  if [ "$(ROUTED_AGAINST)" = synth ]; then \
-	    golden=$$(dirname $$net)/1_2_yosys.v; [ -s $$golden ] || golden=build/synth/$$t/$$t.v; \
-	    if cmp -s $$golden build/synth/$$t/$$t.v; then \
-	      echo "eqcheck $${t}_routed_synth: $$golden is build/synth/$$t/$$t.v, which make eqcheck proves"; \
+	    golden=$$(dirname $$net)/1_2_yosys.v; [ -s $$golden ] || golden=$(SYNTH_BUILD)/$$t/$$t.v; \
+	    if cmp -s $$golden $(SYNTH_BUILD)/$$t/$$t.v; then \
+	      echo "eqcheck $${t}_routed_synth: $$golden is $(SYNTH_BUILD)/$$t/$$t.v, which make eqcheck proves"; \
 	    else \
-	      echo "eqcheck $${t}_routed_synth: $$golden differs from build/synth/$$t/$$t.v, so make eqcheck does not cover it"; \
+	      echo "eqcheck $${t}_routed_synth: $$golden differs from $(SYNTH_BUILD)/$$t/$$t.v, so make eqcheck does not cover it"; \
 	    fi; \
 	    EQCHECK_GOLDEN_NETLIST=$$golden $(EQCHECK_ROUTED) $${t}_routed_synth $$t $$net; \
 	  else \
@@ -231,9 +239,38 @@ eqcheck-routed:
 	fi; \
 	echo "$$passed passed, $$failed failed, $$skipped skipped"; [ $$failed -eq 0 ]
 
+# Every clock gate of tk_core forced open against every gate working, outside
+# CI. Each unit that holds gates is proved first with its own gates forced
+# open by GATE_TEST_UNIT (its gated clock inputs driven from clk), then the
+# whole core with GATE_TEST_PORT: the netlist with the input tied to 1 is
+# proved against the same netlist with it tied to 0, from reset. GATES_NETLIST
+# names another netlist of tk_core, such as a routed one. The netlist that
+# make pnr starts from is synthesized when missing.
+GATE_TEST_PORT ?= regs_core_gate_test
+GATE_TEST_UNIT ?= core_gate_test
+GATES_NETLIST  ?=
+.PHONY: eqcheck-gates
+eqcheck-gates:
+	@passed=0; failed=0; \
+	count() { if "$$@"; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; }; \
+	net=$(or $(GATES_NETLIST),$(SYNTH_BUILD)/tk_core/tk_core.v); \
+	if [ -z "$(GATES_NETLIST)" ] && { [ ! -s $$net ] || [ "$$(cat $(SYNTH_BUILD)/tk_core/keep.txt 2>/dev/null)" != "$(CORE_UNITS)" ]; }; then \
+	  SYNTH_STAGES=1 SYNTH_KEEP="$(CORE_UNITS)" bash tools/synth.sh tk_core $(SYNTH_FLIST) \
+	    || { echo "FAIL eqcheck tk_core.gates: not run, no netlist of tk_core"; echo "0 passed, 1 failed"; exit 1; }; \
+	fi; \
+	for u in $(CORE_UNITS); do \
+	  gates=$$(awk -v u=$$u '$$1 == "module" { name = $$2; sub(/[(;].*$$/, "", name); inside = (name == u) } \
+	    inside && $$1 ~ /^ICG/ { n++ } END { print n + 0 }' $$net); \
+	  if [ "$$gates" = 0 ]; then echo "eqcheck tk_core.$$u.gates: $$u holds no gate of its own, not a module of $$net or flattened"; continue; fi; \
+	  count env EQCHECK_GATE_TEST=$(GATE_TEST_UNIT) EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" $(EQCHECK) tk_core.$$u.gates $$u $$net; \
+	done; \
+	count env EQCHECK_GATE_TEST=$(GATE_TEST_PORT) EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" $(EQCHECK) tk_core.gates tk_core $$net; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
 # Gate-level simulation of the synthesized tk_top, outside CI: a short search
-# against the model, and the outputs from an unknown state through reset.
-GLS_NETLIST ?= build/synth/tk_top/tk_top.v
+# against the model, and the outputs and clock gates from an unknown state
+# through reset.
+GLS_NETLIST ?= $(SYNTH_BUILD)/tk_top/tk_top.v
 gls:
 	@[ -s $(GLS_NETLIST) ] || bash tools/synth.sh tk_top
 	@$(GLS) search tk_top $(GLS_NETLIST) gls_top
@@ -241,6 +278,15 @@ gls:
 gls-reset:
 	@[ -s $(GLS_NETLIST) ] || bash tools/synth.sh tk_top
 	@$(GLS) reset tk_top $(GLS_NETLIST) gls_reset
+
+# Power of the routed tk_core at WC, idle and decoding at L = 2 and L = 8,
+# each with the gates working and forced open, from the switching of RTL
+# simulations; outside CI (runs in POWER_BUILD). Fails when a run leaves no
+# activity or the activity reaches too few flip-flops of the netlist.
+POWER_BUILD ?= build/power
+.PHONY: power
+power:
+	@POWER_BUILD=$(POWER_BUILD) bash tools/power.sh
 
 clean:
 	@# keeps the Python venv of .ci/run
