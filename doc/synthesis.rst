@@ -26,8 +26,11 @@ File               Contents
 ``endpoints.rpt``  Slack of the 100 worst endpoints, one line each
 ``estimate.rpt``   Latest paths by the estimate of the layout
 ``area.rpt``       Area and cell count by cell type
+``gating.rpt``     Clock gates and the slack of every clock-gating check
 ``synth.log``      Output of the tool
 ================== ======================================================
+
+``SYNTH_BUILD`` moves these folders from ``build/synth`` to another place, and ``PNR_BUILD``, ``EQCHECK_OUT`` and ``GLS_BUILD`` do the same for the layout, the equivalence check and the gate-level runs.
 
 The target prints the worst negative slack (WNS), the total negative slack (TNS), the cell count and the area. It fails when the top is not found in the file list, a library or source is missing, the tool exits with an error, or any figure that it reads is missing from the reports. Negative slack does not fail the target, so read the figures.
 
@@ -52,6 +55,13 @@ Paths into asynchronous pins    false path until the clock tree stage
 Each side of a port is given 30 % of the period for the logic outside it. A path that crosses one port keeps two thirds of the cycle, and a path between two neighbouring units, which crosses an output and an input, still has 40 % of the cycle for its own logic. The minimum delays are there for the router's hold analysis and do not change synthesis.
 
 In ``tk_top`` and ``tk_subsys``, ``rst_n`` reaches the flip-flops only through the reset synchronizer, whose first stage takes it asynchronously, so its paths are cut. Where the core or a unit is the top, its ``rst_n`` port carries the synchronized reset. The reset net has no buffers before placement, so synthesis and placement time data pins only, and every path into an asynchronous set or reset pin is cut. The layout takes these cuts back at the clock tree stage, as described in section "Layout". The synchronizer sits in ``tk_subsys``, which passes the synchronized reset to the cores on its output ``rst_sync_n``, timed like any other output.
+
+Clock gates
+-----------
+
+Every clock gate of the RTL is an instance of the ASAP7 integrated gate ``ICGx1_ASAP7_75t_R`` inside the wrapper ``tk_clock_gate``. The platform bars the ``ICG*`` cells from use, but synthesis and layout lift that bar, so a gate of the RTL stays that cell and the layout can size it. Synthesis adds no clock gate of its own and fails when the netlist holds a barred cell or a gate that its timing report does not hold. The wrapper is flattened in the netlist and in the reference of the equivalence check alike, so both hold the same cells.
+
+The gated clocks need no constraint of their own. The clock ``clk`` reaches every register through the gates' clock-to-output arcs, and the timer checks the enable and the test enable of each gate against the rising edge at its clock pin (a clock-gating check). Synthesis takes the clock as ideal, so these checks get the whole period there. After the clock tree is built, a gate's clock arrives earlier than that of the registers that drive its enable, and the check loses that difference. The summary gives the number of gates and the worst clock-gating slack, and ``gating.rpt`` lists every check.
 
 Reading the figures
 -------------------
@@ -203,8 +213,9 @@ File                            Contents
 ``pnr/<block>/<block>.sdc``     Constraints of the block
 ``pnr/budgets.tcl``             Port budgets between the blocks and their insertion delays
 ``pnr/reset_timing.tcl``        Takes the reset cuts back at the clock tree stage
-``pnr/final_figures.tcl``       Writes slack per corner, failing paths, insertion delays and
-                                unrouted nets
+``pnr/final_figures.tcl``       Writes slack per corner, clock-gating checks, failing paths,
+                                insertion delays and unrouted nets
+``pnr/clock_gates.tcl``         Finds the clock gates and their worst clock-gating checks
 ``pnr/figures.py``              Reads the reports and judges the block
 ``pnr/top_timing.tcl``          Times ``tk_top`` from the routed blocks
 ``pnr/block_model.tcl``         Writes a timing model of a routed block at each corner
@@ -221,8 +232,9 @@ File                                                Contents
 ``results/asap7/<block>/base/1_2_yosys.v``          Synthesis netlist that the layout started from
 ``results/asap7/<block>/base/6_final.gds``          Layout, macros left empty
 ``results/asap7/<block>/base/6_final.v``            Routed netlist
-``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, failing paths, insertion delays,
-                                                    unrouted nets
+``reports/asap7/<block>/base/6_figures.rpt``        Slack per corner, clock-gating checks, failing
+                                                    paths, insertion delays, unrouted nets
+``reports/asap7/<block>/base/6_gating_*.rpt``       Worst clock-gating paths in full (blocks with gates)
 ``results/asap7/<block>/base/6_final.spef``         Parasitics of the routed block
 ``reports/asap7/<block>/base/6_finish.rpt``         Final timing report of the flow
 ``reports/asap7/<block>/base/5_route_drc.rpt``      Violations left by the router
@@ -323,9 +335,11 @@ A block passes when, at the clock of 1,667 ps:
 * every net is routed,
 * the router leaves no DRC violation,
 * the worst setup slack at WC is zero or more, and
-* the worst hold slack at BC is zero or more.
+* the worst hold slack at BC is zero or more,
+* the worst clock-gating check is met, setup at WC and hold at BC, and
+* ``tk_core`` holds at least one clock gate.
 
-Setup at BC and hold at WC are printed but not judged.
+Setup at BC and hold at WC are printed but not judged. The clock-gating checks are part of the worst slack of their corner too, but ``pnr/final_figures.tcl`` writes them apart (lines ``gating``, with the number of gates and the worst path), and ``pnr/figures.py`` fails when a corner or check has no such line. Both blocks bar the platform's list of cells less ``ICG*`` (``DONT_USE_CELLS`` in ``pnr/<block>/config.mk``), so that the layout can size the gates and build the clock tree through them, and ``make pnr`` refuses a configuration that still bars them. The worst gating paths of each block are written in full to ``6_gating_WC_setup.rpt`` and ``6_gating_BC_hold.rpt`` beside ``6_figures.rpt``.
 
 Timing of ``tk_top``
 ~~~~~~~~~~~~~~~~~~~~
@@ -341,7 +355,7 @@ An annotated delay on the crossing nets would replace the routed wires of both b
 
 The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pins of each core, recovery at WC and removal at BC, like any other crossing. The raw ``rst_n`` keeps its cut.
 
-``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction at each judged corner, setup at WC and hold at BC. The directions are core 0 to the subsystem, the subsystem to core 0, and the reset into core 0 (every path through the core's ``rst_n`` pin, so recovery and removal), and the same three for core 1. The reset is listed apart, because the data crossings would crowd it out of the five worst paths into the core. The script also prints the run time and the peak memory of the timer. It fails on a missing report, a report without a slack line, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
+``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction at each judged corner, setup at WC and hold at BC. The directions are core 0 to the subsystem, the subsystem to core 0, the reset into core 0 (every path through the core's ``rst_n`` pin, so recovery and removal), the attempt-pending flag into core 0 (``sched_core_pending``), the gate test bit into core 0 (``regs_core_gate_test``), and the same five for core 1. The two gating inputs are listed apart for the same reason as the reset. The worst clock-gating check of each core is written as well, setup at WC and hold at BC, and counts in the judgement. With the timing models these checks are inside the models, so they are judged in each block's layout only. The reset is listed apart, because the data crossings would crowd it out of the five worst paths into the core. The script also prints the run time and the peak memory of the timer. It fails on a missing report, a report without a slack line, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
 
 =========================================== ==============================================
 File                                        Contents
@@ -352,6 +366,7 @@ File                                        Contents
                                             time and peak memory of the timer
 ``<from>-<to>.<corner>.<check>.rpt``        Worst crossing path of a direction in full
                                             (``reset-core0.WC.setup.rpt`` for the reset)
+``gating-<core>.<corner>.<check>.rpt``      Worst clock-gating checks of a core in full
 ``setup_WC.rpt``, ``hold_BC.rpt``           Worst paths of the whole design
 ``annotation.rpt``                          Drivers without parasitics
 =========================================== ==============================================
@@ -557,6 +572,7 @@ You run the proofs from the repository root::
   make eqcheck EQ_TOPS="tk_regs tk_out"         # single units, each synthesized alone
   make eqcheck-routed ROUTED_AGAINST=synth ROUTED_CORE=PATH ROUTED_SUBSYS=PATH
   make eqcheck-routed ROUTED_CORE=PATH          # against the RTL
+  make eqcheck-gates                            # tk_core, gates forced open against gates working
 
 A routed block is tied to its RTL by a chain of proofs, each of which must pass on its own. The links meet at the synthesis netlist that the layout started from, ``build/synth/<block>/<block>.v``, which ``make pnr`` writes with the units kept as modules with the ports of the RTL (section "Running the layout").
 
@@ -594,7 +610,16 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 * The memory macros are black boxes in both designs and are compared at their pins.
 * Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_core``, ``tk_subsys``, ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge. Seven of these findings are reads past the end of an array, and none of them reaches a result. In ``tk_walk`` the child and parent lookups stay in range because an ``F`` or ``G`` step never runs at stage 0 and no node is left from the root. In ``tk_regs`` the old candidate is read for the blind count only when the written word lies inside the candidate table. In ``tk_crc`` the column banks are read at a row clamped to the last row of the slot, and the result bits of message indices from ``K`` upward read stale inverted marks that the ``m < K`` term forces to 0. The other x of the reference are defaults of branches that hold their register, and reads behind a range test in the RTL (``tk_fset_marks``, ``tk_sched_dispatch``). The bound checkers assert each of these conditions where the value is used, so a simulation fails if a change to the RTL lets such a value reach a register.
 * Glitches and clock crossings are not judged. The block has one clock.
+* The clock gates of the RTL are library cells in the reference as in the netlist, and the checker pairs them like any other cell. The inputs of paired gates must agree.
+* A unit of ``tk_core`` takes the gated clocks of the core (``clk_core`` and every bit of ``clk_path``) at its ports beside ``clk``. The proof lists each of them as a clock, and because the checker cannot relate clocks that enter at separate ports, the check for pulses on clocks and clears is off in the proof of such a unit against the RTL, and the pass line says so. Those gates are in the block's own netlist, which is proved with the units boxed and the check on.
 * The check for pulses on clocks and clears is on in every proof of the chains above. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker found no partner in the RTL for the synchronizer's flip-flop and gave no answer.
+
+``make eqcheck-gates`` proves that the clock gates of ``tk_core`` only remove edges in which every flip-flop behind them holds its value (design review row CG-1). It runs on the synthesis netlist of ``tk_core`` that the layout starts from, in two kinds of link:
+
+1. Each unit that holds gates of its own (``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort``, ``tk_crc``) is proved with ``core_gate_test`` tied to 1 against the same module with it tied to 0 (``tk_core.<unit>.gates``). The unit's gated clock inputs (``clk_core``, ``clk_path``) are driven from ``clk`` in both designs, as if the core and path gates were open, so this link covers the write-group gates of the unit.
+2. The whole core is proved with ``regs_core_gate_test`` tied to 1 against the same netlist with it tied to 0 (``tk_core.gates``). This link covers every gate, the core and path gates included.
+
+The checker reads each gate as the enable of its flip-flops. Both designs start from two cycles of reset, because a gate may close on a state that only an unreset design can hold, and every register that the reset leaves unset powers up alike in both, since the two designs stand for one chip with the test bit set either way. A pass therefore covers every state that the reset reaches. A unit without a gate, or a netlist in which the units are not modules (a routed one), leaves out the first kind of link and prints why. ``GATES_NETLIST`` names another netlist of ``tk_core``. The target ends with ``N passed, N failed``.
 
 The block is proved as its two parts. ``tk_top`` (1.1 M cells) is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own. The flat proof of ``tk_core`` alone took 2,569 s on the earlier RTL and gave no answer on the final RTL (section "Earlier results"), so ``tk_top`` was not tried as one netlist. The wires between the parts inside ``tk_top`` are covered by the gate-level runs only.
 
@@ -858,7 +883,9 @@ You run the two simulations one at a time::
   make gls
   make gls-reset
 
-Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist) and synthesize ``tk_top`` first when it is missing. The simulator runs the standard cells from the kit's behavioural models with their timing left out, so every cell switches at once, and every value has four states. The memory macros run from the project's models in ``rtl/macros``. No checker module is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
+Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist) and synthesize ``tk_top`` first when it is missing. The simulator runs the standard cells from the kit's behavioural models with their timing left out, so every cell switches at once, and every value has four states. The clock gates run from the kit's model of the gate cell, whose latch starts at x like every flip-flop, and the project's model of the cell is left out. The memory macros run from the project's models in ``rtl/macros``.
+
+Both runs watch every clock gate. From the fourth rising edge of ``clk`` after ``rst_n`` rises, the latch of each gate and its gated clock must be 0 or 1 on every rising edge of ``clk``, or the simulator reports an error, and the run fails with the count of such reports and the first one. The watch is bound to the gate cells by the run script, so the test modules are unchanged. No checker of the RTL is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
 
 ``make gls`` runs one short blind search and compares every record with the reference model, as the RTL tests do:
 
@@ -892,6 +919,24 @@ Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` write
 
 The simulator runs the netlist at about 1.3 cycles per second after the reset (``make gls``), and each run needs the memory of the table, so run one simulation at a time with nothing large beside it.
 
+Power
+-----
+
+``make power`` reports the power of the routed ``tk_core`` at WC (SS cells, 0.63 V, 100 C) in six runs: an idle core, and decoding at ``L`` = 2 and at ``L`` = 8, each with the gates working and with every gate forced open (``CTRL.GATES_OPEN``). It reads ``6_final.v``, ``6_final.sdc`` and ``6_final.spef`` from the layout of ``tk_core`` in ``build/pnr/`` and runs in ``build/power/`` (``POWER_BUILD``). The router reads the netlist with the WC libraries alone and the parasitics, and reports power with the clock of the constraints (600 MHz). The table in ``build/power/reports/power.txt`` gives, for each run, the dynamic power (internal and switching), the leakage, the total and the share of the nets whose activity comes from the simulation. ``POWER_NETLIST``, ``POWER_SDC`` and ``POWER_SPEF`` name other files, for example a synthesis netlist without parasitics.
+
+The activity comes from RTL simulations of ``tk_core`` driven by the core testbench's driver (``dv/power/test_power_activity.py``). In the idle run the core stays idle for 2,000 cycles after reset, with no attempt pending and no write. Each decoding run decodes three attempts of the largest code (``N`` = 512, ``K`` = 109, ``E`` = 326, blind mode, no noise) back to back, with each set and channel fill written while the attempt before decodes, and checks every result against the model. Its window runs from the first start handshake to the last done. The simulator dumps every signal, and ``dv/power/vcd_activity.py`` counts, for each bit in the window, its transitions per cycle and the share of time it is 1. The testbench clock is 10 ns, so the counts are taken per cycle and applied at the clock of the constraints.
+
+The netlist is annotated by name. A flip-flop takes the activity of its register bit (its instance name less the cell suffix, with ``/`` read as ``.``), with the duty inverted on a ``QN`` output. Each clock gate's output takes that of the gate model's ``GCLK``, and each input port its own. The router propagates these through the cell functions to the other nets and through the clock tree below each gate. A run fails when its simulation fails or leaves no activity, when under 98% of the flip-flops or not every clock gate and input port find their signal, or when under 10% of the nets are annotated. The flip-flops, gates and ports together make about 16% of the nets of ``tk_core``.
+
+The estimate leaves out these effects:
+
+* Glitches. The RTL has no delays, and the propagated activities treat the inputs of each cell as independent, so neither glitches nor correlations between signals are seen.
+* The cost of the subsystem's writes into an idle core. The idle run writes nothing, while in operation an idle core takes the fills of its next attempt.
+* Other codes and channels. Smaller codes use fewer stages and shorter walks, and noise changes the selections.
+* ``tk_subsys`` and the wires to it.
+
+The runs take a few seconds of simulation each and under a minute for the router on the synthesis netlist, with a peak of 1.8 GB. They have not been run on a routed ``tk_core`` with gates.
+
 What has not been run
 ---------------------
 
@@ -900,4 +945,6 @@ These checks have not been run:
 * ``tk_top`` has not been laid out as one design. It is laid out as its two blocks and timed as one design from them (section "Timing of tk_top results").
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
 * The routed netlists have not been simulated at gate level. ``make gls`` and ``make gls-reset`` run the synthesized ``tk_top``.
+* The layouts, the timing of ``tk_top``, the gate-level runs and the proofs of the chains have not been run on the RTL with clock gates. The figures above are those of the RTL without gates.
+* The proof of the whole ``tk_core`` with its gates forced open (``tk_core.gates``) gave no answer within 1,606 s on an intermediate state of the RTL with gates, so the core and path gates are not proved. On the same netlist the write-group gates of ``tk_walk``, ``tk_llrpe``, ``tk_psum`` and ``tk_crc`` were proved (``tk_core.<unit>.gates``, 181 s to 955 s each, at most 2.7 GB). ``tk_sort`` held no gate then.
 * ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside ``tk_top`` are covered by the gate-level runs only.
