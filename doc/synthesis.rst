@@ -315,6 +315,13 @@ The four parts must fit in the period less the setup uncertainty, 1,667 − 50 =
      - 50
      - 1,617
      - 1,617
+   * - Attempt-pending flag and gate test bit, subsystem to core (``sched_core_pending``, ``regs_core_gate_test``)
+     - 300
+     - 1,167
+     - 100
+     - 50
+     - 1,617
+     - 1,617
    * - Core to subsystem (``core_sched_start_ready``, ``core_sched_busy``, ``core_out_done_valid``, ``core_out_result``)
      - 400
      - 1,067
@@ -323,7 +330,7 @@ The four parts must fit in the period less the setup uncertainty, 1,667 − 50 =
      - 1,617
      - 1,617
 
-The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 600 ps that the job word leaves its driver. The writes and the strobe had the job word's split in the earlier layouts (section "Layout results"), and every sum stayed the same when they moved. For hold at BC, each side keeps at least 25 ps, and the two together cover the clock allowance of 50 ps, because the top-level wire may be short enough to count as none.
+The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 600 ps that the job word leaves its driver. The writes and the strobe had the job word's split in the earlier layouts (section "Layout results"), and every sum stayed the same when they moved. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core gets 100 ps more of these two crossings. For hold at BC, each side keeps at least 25 ps, and the two together cover the clock allowance of 50 ps, because the top-level wire may be short enough to count as none.
 
 A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The minimum delays use the insertion delays at BC in the same way. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those of the final layout of ``tk_core`` and those of the layout of ``tk_subsys`` on the RTL before the scheduler's rework (section "Layout results"), and it refuses a crossing whose four parts do not fit.
 
