@@ -70,7 +70,7 @@ module tk_crc_check
   ));
 
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_slot
-    // Check the path clock and the decided-bit gates of every slot
+    // Check the path clock of every slot
     a_path_gate :
     assert property (@(posedge clk) disable iff (!armed_q)
       (path_en[l] || (|decided_en[l])) |-> core_path_gate_en[l]);

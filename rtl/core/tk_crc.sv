@@ -34,8 +34,7 @@ module tk_crc
   localparam int REL_SUM_W = PM_W + NORM_W;
   localparam int PARITY_FIRST = RNTI_W;
   // Decided bits in write groups of GATE_GROUP_MIN, the last one taking the rest
-  localparam bit DECIDED_GATED = (K_MAX >= GATE_GROUP_MIN);
-  localparam int DECIDED_GROUPS = DECIDED_GATED ? K_MAX / GATE_GROUP_MIN : 1;
+  localparam int DECIDED_GROUPS = K_MAX / GATE_GROUP_MIN;
 
   logic [K_W-1:0] set_crc_k;
   logic set_crc_bcast;
@@ -304,26 +303,14 @@ module tk_crc
       localparam int LOW = g * GATE_GROUP_MIN;
       localparam int HIGH = (g == DECIDED_GROUPS - 1) ? K_MAX : LOW + GATE_GROUP_MIN;
 
-      logic clk_decided;
       logic [HIGH-LOW-1:0] decided_group_q;
 
-      // Gate the group on its own
-
+      // Load the group on the path clock. Its enable comes from the selection late in the
+      // cycle, too late for a gate's enable check, so the group has no gate of its own.
       assign decided_en[l][g] = core_path_used[l] &&
           (init_q || (state_write && (moved[l] || window_group[g])));
 
-      if (DECIDED_GATED) begin : g_gate
-        tk_clock_gate u_gate_decided (
-            .clk        (clk_path[l]),
-            .enable     (decided_en[l][g]),
-            .test_enable(core_gate_test),
-            .clk_gated  (clk_decided)
-        );
-      end else begin : g_path_clock
-        assign clk_decided = clk_path[l];
-      end
-
-      always_ff @(posedge clk_decided) begin
+      always_ff @(posedge clk_path[l]) begin
         if (decided_en[l][g]) begin
           decided_group_q <= init_q ? '0 : decided_next[l][HIGH-1:LOW];
         end
