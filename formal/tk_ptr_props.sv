@@ -152,8 +152,7 @@ module tk_ptr_props
   always_comb begin
     channel = u_llrpe.chan_q[u_llrpe.buf_run_q];
     for (int r = 0; r < CODE_MAX / LANES; r++) begin
-      if (u_llrpe.chan_wr_valid_q && (u_llrpe.chan_wr_buf_q == u_llrpe.buf_run_q)
-          && (u_llrpe.chan_wr_row_q == 5'(r))) begin
+      if (u_llrpe.chan_row_wr[u_llrpe.buf_run_q][r]) begin
         channel[LANES * r +: LANES] = u_llrpe.chan_wr_data_q;
       end
     end
@@ -276,6 +275,8 @@ module tk_ptr_props
     assume (code_log == 4'(CODE_LOG_MAX));
     assume (op_form(next_op, code_log));
     assume (op_form(op, code_log));
+    // The walk drives an all-zero operation while idle, which the decode enables rely on
+    if (!next_op.valid) assume (next_op == '0);
     if (!start) assume (next_step == next_op);
     if (start) begin
       assume (next_op.valid && next_op.op == OP_F && next_op.stage == code_log && next_op.first);

@@ -48,9 +48,6 @@ module tk_llrpe_check
   input logic [PARTS-1:0]                     part_hot_q,
   input logic                                 buf_fill_q,
   input logic                                 buf_run_q,
-  input logic                                 chan_wr_valid_q,
-  input logic                                 chan_wr_buf_q,
-  input logic [4:0]                           chan_wr_row_q,
   input logic [1:0][ROWS-1:0]                 chan_row_wr,
   input logic [LLR_W-1:0]                     chan_a [PE_PER_PATH],
   input logic [LLR_W-1:0]                     chan_b [PE_PER_PATH],
@@ -353,22 +350,13 @@ module tk_llrpe_check
   a_gate_start: assert property (@(posedge clk) disable iff (!armed_q)
     (flush || core_llrpe_start) |-> (core_gate_en && (&core_path_gate_en)));
 
-  for (genvar b = 0; b < 2; b++) begin : g_gate_chan
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      a_gate_chan: assert property (@(posedge clk) disable iff (!armed_q)
-        (chan_wr_valid_q && (chan_wr_buf_q == 1'(b)) && (chan_wr_row_q == 5'(r)))
-        |-> chan_row_wr[b][r]);
-    end
-  end
-
   // Check that the registered channel write keeps the fill select of its send cycle
   a_chan_write: assert property (@(posedge clk) disable iff (!armed_q)
     rrec_core_wr_valid
-    |=> (chan_wr_valid_q && (chan_wr_buf_q == $past(buf_fill_q))
-         && (chan_wr_row_q == $past(rrec_core_wr_row))));
+    |=> (chan_row_wr[$past(buf_fill_q)][$past(rrec_core_wr_row)] && $onehot(chan_row_wr)));
 
   a_chan_idle: assert property (@(posedge clk) disable iff (!armed_q)
-    !rrec_core_wr_valid |=> !chan_wr_valid_q);
+    !rrec_core_wr_valid |=> (chan_row_wr == '0));
 
 `ifndef FORMAL
   // Keep the channel buffers as written at the send cycle, and check that the F and G at the
@@ -446,9 +434,6 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .part_hot_q(part_hot_q),
   .buf_fill_q(buf_fill_q),
   .buf_run_q(buf_run_q),
-  .chan_wr_valid_q(chan_wr_valid_q),
-  .chan_wr_buf_q(chan_wr_buf_q),
-  .chan_wr_row_q(chan_wr_row_q),
   .chan_row_wr(chan_row_wr),
   .chan_a(chan_a),
   .chan_b(chan_b),

@@ -111,9 +111,6 @@ module tk_llrpe
   logic  buf_fill_q;
   logic  buf_run_q;
   logic [CODE_MAX-1:0][LLR_W-1:0] chan_q [BUFFERS];
-  logic  chan_wr_valid_q;
-  logic  chan_wr_buf_q;
-  logic [4:0] chan_wr_row_q;
   logic [LANES-1:0][LLR_W-1:0] chan_wr_data_q;
   logic [BUFFERS-1:0][ROWS-1:0] chan_row_wr;
 
@@ -278,27 +275,23 @@ module tk_llrpe
 
   // Register the channel write with the fill select of its send cycle. A start in the send
   // cycle toggles the select, and the row must still land in the buffer it was sent to.
+  // The row is decoded before the register, which keeps the compare off the operand reads.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chan_wr_valid_q <= 1'b0;
-    end else if (rrec_core_wr_valid || chan_wr_valid_q) begin
-      chan_wr_valid_q <= rrec_core_wr_valid;
+      chan_row_wr <= '0;
+    end else if (rrec_core_wr_valid || (|chan_row_wr)) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int r = 0; r < ROWS; r++) begin
+          chan_row_wr[b][r] <= rrec_core_wr_valid && (buf_fill_q == 1'(b)) &&
+              (rrec_core_wr_row == 5'(r));
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rrec_core_wr_valid) begin
-      chan_wr_buf_q <= buf_fill_q;
-      chan_wr_row_q <= rrec_core_wr_row;
       chan_wr_data_q <= rrec_core_wr_data;
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < BUFFERS; b++) begin
-      for (int r = 0; r < ROWS; r++) begin
-        chan_row_wr[b][r] = chan_wr_valid_q && (chan_wr_buf_q == 1'(b)) && (chan_wr_row_q == 5'(r));
-      end
     end
   end
 
