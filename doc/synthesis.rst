@@ -942,7 +942,54 @@ The estimate leaves out these effects:
 * Other codes and channels. Smaller codes use fewer stages and shorter walks, and noise changes the selections.
 * ``tk_subsys`` and the wires to it.
 
-The runs take a few seconds of simulation each and under a minute for the router on the synthesis netlist, with a peak of 1.8 GB. They have not been run on a routed ``tk_core`` with gates.
+No routed ``tk_core`` with gates exists yet, so the figures below are those of its synthesis netlist, with its units kept as the layout takes it and without parasitics or clock tree (``make power POWER_NETLIST=<that netlist> POWER_SDC=pnr/tk_core/tk_core.sdc POWER_SPEF=``, 157 s and 1.8 GB peak). The clock power of the tree that the layout adds, which the gates also save, is therefore missing from both columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 16 14
+
+   * - Run
+     - Gates
+     - Dynamic (mW)
+     - Leakage (mW)
+     - Total (mW)
+     - Nets annotated
+   * - Idle
+     - working
+     - 0.151
+     - 0.929
+     - 1.080
+     - 15.8 %
+   * - Idle
+     - held open
+     - 52.477
+     - 0.915
+     - 53.391
+     - 15.8 %
+   * - Decoding, ``L`` = 2
+     - working
+     - 11.762
+     - 0.900
+     - 12.663
+     - 15.8 %
+   * - Decoding, ``L`` = 2
+     - held open
+     - 59.305
+     - 0.886
+     - 60.192
+     - 15.8 %
+   * - Decoding, ``L`` = 8
+     - working
+     - 21.339
+     - 0.852
+     - 22.191
+     - 15.8 %
+   * - Decoding, ``L`` = 8
+     - held open
+     - 63.062
+     - 0.837
+     - 63.899
+     - 15.8 %
 
 What has not been run
 ---------------------
