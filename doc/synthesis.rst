@@ -1000,5 +1000,5 @@ These checks have not been run:
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
 * The routed netlists have not been simulated at gate level. ``make gls`` and ``make gls-reset`` run the synthesized ``tk_top``.
 * The layouts, the timing of ``tk_top``, the gate-level runs and the proofs of the chains have not been run on the RTL with clock gates. The figures above are those of the RTL without gates.
-* The proof of the whole ``tk_core`` with its gates forced open (``tk_core.gates``) gave no answer within 1,606 s on an intermediate state of the RTL with gates, so the core and path gates are not proved. On the same netlist the write-group gates of ``tk_walk``, ``tk_llrpe``, ``tk_psum`` and ``tk_crc`` were proved (``tk_core.<unit>.gates``, 181 s to 955 s each, at most 2.7 GB). ``tk_sort`` held no gate then.
+* The proof of the whole ``tk_core`` with its gates forced open (``tk_core.gates``) gave no answer: on the final RTL it ended undecided after 29 s, and on an intermediate state it ran out its budget after up to 1,606 s, so the core and path gates are not proved by equivalence. On the netlist of the final RTL the write-group gates of ``tk_walk`` (32 s), ``tk_llrpe`` (566 s, 3.8 GB), ``tk_psum`` (31 s) and ``tk_crc`` (121 s) were proved (``make eqcheck-gates GATES_NETLIST=...``, 13.3 min in all). ``tk_sort`` holds no gate of its own.
 * ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside ``tk_top`` are covered by the gate-level runs only.
