@@ -3,7 +3,6 @@
 module tk_crc_check
   import tk_pkg::*;
 #(
-    parameter int DECIDED_GROUPS = 1,
     parameter int COLUMN_GROUPS = 1,
     parameter int SET_SLOTS = 2
 ) (
@@ -27,7 +26,6 @@ module tk_crc_check
     input logic                                                    fold,
     input logic            [     LIST_MAX-1:0]                     fail_q,
     input logic            [     LIST_MAX-1:0]                     path_en,
-    input logic            [     LIST_MAX-1:0][DECIDED_GROUPS-1:0] decided_en,
     input logic                                                    node_read,
     input logic                                                    node_form,
     input logic                                                    fset_core_wr_valid,
@@ -73,20 +71,17 @@ module tk_crc_check
     // Check the path clock of every slot
     a_path_gate :
     assert property (@(posedge clk) disable iff (!armed_q)
-      (path_en[l] || (|decided_en[l])) |-> core_path_gate_en[l]);
+      path_en[l] |-> core_path_gate_en[l]);
 
     // Check that a slot outside the job is never written, nor any slot of a halted core
     a_unused_quiet :
     assert property (@(posedge clk) disable iff (!armed_q)
-      !core_path_used[l] |-> !path_en[l] && (decided_en[l] == '0));
+      !core_path_used[l] |-> !path_en[l]);
 
     a_halt_quiet :
     assert property (@(posedge clk) disable iff (!armed_q)
-      crc_core_halt |-> !path_en[l] && (decided_en[l] == '0));
+      crc_core_halt |-> !path_en[l]);
 
-    // Check that a decided group is written only with the rest of the path state
-    a_decided_group :
-    assert property (@(posedge clk) disable iff (!armed_q) (|decided_en[l]) |-> path_en[l]);
   end
 
   // Check the set-image gates: each is open for every write of its group
@@ -119,7 +114,6 @@ module tk_crc_check
 endmodule : tk_crc_check
 
 bind tk_crc tk_crc_check #(
-    .DECIDED_GROUPS(DECIDED_GROUPS),
     .COLUMN_GROUPS (FAST_SIZE_MAX / 8),
     .SET_SLOTS     (2)
 ) u_crc_check (
@@ -143,7 +137,6 @@ bind tk_crc tk_crc_check #(
     .fold(fold),
     .fail_q(fail_q),
     .path_en(path_en),
-    .decided_en(decided_en),
     .node_read(u_set.node_read),
     .node_form(u_set.node_form),
     .fset_core_wr_valid(fset_core_wr_valid),

@@ -34,7 +34,6 @@ module tk_crc
   localparam int REL_SUM_W = PM_W + NORM_W;
   localparam int PARITY_FIRST = RNTI_W;
   // Decided bits in write groups of GATE_GROUP_MIN, the last one taking the rest
-  localparam int DECIDED_GROUPS = K_MAX / GATE_GROUP_MIN;
 
   logic [K_W-1:0] set_crc_k;
   logic set_crc_bcast;
@@ -67,9 +66,6 @@ module tk_crc
   logic [LIST_MAX-1:0][K_MAX-1:0] decided_q;
   logic [LIST_MAX-1:0] fail_q;
   logic [LIST_MAX-1:0] path_en;
-  logic [LIST_MAX-1:0] moved;
-  logic [DECIDED_GROUPS-1:0] window_group;
-  logic [LIST_MAX-1:0][DECIDED_GROUPS-1:0] decided_en;
   logic fold;
 
   logic [LIST_MAX-1:0][CRC_W-1:0] syndrome_next;
@@ -266,58 +262,32 @@ module tk_crc
     end
   end
 
-  // Note the decided groups that the node's window covers
-  for (genvar g = 0; g < DECIDED_GROUPS; g++) begin : g_window
-    localparam int LOW = g * GATE_GROUP_MIN;
-    localparam int HIGH = (g == DECIDED_GROUPS - 1) ? K_MAX : LOW + GATE_GROUP_MIN;
-
-    assign window_group[g] = |set_crc_window_q[HIGH-1:LOW];
-  end
-
   // Update path state at the selection edge or the node's commit edge, in the slots that the
-  // job uses. A decided group changes only when the slot takes another parent or the node's
-  // window covers it.
+  // job uses
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_state
     logic [CRC_W-1:0] slot_syndrome_q;
     logic [RNTIS-1:0] slot_mask_q;
+    logic [K_MAX-1:0] slot_decided_q;
 
     assign path_en[l] = core_path_used[l] && (init_q || state_write);
-    assign moved[l]   = path_move && (sort_core_select.parent[l] != LIST_W'(l));
 
     always_ff @(posedge clk_path[l]) begin
       if (path_en[l]) begin
         if (init_q) begin
           slot_syndrome_q <= set_crc_syndrome_init;
           slot_mask_q <= rnti_mask_q;
+          slot_decided_q <= '0;
         end else begin
           slot_syndrome_q <= syndrome_next[l];
           slot_mask_q <= mask_next[l];
+          slot_decided_q <= decided_next[l];
         end
       end
     end
 
     assign syndrome_q[l] = slot_syndrome_q;
     assign mask_q[l] = slot_mask_q;
-
-    for (genvar g = 0; g < DECIDED_GROUPS; g++) begin : g_decided
-      localparam int LOW = g * GATE_GROUP_MIN;
-      localparam int HIGH = (g == DECIDED_GROUPS - 1) ? K_MAX : LOW + GATE_GROUP_MIN;
-
-      logic [HIGH-LOW-1:0] decided_group_q;
-
-      // Load the group on the path clock. Its enable comes from the selection late in the
-      // cycle, too late for a gate's enable check, so the group has no gate of its own.
-      assign decided_en[l][g] = core_path_used[l] &&
-          (init_q || (state_write && (moved[l] || window_group[g])));
-
-      always_ff @(posedge clk_path[l]) begin
-        if (decided_en[l][g]) begin
-          decided_group_q <= init_q ? '0 : decided_next[l][HIGH-1:LOW];
-        end
-      end
-
-      assign decided_q[l][HIGH-1:LOW] = decided_group_q;
-    end
+    assign decided_q[l] = slot_decided_q;
   end
 
   // Fail the checked paths in the cycle after the fold
