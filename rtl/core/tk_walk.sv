@@ -108,6 +108,9 @@ module tk_walk
   logic                                       end_q;
   logic                                       walk_done;
   logic                                       taken_d;
+  logic           [             3:0]          taken_stage;
+  tk_op_e                                     taken_kind;
+  logic                                       taken_crc;
   logic                                       walk_en;
   logic                                       node_info_en;
   logic                                       unused_gate_en;
@@ -525,10 +528,15 @@ module tk_walk
   // Start a walk
   assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0) : op_step;
   assign walk_done = step_done && !core_walk_start;
-  // A start issues an F, never a node, so the node counts follow the stepped operation and the
-  // start only gates them
-  assign taken_d = !core_walk_start && op_step.valid && op_step.first
-                   && !(op_step.op inside {OP_F, OP_G, OP_COMBINE});
+  // Take a node whole as the F or G above it ends
+  // Only that step enters a node that is not an F, G or combine, so the node
+  // counts are decoded from the registered operation and column, off the
+  // multiplexers of the stepped operation. A start issues an F and only gates them.
+  assign taken_stage = op_q.stage - 4'd1;
+  assign taken_kind = column_kind_q[taken_stage];
+  assign taken_crc = column_crc_q[taken_stage];
+  assign taken_d = !core_walk_start && op_q.valid && op_q.last && (op_q.op inside {OP_F, OP_G})
+                   && column_whole_q[taken_stage];
 
   // Decode the stage of the stepped operation from the registered stage alone. It stays, moves
   // to the child after an F or G, to the parent on the way up, or to 0 at the end of the walk.
@@ -605,7 +613,7 @@ module tk_walk
   end
 
   // Count the steps of each node as it is issued
-  assign steps_d = node_steps(op_step.op, op_step.stage, op_step.crc, list_log_q);
+  assign steps_d = node_steps(taken_kind, taken_stage, taken_crc, list_log_q);
 
   always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,8 +640,8 @@ module tk_walk
       info_q <= '0;
     end else if (taken_d) begin
       leaf_q <= leaf_next_q;
-      leaf_next_q <= leaf_next_q + (LEAF_W'(1) << op_step.stage);
-      info_q <= info_q + node_info_bits(op_step.op, op_step.stage);
+      leaf_next_q <= leaf_next_q + (LEAF_W'(1) << taken_stage);
+      info_q <= info_q + node_info_bits(taken_kind, taken_stage);
     end
   end
 
