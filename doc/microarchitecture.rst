@@ -221,7 +221,7 @@ Channel-buffer and set-image groups are written by the subsystem while the core 
 
 Path state of slots at or above the job's ``L`` is never enabled. The PE, memory, metric and CRC enables of slot ``l`` are qualified with ``core_path_used[l]`` (``l < L`` of the running job, set at the start handshake), the pointers of every slot are set to the slot itself at the start, and a slot at or above ``L`` is never live or a parent.
 
-The subsystem raises ``sched_core_pending[k]`` one cycle after dispatch issues the first load (rate recovery or set load) of an attempt of core ``k``, and holds it up to and including the cycle of that attempt's start handshake. It is a flop output. The flag is high at least ``GATE_WAKE_LEAD`` (19) cycles before the start, so the core and path gates are open in the start cycle and the start moves by no cycle. A flush clears it. While an attempt runs, a pending next attempt opens no path gate of a slot that the running job does not use, so the path gates follow the running job until its done.
+The subsystem raises ``sched_core_pending[k]`` one cycle after dispatch issues the first load (rate recovery or set load) of an attempt of core ``k``, and holds it up to and including the cycle of that attempt's start handshake. It is a flop output. The flag is high at least ``GATE_WAKE_LEAD`` (19) cycles before the start, which the dispatch checker asserts. The gates themselves need it only in the start cycle, in which it opens the core and path gates, so the start moves by no cycle. A flush clears it. While an attempt runs, a pending next attempt opens no path gate of a slot that the running job does not use, so the path gates follow the running job until its done.
 
 Every gate instance is named ``u_gate_*``. The gates of the groups written from the subsystem are ``u_gate_chan_*`` and ``u_gate_set_*``. An idle core with no attempt pending opens no gate but those while they are written.
 

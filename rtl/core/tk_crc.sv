@@ -33,7 +33,6 @@ module tk_crc
   localparam int BANK_W = FAST_POS_W;
   localparam int REL_SUM_W = PM_W + NORM_W;
   localparam int PARITY_FIRST = RNTI_W;
-  // Decided bits in write groups of GATE_GROUP_MIN, the last one taking the rest
 
   logic [K_W-1:0] set_crc_k;
   logic set_crc_bcast;
