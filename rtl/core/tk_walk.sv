@@ -528,10 +528,11 @@ module tk_walk
   // Start a walk
   assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0) : op_step;
   assign walk_done = step_done && !core_walk_start;
+
   // Take a node whole as the F or G above it ends
-  // Only that step enters a node that is not an F, G or combine, so the node
-  // counts are decoded from the registered operation and column, off the
-  // multiplexers of the stepped operation. A start issues an F and only gates them.
+  // Only that step enters a node that is not an F, G or combine. The node counts
+  // are therefore decoded from the registered operation and column, off the
+  // multiplexers of the stepped operation. A start issues an F and counts no node.
   assign taken_stage = op_q.stage - 4'd1;
   assign taken_kind = column_kind_q[taken_stage];
   assign taken_crc = column_crc_q[taken_stage];
