@@ -9,8 +9,8 @@
 # folder: GLS_BUILD/NAME (build/gls). Every clock gate of the netlist is
 # watched from the fourth clock edge after TOP's rst_n rises: a latch or gated
 # clock at x on an edge of TOP's clk is a simulator error. Passes only when
-# every test case of results.xml passed and the simulator reported no error.
-# GLS_THREADS (2) caps the simulator's threads.
+# every test case of results.xml passed, the simulator reported no error and
+# every gate instance was watched. GLS_THREADS (2) caps the simulator's threads.
 set -uo pipefail
 
 name=${1:?run name}
@@ -47,30 +47,63 @@ rm -rf "$work"; mkdir -p "$work"
 # Watch every clock gate of the netlist
 # The kit's gate model keeps its latch in int_fwire_IQ. The watcher is bound
 # to each gate cell that the netlist uses and reads TOP's clock and reset by
-# their full names.
+# their full names. Each watcher counts itself when bound and again at its
+# first check, and a summary eight edges after reset must show both counts
+# equal, so a watcher that never armed cannot pass unseen.
 gate_cells=($(grep -oE '^ *ICG[A-Za-z0-9]*_ASAP7_75t_R ' "$netlist" | sort -u))
+gate_lines=$(grep -cE '^ *ICG[A-Za-z0-9]*_ASAP7_75t_R ' "$netlist")
+((gate_lines > 0)) || fail "no ICG* cell in $netlist, so no clock gate can be watched"
 for cell in "${gate_cells[@]}"; do
   awk -v cell="$cell" '$1 == "module" && index($2, cell) == 1 { found = 1 } END { exit !found }' "${models[@]}" \
     || fail "no kit model of the gate cell $cell"
 done
 {
   echo '`timescale 1ns/1ps'
+  echo 'package tk_gls_gate_watch_pkg;'
+  echo '  int bound = 0;'
+  echo '  int armed = 0;'
+  echo 'endpackage'
   echo 'module tk_gls_gate_watch (input logic state, input logic GCLK);'
   echo '  int edges = 0;'
+  echo '  bit counted = 0;'
+  echo '  initial tk_gls_gate_watch_pkg::bound++;'
   echo "  always @(posedge $top.clk) begin"
   echo "    if (!$top.rst_n) edges <= 0;"
   echo '    else if (edges < 4) edges <= edges + 1;'
-  echo '    else if ($isunknown(state) || $isunknown(GCLK))'
-  echo '      $error("clock gate %m holds %b, gated clock %b", state, GCLK);'
+  echo '    else begin'
+  echo '      if (!counted) begin'
+  echo '        counted = 1;'
+  echo '        tk_gls_gate_watch_pkg::armed++;'
+  echo '      end'
+  echo '      if ($isunknown(state) || $isunknown(GCLK))'
+  echo '        $error("clock gate %m holds %b, gated clock %b", state, GCLK);'
+  echo '    end'
+  echo '  end'
+  echo 'endmodule'
+  echo 'module tk_gls_gate_summary;'
+  echo '  int edges = 0;'
+  echo "  always @(posedge $top.clk) begin"
+  echo "    if (!$top.rst_n) edges <= 0;"
+  echo '    else if (edges < 8) edges <= edges + 1;'
+  echo '    if (edges == 7)'
+  echo '      $display("gate watch: %0d of %0d gates checked", tk_gls_gate_watch_pkg::armed,'
+  echo '               tk_gls_gate_watch_pkg::bound);'
   echo '  end'
   echo 'endmodule'
   for cell in "${gate_cells[@]}"; do
     echo "bind $cell tk_gls_gate_watch u_gate_watch (.state(int_fwire_IQ), .GCLK(GCLK));"
   done
+  echo "bind $top tk_gls_gate_summary u_gate_summary ();"
 } >"$work/gate_watch.sv"
 printf '%s\n' "${models[@]}" "${macros[@]}" "$netlist" "$work/gate_watch.sv" >"$work/gls.f"
 echo "gls $name: $top from $netlist with $((${#models[@]} + ${#macros[@]})) model files," \
-  "${#gate_cells[@]} gate cell types watched, log in $work/sim.log"
+  "$gate_lines gate instances of ${#gate_cells[@]} cell types watched, log in $work/sim.log"
+echo "gls $name: gate cell model from $(grep -lE '^module ICG' "${models[@]}" | head -1)"
+
+# Keep the gates working
+# TK_GATES=open would have the testbench set CTRL.GATES_OPEN, which holds every
+# gate open and leaves the latches unchecked.
+unset TK_GATES
 
 # Run the test
 start=$(date +%s)
@@ -84,6 +117,13 @@ if grep -q 'clock gate .* holds' "$work/sim.log"; then
     "$(grep -m1 -o 'clock gate .* holds.*' "$work/sim.log")"
 fi
 ((rc == 0)) || fail "simulator run exited $rc after $seconds s (see $work/run.log)"
+
+# Check that every gate was watched
+summary=$(grep -o 'gate watch: [0-9]* of [0-9]* gates checked' "$work/sim.log" | tail -1)
+[[ -n $summary ]] || fail "no gate watch summary in $work/sim.log"
+echo "$summary"
+read -r armed bound < <(awk '{ print $3, $5 }' <<<"$summary")
+((bound > 0 && armed == bound)) || fail "$summary, after $seconds s"
 
 # Judge the report
 # Poppy exits 0 when a cocotb test fails, so the report and the log decide.
@@ -101,4 +141,4 @@ EOF
 if grep -q '^ERROR: \|\[ProcAssertFail\]' "$work/sim.log"; then
   fail "simulator error: $(grep -m1 '^ERROR: \|\[ProcAssertFail\]' "$work/sim.log")"
 fi
-echo "PASS gls $name: $module on $netlist in $seconds s"
+echo "PASS gls $name: $module on $netlist, $armed clock gates watched, in $seconds s"

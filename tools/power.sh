@@ -12,10 +12,12 @@ PNR_CMD=${PNR_CMD:-laypnr}
 build=${POWER_BUILD:-build/power}
 
 # Take the routed netlist, or the files named, an empty POWER_SPEF meaning none
+# The constraints and parasitics default to the files beside the netlist, so a
+# netlist named alone is never paired with the parasitics of another layout.
 results=${CORE_RESULTS:-${PNR_BUILD:-build/pnr}/tk_core/results/asap7/tk_core/base}
 netlist=${POWER_NETLIST:-$results/6_final.v}
-sdc=${POWER_SDC:-$results/6_final.sdc}
-spef=${POWER_SPEF-$results/6_final.spef}
+sdc=${POWER_SDC:-${netlist%.v}.sdc}
+spef=${POWER_SPEF-${netlist%.v}.spef}
 
 # Run every scenario with the gates working and forced open, unless told fewer
 scenarios=${POWER_SCENARIOS:-idle decode_l2 decode_l8}
@@ -32,8 +34,13 @@ fail() {
 
 # Check the layout before spending time on the simulations
 for file in "$netlist" "$sdc" ${spef:+"$spef"}; do
-  [[ -s $file ]] || fail "no $file (the routed tk_core comes from make pnr)"
+  [[ -s $file ]] || fail "no $file (the routed tk_core comes from make pnr PNR_BLOCK=tk_core)"
 done
+netlist=$(realpath "$netlist")
+sdc=$(realpath "$sdc")
+[[ -n $spef ]] && spef=$(realpath "$spef")
+grep -qE '^ *ICG[A-Za-z0-9]*_ASAP7_75t_R ' "$netlist" \
+  || fail "no clock gate in $netlist, which is not a layout of the gated tk_core"
 echo "power: netlist $netlist"
 echo "power: constraints $sdc"
 echo "power: parasitics ${spef:-none}"
@@ -84,4 +91,4 @@ echo "     analysed in $(cat "$reports/power.time")"
 
 "$PYTHON" dv/power/power_table.py "$reports/power.txt" "${runs[@]%:*}" \
   || fail "see $reports/power.txt"
-echo "power took $(($(date +%s) - start)) s"
+echo "power of $netlist (parasitics ${spef:-none}) took $(($(date +%s) - start)) s"
