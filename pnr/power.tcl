@@ -39,12 +39,13 @@ foreach file [list $POWER_NETLIST $POWER_SDC] {
 }
 read_verilog $POWER_NETLIST
 link_design tk_core
+puts "power: netlist $POWER_NETLIST"
 read_sdc $POWER_SDC
 if {$spef ne ""} {
   if {![file exists $spef]} {
     error "power: no parasitics $spef"
   }
-  read_spef -scene WC $spef
+  read_spef -corner WC $spef
   puts "power: parasitics from $spef"
 } else {
   puts "power: no parasitics, wire loads only"
@@ -176,7 +177,11 @@ proc annotate {file} {
   return [list $annotated $flops_matched $gates_matched $inputs_matched $missing]
 }
 
+# Name the inputs at the head of every report
+set sources [list "NETLIST $POWER_NETLIST" "CONSTRAINTS $POWER_SDC" \
+               "PARASITICS [expr {$spef eq "" ? "none" : $spef}]"]
 set results [open $POWER_REPORTS/power.txt w]
+puts $results [join $sources "\n"]
 foreach run $POWER_RUNS {
   lassign [split $run ":"] scenario gating file
   set begin [clock milliseconds]
@@ -195,7 +200,11 @@ foreach run $POWER_RUNS {
   foreach name [lrange $missing 0 19] {
     puts $results "MISSING $scenario $gating $name"
   }
-  report_power -scene WC > $POWER_REPORTS/${scenario}_${gating}.rpt
+  set report $POWER_REPORTS/${scenario}_${gating}.rpt
+  set stream [open $report w]
+  puts $stream [join $sources "\n"]
+  close $stream
+  report_power -scene WC >> $report
   puts "power: $scenario, gates $gating, [expr {[clock milliseconds] - $begin}] ms, [memory]"
 }
 close $results

@@ -7,6 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
+from tk_env import CTRL, GATES_OPEN
+
 CLOCK_NS = 10
 HOLD_CYCLES = 6
 SYNC_CYCLES = 2
@@ -22,9 +24,32 @@ IDLE_INPUTS = {"llr_tvalid": 0, "llr_tdata": 0, "llr_tuser": 0, "llr_tlast": 0,
                "tb_strobe": 0, "tb_count": 0}
 
 
+async def read_register(dut, address, cycles=20):
+    """Read one register through the AXI4-Lite port; return (data, resp) or None."""
+    await FallingEdge(dut.clk)
+    dut.s_axil_araddr.value = address
+    dut.s_axil_arvalid.value = 1
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        ready = dut.s_axil_arready.value
+        if ready.is_resolvable and int(ready):
+            break
+    else:
+        return None
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        valid = dut.s_axil_rvalid.value
+        if valid.is_resolvable and int(valid):
+            return dut.s_axil_rdata.value, dut.s_axil_rresp.value
+    return None
+
+
 @cocotb.test(timeout_time=10, timeout_unit="us")
 async def reset_from_unknown(dut):
-    """Every control output known from the first edge under rst_n and low until tready."""
+    """Every control output known from the first edge under rst_n and low until tready,
+    and CTRL.GATES_OPEN at 0 after reset."""
     wall = time.monotonic()
     errors = []
 
@@ -67,6 +92,18 @@ async def reset_from_unknown(dut):
 
     level = dut.llr_tready.value
     dut._log.info("%d edges checked, llr_tready %s at the end", checked, level)
+
+    # Read CTRL, whose GATES_OPEN must reset to 0 so that the gates work
+    answer = await read_register(dut, CTRL)
+    if answer is None:
+        errors.append("CTRL read got no response")
+    else:
+        data, resp = answer
+        dut._log.info("CTRL reads %s, response %s", data, resp)
+        if not data.is_resolvable or not resp.is_resolvable or int(resp) != 0:
+            errors.append(f"CTRL read returned {data} with response {resp}")
+        elif int(data) & GATES_OPEN:
+            errors.append(f"CTRL reads {int(data):#x} after reset, GATES_OPEN set")
     for name, phases in unknown_data.items():
         dut._log.info("data output %s holds x or z on %d edges, %s to %s (not judged)", name,
                       len(phases), phases[0], phases[-1])

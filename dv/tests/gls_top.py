@@ -8,9 +8,9 @@ import numpy as np
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tk_env import (CCE_BEATS, CTRL, DECODE_COUNT, DETECT_COUNT, IRQ_DETECTION, IRQ_ENABLE,
-                    IRQ_LIST_DONE, IRQ_REJECT, IRQ_STATUS, RECORD_COUNT, Expected, TopEnv,
-                    carrier_base, expand, plan_span, reject_count, reject_release,
+from tk_env import (CCE_BEATS, CTRL, DECODE_COUNT, DETECT_COUNT, GATES_OPEN, IRQ_DETECTION,
+                    IRQ_ENABLE, IRQ_LIST_DONE, IRQ_REJECT, IRQ_STATUS, RECORD_COUNT, Expected,
+                    TopEnv, carrier_base, expand, plan_span, reject_count, reject_release,
                     rejection, small_slot)
 from tkmodel.records import STATUS
 
@@ -83,6 +83,11 @@ async def gate_level_search(dut):
     await env.write_ok(IRQ_STATUS, IRQ_LIST_DONE)
     await ClockCycles(dut.clk, 3)
     env.check(env.bit(dut.irq) == 0, "irq still high after LIST_DONE was cleared")
+
+    # Check that the gates worked through the run
+    ctrl = await env.read_ok(CTRL)
+    dut._log.info("CTRL reads %#x at the end, GATES_OPEN %d", ctrl, ctrl >> 8 & 1)
+    env.check(ctrl & GATES_OPEN == 0, f"CTRL {ctrl:#x} has GATES_OPEN set, want the gates working")
 
     seconds = time.monotonic() - wall
     dut._log.info("%d cycles in %.0f s of wall time, %.1f cycles per second", env.cycle,
