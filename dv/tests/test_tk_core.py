@@ -219,14 +219,17 @@ class CoreBench:
             # A write in the handshake cycle still belongs to the attempt being started
             self.pending_armed = False
         elif ("row" in values or "word" in values) and not self.pending_armed:
-            self.pending_armed = True
-            self.pending_rise = self.cycle + 1
+            self.arm_pending()
+
+    def arm_pending(self):
+        """Raise the pending flag from the next cycle on."""
+        self.pending_armed = True
+        self.pending_rise = self.cycle + 1
 
     async def wake(self):
         """Hold the start until the pending flag has been high for GATE_WAKE_LEAD cycles."""
         if not self.pending_armed:
-            self.pending_armed = True
-            self.pending_rise = self.cycle + 1
+            self.arm_pending()
         while self.cycle + 1 - self.pending_rise < GATE_WAKE_LEAD:
             await self.step()
 
@@ -310,12 +313,16 @@ class CoreBench:
         for entry in self.fill_cycles(attempt):
             await self.step(**entry)
 
-    async def start(self, attempt, writes=()):
-        """Offer the start until it is taken, writing the next fill after it."""
+    def expect_start(self, attempt):
+        """Take the next start handshake as attempt's, with the watchdog set for its decode."""
         self.pending_start = attempt
         attempt.done_index = len(self.done_seen)
-        attempt.offered = self.cycle + 1
         self.limit = self.cycle + attempt.job["predicted"] + 4 * DONE_SLACK + 200
+
+    async def start(self, attempt, writes=()):
+        """Offer the start until it is taken, writing the next fill after it."""
+        self.expect_start(attempt)
+        attempt.offered = self.cycle + 1
         job = pack(JOB_FIELDS, attempt.job)
         await self.wake()
         while True:

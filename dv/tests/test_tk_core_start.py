@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from test_tk_core import DONE_SLACK, JOB_FIELDS, make_attempt, pack, report, setup
+from test_tk_core import JOB_FIELDS, make_attempt, pack, report, setup
 
 
 async def start_with_last_writes(bench, attempt, last_row=False):
@@ -17,9 +17,7 @@ async def start_with_last_writes(bench, attempt, last_row=False):
 
     # Start in the cycle of the last writes
     await bench.wake()
-    bench.pending_start = attempt
-    attempt.done_index = len(bench.done_seen)
-    bench.limit = bench.cycle + attempt.job["predicted"] + 4 * DONE_SLACK + 200
+    bench.expect_start(attempt)
     writes = dict(word=word) if row is None else dict(word=word, row=row)
     await bench.step(start=1, job=pack(JOB_FIELDS, attempt.job), **writes)
     await bench.step()

@@ -472,6 +472,9 @@ class Timebase:
 
 
 class TopEnv:
+    # Environments traced in this run
+    traces = 0
+
     def __init__(self, dut, symbol_cycles=200, seed=1):
         self.dut = dut
         self.log = dut._log
@@ -524,8 +527,6 @@ class TopEnv:
             folder = pathlib.Path(os.environ.get("TK_BUILD_DIR", "."))
             self.trace = open(folder / TRACE_NAME, "a")
             self.trace_line(f"env {TopEnv.traces} seed {seed} symbol {symbol_cycles}")
-
-    traces = 0
 
     def trace_line(self, text):
         if self.trace is not None:
