@@ -56,9 +56,8 @@ def gates_open(entry):
                 coverage=f"it repeats {entry['name']} with the gates held open")
 
 
-GATE_PAIRS = ["top_blind", "top_modes", "top_list_sizes", "top_early_term", "top_reset",
-              "top_latency"]
-GATING_TESTS = ["registers", "in_traffic", "idle", "path_gates"]
+GATING_TESTS = ["registers", "in_traffic", "idle", "path_gates", "toggled_slots"]
+GATING_RESET_TESTS = ["soft_reset", "rst_n"]
 
 # Tests of test_top_window_own, one entry each (the module picks its test from the entry's name)
 WINDOW_OWN_TESTS = ["stray_in_flight", "packed_deadlines", "checks_at_the_lead",
@@ -81,13 +80,19 @@ COCOTB_TESTS = [
     # again with every clock gate held open.
     *[entry for core in (unit("core", "tk_core", 21, 900),
                          unit("core_start", "tk_core", 22, 600),
-                         unit("core_small_start", "tk_core", 23, 600))
+                         unit("core_small_start", "tk_core", 23, 600),
+                         unit("core_gating", "tk_core", 24, 900,
+                              coverage="it reads the clock gates inside tk_core, which the "
+                                       "coverage build does not make visible"))
       for entry in (core, gates_open(core))],
-    # Clock gates of the core: starts with the last fill writes, a detection after a pruned
-    # attempt, an idle core and an L = 2 decode after an L = 8 one.
-    unit("core_gating", "tk_core", 24, 900, coverage="it reads the clock gates inside tk_core, "
-         "which the coverage build does not make visible"),
-    gates_open(unit("core_gating", "tk_core", 24, 900)),
+    # Random attempts on one core with random gaps, flushes and pending leads.
+    *[entry for stress in (unit("core_gating_random", "tk_core", 25, 600,
+                                module="test_tk_core_gating",
+                                env={"TK_CORE_STRESS": "100",
+                                     "COCOTB_TEST_FILTER": r"\.random_stress$"},
+                                coverage="it is written for the clock gates, which the "
+                                         "coverage build passes the clock through"),)
+      for entry in (stress, gates_open(stress))],
     unit("fset", "tk_fset", 22, 600),
     # Whole block against the reference model, one module per entry to run in parallel.
     top("top", 31),
@@ -171,7 +176,13 @@ COCOTB_TESTS = [
           coverage="it reads the clock gates inside the cores, which the coverage build "
                    "keeps private")
       for seed, test in enumerate(GATING_TESTS, 401)],
+    # Soft reset and rst_n at points of a decode with the gates working, paired below.
+    *[top(f"top_gating_{test}", seed, 1500, module="test_top_gating", env=WORKING,
+          coverage="it reads the clock gates inside the cores, which the coverage build "
+                   "keeps private")
+      for seed, test in enumerate(GATING_RESET_TESTS, 406)],
 ]
 
-# The main tests again with every gate held open, each compared with its gates-working run
-COCOTB_TESTS += [gates_open(entry) for entry in COCOTB_TESTS if entry["name"] in GATE_PAIRS]
+# Repeat every gates-working run with the gates held open
+COCOTB_TESTS += [gates_open(entry) for entry in COCOTB_TESTS
+                 if (entry.get("env") or {}).get("TK_GATES") == "working"]

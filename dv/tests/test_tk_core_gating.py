@@ -1,5 +1,6 @@
 """Clock gates of the decoder core"""
 
+import os
 import random
 import re
 
@@ -7,9 +8,10 @@ import cocotb
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from test_tk_core import (DONE_SLACK, GATE_WAKE_LEAD, JOB_FIELDS, find_code, make_attempt,
-                          message_length, noise_channel, pack, report, setup)
-from tkmodel.construction import construct
+from test_tk_core import (DONE_SLACK, GATE_WAKE_LEAD, JOB_FIELDS, MODE_BCAST, MODE_BLIND,
+                          MODE_KNOWN, find_code, make_attempt, message_length, noise_channel,
+                          pack, report, setup)
+from tkmodel.construction import SET_WORDS, construct
 
 AGGREGATION = (1, 2, 4, 8, 16)
 IDLE_CYCLES = 60
@@ -483,3 +485,280 @@ async def narrow_after_wide(dut):
         problems += judge(bench, findings, f"narrow {index}")
         count += 2
     report(dut, problems, count)
+
+
+STRESS_SEED = 2718
+CODE_LENGTHS = (32, 64, 128, 256, 512)
+CHANNELS = ("clean", "snr", "noise", "wrong rnti", "empty mask")
+WAIT_LIMIT = 2000
+CHANNEL_ROWS = 32
+
+
+def stress_attempt(rng, label):
+    """A random code, list size, early termination and channel, with the model's outcome."""
+    target = rng.choice(CODE_LENGTHS)
+    bcast = target == 32 or rng.random() < 0.15
+    mode = MODE_BCAST if bcast else rng.choice([MODE_BLIND, MODE_BLIND, MODE_KNOWN])
+    payload_size, e = find_code(rng, target, bcast)
+    channel = rng.choices(CHANNELS, [3, 3, 2, 1, 0.5])[0]
+    keys = dict(bcast=bcast, mode=mode, list_log=rng.randrange(4),
+                early_term=rng.getrandbits(1))
+    if channel == "snr":
+        keys["snr_db"] = rng.choice([0.0, 1.0, 2.0, 3.0])
+    elif channel == "noise":
+        code = construct(message_length(payload_size, bcast), e, bcast=bcast)
+        keys["channel"] = noise_channel(rng, code, rng.choice([4, 12, 31]))
+    elif channel == "wrong rnti":
+        keys["wrong_rnti"] = True
+    elif channel == "empty mask":
+        keys["rnti_mask"] = 0
+    return make_attempt(rng, f"{label} {channel} et={keys['early_term']}", payload_size, e,
+                        **keys)
+
+
+def draw_gap(rng):
+    """Cycles from the first possible start to the offered one, mostly none."""
+    kind = rng.random()
+    if kind < 0.4:
+        return 0
+    if kind < 0.55:
+        return rng.randint(1, 4)
+    if kind < 0.7:
+        return rng.randint(GATE_WAKE_LEAD - 2, GATE_WAKE_LEAD + 1)
+    if kind < 0.9:
+        return rng.randint(5, 80)
+    return rng.randint(100, 300)
+
+
+class StressChoice:
+    """The random stimulus of one attempt, drawn before the run."""
+
+    def __init__(self, rng):
+        self.gap = draw_gap(rng)
+        self.lead = rng.choice(["min", "min", "early"])
+        self.early = rng.choice(["first write", "earliest", "random"])
+        self.fill = rng.choice(["at start", "at start", "asap", "between"])
+        self.last = rng.choice(["row", "word", "both"])
+        self.holes = rng.choice([0, 0, 0, rng.randint(1, 40)])
+        self.flush = rng.choices([None, "idle", "abandoned"], [6, 1, 1])[0]
+        self.flush_delay = rng.choice([0, 0, rng.randint(1, 50)])
+        self.abandon_length = rng.randint(1, 63)
+        self.abandon_pending = rng.getrandbits(1)
+        self.rng = random.Random(rng.getrandbits(32))
+
+    def describe(self):
+        lead = "19" if self.lead == "min" else f"early ({self.early})"
+        fill = f"{self.fill}, last {self.last}" + (f", {self.holes} holes" if self.holes else "")
+        flush = "none"
+        if self.flush == "idle":
+            flush = f"{self.flush_delay} cycles after done"
+        elif self.flush:
+            flush = (f"{self.flush_delay} cycles after done over an abandoned fill"
+                     + (" with pending" if self.abandon_pending else ""))
+        return f"gap {self.gap}, lead {lead}, fill {fill}, flush {flush}"
+
+
+def decoy_write(rng, offset):
+    """A set word and a channel row that a flush leaves behind, for the refill to replace."""
+    lanes = [rng.randint(-127, 127) & 0xFF for _ in range(16)]
+    return dict(word=(offset % SET_WORDS, rng.getrandbits(64)),
+                row=(offset % CHANNEL_ROWS, sum(v << (8 * i) for i, v in enumerate(lanes))))
+
+
+class StressPlan:
+    """Inputs of one attempt by cycle, from the cycle after the previous start handshake.
+
+    free_from is the first cycle that may carry a write of this attempt, pending_from the
+    first in which its pending flag may be high, and ready_from the first in which the core
+    is idle by the model.
+    """
+
+    def __init__(self, choice, attempt, free_from, pending_from, ready_from):
+        rng = choice.rng
+        self.entries, self.pending = {}, set()
+        self.ready_from = ready_from
+        self.flush = None
+
+        # Flush between attempts, over part of a fill that is then given up
+        if choice.flush:
+            self.flush = max(free_from, ready_from) + choice.flush_delay
+            room = self.flush - free_from
+            length = min(choice.abandon_length, room)
+            if choice.flush == "abandoned" and length:
+                first = self.flush - length - rng.randint(0, room - length)
+                for offset in range(length):
+                    self.entries[first + offset] = decoy_write(rng, offset)
+                if choice.abandon_pending:
+                    self.pending.update(range(first + 1, self.flush + 1))
+            self.entries[self.flush] = dict(flush=1)
+            free_from = ready_from = self.flush + 1
+            pending_from = self.flush + 2
+
+        # Place the fill, the start and the final write
+        schedule = fill_schedule(attempt, choice.last)
+        for _ in range(choice.holes):
+            schedule.insert(rng.randrange(1, len(schedule)), {})
+        earliest = free_from + len(schedule) - 1
+        self.start = max(ready_from, earliest) + choice.gap
+        if choice.fill == "at start":
+            end = self.start
+        elif choice.fill == "asap":
+            end = earliest
+        else:
+            end = rng.randint(earliest, self.start)
+        self.fill_from = end - len(schedule) + 1
+        for offset, entry in enumerate(schedule):
+            self.entries[self.fill_from + offset] = dict(entry)
+        self.entries.setdefault(self.start, {})["start"] = 1
+
+        # Raise pending exactly GATE_WAKE_LEAD cycles ahead, or earlier
+        latest = self.start - GATE_WAKE_LEAD
+        if choice.lead == "min":
+            self.rise = latest
+        elif choice.early == "first write":
+            self.rise = min(max(self.fill_from + 1, pending_from), latest - 1)
+        elif choice.early == "earliest":
+            self.rise = pending_from
+        else:
+            self.rise = rng.randint(pending_from, latest - 1)
+        assert pending_from <= self.rise <= latest, (
+            f"{attempt.label}: pending rise {self.rise} outside {pending_from}..{latest}")
+        self.pending.update(range(self.rise, self.start + 1))
+
+
+async def idle_until(bench, condition, what):
+    for _ in range(WAIT_LIMIT):
+        if condition():
+            return
+        await bench.step()
+    raise AssertionError(f"{what}: not seen within {WAIT_LIMIT} cycles")
+
+
+async def run_stress_plan(bench, plan, attempt, previous):
+    """Drive one plan up to the start handshake and return the problems seen."""
+    problems = []
+    for planned in range(bench.cycle + 1, plan.start + 1):
+        entry = dict(plan.entries.get(planned, {}))
+        bench.pending_armed = planned in plan.pending
+
+        # Flush only once the previous decode is done, however late it is
+        if entry.get("flush") and previous is not None:
+            await idle_until(bench, lambda: len(bench.done_seen) > previous.done_index,
+                             f"{previous.label}: done before the flush")
+        if not entry.get("start"):
+            await bench.step(**entry)
+            continue
+
+        # Offer the start, which the model's idle core takes at once
+        bench.pending_start = attempt
+        entry["job"] = pack(JOB_FIELDS, attempt.job)
+        await bench.step(**entry)
+        offered = bench.cycle
+        for _ in range(WAIT_LIMIT):
+            if bench.last_ready:
+                break
+            await bench.step(start=1, job=entry["job"])
+        else:
+            raise AssertionError(f"{attempt.label}: start offered from cycle {offered} "
+                                 f"never taken")
+        if bench.cycle != offered:
+            problems.append(f"start offered in cycle {offered}, idle by the model from cycle "
+                            f"{plan.ready_from}, taken in cycle {bench.cycle}")
+    attempt.done_index = len(bench.done_seen)
+    return [f"{attempt.label}: {p}" for p in problems]
+
+
+def check_done(bench, attempt):
+    if attempt.done_index >= len(bench.done_seen):
+        return [f"{attempt.label}: no done before the next start was taken"]
+    cycle, _, result = bench.done_seen[attempt.done_index]
+    attempt.done_cycle = cycle
+    return bench.check(attempt, cycle, result)
+
+
+def stress_coverage(records):
+    """Stimulus cases that the run must have reached, with those it missed."""
+    want = {f"L = {1 << log}" for log in range(4)} | {f"N = {n}" for n in CODE_LENGTHS}
+    want |= {"early termination on", "early termination off", "gap 0", "lead 19",
+             "early lead", "pending high in the previous done cycle",
+             "lead 19 rising before the previous done", "flush", "flush over pending",
+             "last write at start", "all paths lost"}
+    seen = set()
+    for attempt, plan, previous_done in records:
+        seen.add(f"L = {1 << attempt.job['list_log']}")
+        seen.add(f"N = {attempt.codeset.N}")
+        seen.add(f"early termination {'on' if attempt.job['early_term'] else 'off'}")
+        if attempt.pruned_at is not None:
+            seen.add("all paths lost")
+        if plan.start == plan.ready_from and previous_done is not None:
+            seen.add("gap 0")
+        lead = plan.start - plan.rise
+        seen.add("lead 19" if lead == GATE_WAKE_LEAD else "early lead")
+        if previous_done is not None and previous_done in plan.pending:
+            seen.add("pending high in the previous done cycle")
+            if lead == GATE_WAKE_LEAD and plan.flush is None:
+                seen.add("lead 19 rising before the previous done")
+        if plan.flush is not None:
+            seen.add("flush")
+            if plan.flush in plan.pending:
+                seen.add("flush over pending")
+        if plan.start in plan.entries and len(plan.entries[plan.start]) > 1:
+            seen.add("last write at start")
+    return seen, want - seen
+
+
+# Registered only when asked for, so that the core_gating entries keep their own tests
+if os.environ.get("TK_CORE_STRESS"):
+    @cocotb.test(timeout_time=100, timeout_unit="ms")
+    async def random_stress(dut):
+        """Random attempts back to back with random gaps, flushes and pending leads."""
+        count = int(os.environ["TK_CORE_STRESS"])
+        seed = int(os.environ.get("TK_CORE_STRESS_SEED", STRESS_SEED))
+        rng = random.Random(seed)
+        dut._log.info("%d attempts from seed %d", count, seed)
+        bench = await setup(dut)
+        bench.limit = 0
+        attempts = [stress_attempt(rng, f"stress {index}") for index in range(count)]
+        choices = [StressChoice(rng) for _ in range(count)]
+        problems, records = [], []
+        previous = None
+        for index, (attempt, choice) in enumerate(zip(attempts, choices)):
+            # Plan from the previous start handshake, which is the current cycle
+            if previous is None:
+                free_from = ready_from = pending_from = bench.cycle + 1
+                previous_done = None
+            else:
+                free_from, pending_from = bench.cycle + 1, bench.cycle + 2
+                previous_done = bench.cycle + previous.expect["cycles"]
+                ready_from = previous_done + 1
+            plan = StressPlan(choice, attempt, free_from, pending_from, ready_from)
+            attempt.label += f" ({choice.describe()}, pending {plan.start - plan.rise} cycles)"
+            records.append((attempt, plan, previous_done))
+            dut._log.info("%s: start planned in cycle %d, pending from %d, fill from %d%s",
+                          attempt.label, plan.start, plan.rise, plan.fill_from,
+                          f", flush in {plan.flush}" if plan.flush is not None else "")
+
+            # Run it, then judge the previous attempt, whose done has passed
+            problems += await run_stress_plan(bench, plan, attempt, previous)
+            if previous is not None:
+                problems += check_done(bench, previous)
+            previous = attempt
+            if (index + 1) % 10 == 0:
+                dut._log.info("stress: %d of %d attempts started, %d problems", index + 1,
+                              count, len(problems))
+
+        # Judge the last attempt after an idle stretch
+        bench.pending_armed = False
+        await idle_until(bench, lambda: len(bench.done_seen) > previous.done_index,
+                         f"{previous.label}: done")
+        problems += check_done(bench, previous)
+        for _ in range(IDLE_CYCLES):
+            await bench.step()
+        problems += [f"after the last attempt: {error}" for error in bench.errors]
+        bench.errors.clear()
+
+        seen, missed = stress_coverage(records)
+        dut._log.info("stress reached: %s", ", ".join(sorted(seen)))
+        if missed:
+            problems.append(f"seed {seed}: the stimulus never reached {sorted(missed)}")
+        report(dut, problems, count)

@@ -1,16 +1,20 @@
 """tk_top clock gates"""
 
+import os
+import pathlib
 import random
 import re
+from dataclasses import dataclass
 
 import numpy as np
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from tk_env import (ACTIVE, CCE_LLRS, CTRL, GATES_OPEN, MODE_OFF, RECORD_BEATS, STATUS_REG,
-                    Candidate, Expected, GateWatch, Settings, blocks_region, carrier_base,
-                    entry_case, expand, expect_list, message_length, saturate, small_slot,
+from tk_env import (ACTIVE, CCE_LLRS, CTRL, GATE_MODE, GATES_OPEN, MODE_OFF, RECORD_BEATS,
+                    STATUS_REG, Candidate, Expected, GateWatch, Settings, blocks_region,
+                    carrier_base, check_sent, entry_case, expand, expect_list,
+                    input_error_count, message_length, plan_deadlines, saturate, small_slot,
                     start_env)
 from tkmodel.construction import construct
 from tkmodel.records import STATUS, STATUS_NAME
@@ -432,3 +436,478 @@ class PathInputs:
     def stop(self):
         for task in self.tasks:
             task.cancel()
+
+
+def paired_case(timeout_ms):
+    """entry_case for a test that also runs as an entry of its own with _gates_open added."""
+    entry = pathlib.Path(os.environ.get("TK_BUILD_DIR", "")).name.removesuffix("_gates_open")
+
+    def case(function):
+        if entry.startswith(PREFIX) and entry[len(PREFIX):] != function.__name__:
+            return function
+        return cocotb.test(timeout_time=timeout_ms, timeout_unit="ms")(function)
+    return case
+
+
+class BeatLog:
+    """Every accepted results beat as (cycle, data, last)."""
+
+    def __init__(self, env):
+        self.env = env
+        self.beats = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        env, dut = self.env, self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not dut.rst_n.value.is_resolvable or not int(dut.rst_n.value):
+                continue
+            if env.bit(dut.res_tvalid) and env.bit(dut.res_tready):
+                self.beats.append((env.cycle, int(dut.res_tdata.value), env.bit(dut.res_tlast)))
+
+    def stop(self):
+        self.task.cancel()
+
+    def since(self, origin):
+        return [(cycle - origin, data, last) for cycle, data, last in self.beats]
+
+
+@dataclass
+class CoreEvents:
+    """Start handshakes, dones and pending rises of one core, in cycles from a slot start."""
+    starts: list
+    dones: list
+    rises: list
+
+    def runs(self):
+        """(start, done) of every attempt, each start paired with the next done."""
+        pairs = []
+        for start in self.starts:
+            later = [done for done in self.dones if done > start]
+            pairs.append((start, later[0] if later else None))
+        return pairs
+
+
+def core_events(samples, origin, before=None, cores=2):
+    """CoreEvents of each core from a GateWatch's samples, up to the cycle before."""
+    events = []
+    for core in range(cores):
+        flags = [(c, s >> core & 1, d >> core & 1, p >> core & 1, w >> core & 1)
+                 for c, s, d, p, w in samples if before is None or c < before]
+        rises, pending = [], 0
+        for cycle, _, _, now, _ in flags:
+            if now and not pending:
+                rises.append(cycle - origin)
+            pending = now
+        events.append(CoreEvents([c - origin for c, s, *_ in flags if s],
+                                 [c - origin for c, _, d, *_ in flags if d], rises))
+    return events
+
+
+def trace_events(env, events, what):
+    for core, one in enumerate(events):
+        env.trace_line(f"{what} core {core}: starts {one.starts} dones {one.dones} "
+                       f"pending from {one.rises}")
+
+
+async def fresh_start(env, seed, symbol_cycles, carriers):
+    """rst_n, then the carriers committed before the timebase runs, so that the first slot
+    start finds their tables active. Returns that slot start."""
+    if env.timebase.task is not None:
+        env.timebase.task.cancel()
+        env.timebase.task = None
+    env.dut.tb_strobe.value = 0
+    env.timebase.slot = 1
+    env.timebase.symbol_cycles = symbol_cycles
+    env.rng = random.Random(seed)
+    await env.reset()
+
+    # Hold the gates open again in the gates-open run, since rst_n clears the bit
+    if GATE_MODE is not None:
+        await env.set_gate_mode()
+
+    # Commit every table, which copies at once before the first slot start
+    bits = 0
+    for carrier, settings in carriers.items():
+        await env.program(carrier, settings)
+        bits |= 1 << (4 + carrier)
+    await env.write_ok(CTRL, bits)
+    ctrl = await env.read_ok(CTRL)
+    env.check(not ctrl & bits, f"CTRL {ctrl:#x}: commit bits {bits:#x} still set before the "
+              "first slot start")
+    env.timebase.start()
+    return await env.wait_slot()
+
+
+def slot_span(lists):
+    """Cycles from a slot start to the last record of its lists."""
+    return max(s.deadline + RECORD_BEATS * len(expand(s)) for _, s, *_ in lists)
+
+
+def model_records(lists, slot_cycle, slot_count):
+    """Expected records of (carrier, settings, region, sent, offset) lists in one slot."""
+    expected = []
+    for carrier, settings, region, sent, _ in lists:
+        label = f"carrier {carrier}"
+        records = expect_list(settings, {c: saturate(v) for c, v in region.items()}, carrier,
+                              slot_count, label)
+        check_sent(settings, records, sent, label)
+        expected += [Expected(r, slot_cycle + settings.deadline + RECORD_BEATS * j,
+                              f"{label} record {j}") for j, r in enumerate(records)]
+    return expected
+
+
+async def send_lists(env, lists, slot_cycle):
+    for carrier, _, region, _, offset in lists:
+        await env.send_at(env.region_frame(carrier, region), slot_cycle + offset)
+
+
+def two_slot_lists(rng, noise):
+    """Two slots of two lists each, every list size once, regions in a quarter of their own."""
+    rntis = rng.sample(range(1, 1 << 16), 8)
+
+    # First slot: L = 8 up to N = 512 with early termination, and L = 2
+    wide, wide_region, wide_sent = toggle_list(rng, noise)
+    narrow = Settings(deadline=0, sizes=[36, 24, 0, 0], rntis=rntis, list_log=1, base=2,
+                      candidates=[Candidate(0, 2, 0b0011), Candidate(8, 3, 0b0001),
+                                  Candidate(16, 1, 0b0010)])
+    narrow_region, narrow_sent = blocks_region(rng, noise, narrow,
+                                               [(0, (0, 2, 0, 3)), (2, (16, 1, 1, 5))],
+                                               range(32))
+
+    # Second slot: L = 4 with early termination, and L = 1
+    four = Settings(deadline=0, sizes=[60, 100, 0, 0], rntis=rntis, list_log=2, early_term=1,
+                    base=1, candidates=[Candidate(0, 3, 0b0001), Candidate(8, 4, 0b0010),
+                                        Candidate(24, 2, 0b0001)])
+    four_region, four_sent = blocks_region(rng, noise, four, [(1, (8, 4, 1, 2))], range(32))
+    one = Settings(deadline=0, sizes=[20, 0, 0, 0], rntis=rntis, list_log=0, base=3,
+                   candidates=[Candidate(0, 1, 0b0001), Candidate(2, 2, 0b0001),
+                               Candidate(8, 3, 0b0001)])
+    one_region, one_sent = blocks_region(rng, noise, one, [(0, (0, 1, 0, 1)), (2, (8, 3, 0, 4))],
+                                         range(32))
+    first = plan_deadlines([(0, wide, wide_region, wide_sent),
+                            (2, narrow, narrow_region, narrow_sent)])
+    second = plan_deadlines([(1, four, four_region, four_sent), (3, one, one_region, one_sent)])
+    return first, second
+
+
+def write_schedule(rng, events, end, spacing=9):
+    """CTRL write cycles: one beside every start, done and pending rise of either core, its
+    valids from 0 to 8 cycles before the event, and the rest a few dozen cycles apart."""
+    targets = sorted({c for one in events for c in one.starts + one.dones + one.rises})
+    near = []
+    for index, target in enumerate(targets):
+        cycle = target - index % spacing
+        if not near or cycle - near[-1] >= spacing:
+            near.append(cycle)
+    writes, cycle = [], 60
+    while cycle < end:
+        if all(abs(cycle - other) >= spacing for other in near):
+            writes.append(cycle)
+        cycle += rng.randrange(spacing, 48)
+    return sorted(writes + near)
+
+
+async def slots_pass(env, seed, slots, symbol_cycles, writes, label):
+    """One run of the two slots with CTRL written on the given (cycle, value) pairs, counted
+    from the first slot start. Returns the records, beats and core events from there."""
+    carriers = {carrier: settings for lists in slots for carrier, settings, *_ in lists}
+    slot = await fresh_start(env, seed, symbol_cycles, carriers)
+    origin = slot.cycle
+    watch = GateWatch(env, gates=False)
+    watch.start([])
+    beats = BeatLog(env)
+    start = len(env.records)
+    env.log.info("%s: first slot start on cycle %d, %d CTRL writes", label, origin, len(writes))
+
+    # Write CTRL beside the traffic
+    async def writer():
+        for cycle, value in writes:
+            resp = await env.write_at(CTRL, value, origin + cycle)
+            env.check(resp == 0, f"{label}: CTRL write on slot cycle {cycle}: {resp}")
+    writing = cocotb.start_soon(writer())
+
+    # Send the first slot's regions, then the second's after the next slot start
+    await send_lists(env, slots[0], origin)
+    expected = model_records(slots[0], origin, slot.count)
+    second = await env.timebase.next_slot()
+    env.check(second.count == slot.count + 16, f"{label}: second slot count {second.count:#x}")
+    await send_lists(env, slots[1], second.cycle)
+    expected += model_records(slots[1], second.cycle, second.count)
+    last = max(e.release for e in expected)
+    await env.check_stream(start, expected, last - env.cycle + 400, label)
+    await writing
+    watch.stop()
+    beats.stop()
+
+    # Check the last write stuck, and keep what the pass saw
+    ctrl = await env.read_ok(CTRL)
+    env.check(not writes or ctrl == writes[-1][1], f"{label}: CTRL {ctrl:#x} after the last write")
+    seen = [(tuple(s.beats), s.presented - origin, s.accepted - origin, s.finished - origin)
+            for s in env.records[start:]]
+    events = core_events(watch.cycles, origin)
+    for core, one in enumerate(events):
+        env.check(len(one.starts) >= 3, f"{label}: core {core} started {len(one.starts)} "
+                  "attempts")
+    return seen, beats.since(origin), events, second.cycle - origin
+
+
+@entry_case(PREFIX, 120)
+async def toggled_slots(dut):
+    """GATES_OPEN toggled through two slots of lists on both cores, in the decodes and between
+    them: the records, beats and core handshakes of the gates working and held open."""
+    seed = 405
+    env, rng, noise = await start_env(dut, seed, 80, 600000, "gate bit over two slots")
+    slots = two_slot_lists(rng, noise)
+    symbol_cycles = (max(slot_span(lists) for lists in slots) + 600) // 14 + 1
+    dut._log.info("slot of %d cycles, deadlines %s", 14 * symbol_cycles,
+                  [[s.deadline for _, s, *_ in lists] for lists in slots])
+
+    # Find the handshakes with no write, then plan the writes around them
+    reference = await slots_pass(env, seed, slots, symbol_cycles, [], "no writes")
+    _, _, events, gap = reference
+    for core, one in enumerate(events):
+        dut._log.info("core %d: starts %s, dones %s, pending from %s", core, one.starts,
+                      one.dones, one.rises)
+    cycles = write_schedule(rng, events, gap + slot_span(slots[1]) + 400)
+    quiet = max(d for one in events for d in one.dones if d < gap)
+    idle = [c for c in cycles if quiet < c < gap]
+    dut._log.info("%d CTRL writes from slot cycle %d to %d, %d of them before the second slot "
+                  "with the cores done", len(cycles), cycles[0], cycles[-1], len(idle))
+
+    # Run the same traffic with the bit held and toggled in both phases
+    runs = {
+        "gates working": [0] * len(cycles),
+        "gates held open": [GATES_OPEN] * len(cycles),
+        "bit toggled from 1": [GATES_OPEN * (j % 2 == 0) for j in range(len(cycles))],
+        "bit toggled from 0": [GATES_OPEN * (j % 2 == 1) for j in range(len(cycles))],
+    }
+    names = ("records", "beats", "core events")
+    for label, values in runs.items():
+        seen = await slots_pass(env, seed, slots, symbol_cycles, list(zip(cycles, values)), label)
+        for name, one, two in zip(names, reference[:3], seen[:3]):
+            if one != two:
+                first = next((j for j, (a, b) in enumerate(zip(one, two)) if a != b),
+                             min(len(one), len(two)))
+                env.error(f"{label}: {name} differ from the run with no writes at entry {first}"
+                          f" ({len(two)} entries, want {len(one)})")
+        dut._log.info("%s: %d records and %d beats as without writes", label, len(seen[0]),
+                      len(seen[1]))
+    env.assert_clean()
+
+
+@dataclass
+class ResetCase:
+    """List A of carrier 0 that a reset cuts, and list B of carrier 2 decoded after it."""
+    first: list
+    second: list
+    symbol_cycles: int
+
+    @property
+    def carriers(self):
+        return {carrier: settings for carrier, settings, *_ in self.first + self.second}
+
+
+def reset_case(rng, noise):
+    """List A at L = 8 with early termination: noise that the model prunes at AL 4 and AL 8
+    as attempts 0 and 2, blocks at AL 16 and AL 2 as attempts 1 and 3. List B at L = 8."""
+    rntis = rng.sample(range(1, 1 << 16), 8)
+    first = Settings(deadline=0, sizes=[40, 140, 24, 0], rntis=rntis, list_log=3, early_term=1,
+                     candidates=[Candidate(4, 2, 0b0001), Candidate(16, 4, 0b0010),
+                                 Candidate(8, 3, 0b0001), Candidate(0, 1, 0b0100)])
+    region, sent = blocks_region(rng, noise, first, [(1, (16, 4, 1, 2)), (3, (0, 1, 2, 6))],
+                                 range(32))
+
+    # Draw the noise again until the model prunes every path of both noise attempts
+    attempts = expand(first)
+    for index in (0, 2):
+        attempt = attempts[index]
+        cces = range(attempt.first_cce, attempt.first_cce + (1 << attempt.al_code))
+        for _ in range(50):
+            if pruned(first, region, attempt):
+                break
+            for cce in cces:
+                region[cce] = np.array([rng.randint(-20, 20) for _ in range(CCE_LLRS)])
+        assert pruned(first, region, attempt), f"attempt {index}: noise never pruned"
+
+    second = Settings(deadline=0, sizes=[36, 70, 0, 0], rntis=rntis, list_log=3, base=2,
+                      candidates=[Candidate(0, 2, 0b0001), Candidate(8, 3, 0b0010),
+                                  Candidate(4, 2, 0b0001, 0x00)])
+    second_region, second_sent = blocks_region(rng, noise, second,
+                                               [(0, (0, 2, 0, 1)), (1, (8, 3, 1, 5))],
+                                               range(32))
+    lists = (plan_deadlines([(0, first, region, sent)]),
+             plan_deadlines([(2, second, second_region, second_sent)]))
+    symbol_cycles = (max(slot_span(one) for one in lists) + 600) // 14 + 1
+    return ResetCase(*lists, symbol_cycles)
+
+
+def path_gate_keys(watch):
+    return [key for key in watch.gates if key[1].endswith("u_gate_path")]
+
+
+async def reset_reference(env, seed, case, watch):
+    """Both lists with no reset, against the model. Returns the core samples and path-gate
+    pulses of list A, in cycles from its slot start, and the CTRL write latency."""
+    slot = await fresh_start(env, seed, case.symbol_cycles, case.carriers)
+    origin = slot.cycle
+    watch.start(path_gate_keys(watch))
+    start = len(env.records)
+
+    # Time a CTRL write that changes nothing
+    written = origin + 40
+    resp = await env.write_at(CTRL, 0, written)
+    env.check(resp == 0, f"CTRL write for the latency: {resp}")
+    latency = env.b_cycles[-1] - written
+
+    # Decode list A, then list B in the next slot
+    await send_lists(env, case.first, origin)
+    expected = model_records(case.first, origin, slot.count)
+    second = await env.timebase.next_slot()
+    await send_lists(env, case.second, second.cycle)
+    expected += model_records(case.second, second.cycle, second.count)
+    last = max(e.release for e in expected)
+    await env.check_stream(start, expected, last - env.cycle + 400, "no reset")
+    watch.stop()
+    samples = [(c - origin, *flags) for c, *flags in watch.cycles if c < second.cycle]
+    pulses = {core: sorted(c - origin for (k, _), cycles in watch.pulses.items() if k == core
+                           for c in cycles) for core in range(watch.cores)}
+    return samples, pulses, latency
+
+
+def reset_points(env, samples, pulses):
+    """(name, cycle from the slot start) of each point at which a reset is made to act."""
+    events = core_events(samples, 0)
+    runs = sorted((start, done, core) for core, one in enumerate(events)
+                  for start, done in one.runs())
+    env.log.info("list A runs (start, done, core): %s", runs)
+    assert len(runs) == 4 and all(done is not None for _, done, _ in runs), (
+        f"list A ran {runs}, want four attempts")
+
+    # Both cores decoding
+    overlaps = [(min(d0, d1) - max(s0, s1), (max(s0, s1) + min(d0, d1)) // 2)
+                for s0, d0, c0 in runs for s1, d1, c1 in runs if (c0, c1) == (0, 1)]
+    length, middle = max(overlaps)
+    assert length > 40, f"the cores decode together for {length} cycles only"
+    points = [("both cores decoding", middle)]
+
+    # Pending before the first start, and pending beside a decode of the same core
+    first = min(r for one in events for r in one.rises)
+    assert first + 5 < runs[0][0], f"first pending rise {first}, first start {runs[0][0]}"
+    points.append(("first attempt pending", first + 5))
+    beside = [r for one in events for r in one.rises for s, d in one.runs() if s < r < d - 10]
+    assert beside, "no attempt pending beside a decode of its core"
+    points.append(("next attempt pending beside a decode", beside[0] + 5))
+
+    # The last cycles of the longer pruned attempt, when no path is live
+    start, done, core = max((runs[0], runs[2]), key=lambda run: run[1] - run[0])
+    halted = done - 20
+    if env.gates_bit == 0:
+        clocked = [c for c in pulses[core] if halted - 20 <= c <= halted]
+        env.check(not clocked, f"core {core}: path gates pulse on {clocked[:4]} near the end "
+                  f"of the pruned attempt {start} to {done}")
+    points.append(("pruned attempt halted", halted))
+
+    # Around the done of the AL 16 block, and at the start of the last attempt
+    done = runs[1][1]
+    points += [(f"done {offset:+d}", done + offset) for offset in (-1, 0, 1)]
+    start = runs[3][0]
+    points += [(f"last start {offset:+d}", start + offset) for offset in (0, 1)]
+    return points
+
+
+def events_before(env, samples, reference, target, point):
+    """The core events of a pass up to its reset equal those of the reference."""
+    seen = core_events(samples, 0, before=target)
+    want = core_events(reference, 0, before=target)
+    trace_events(env, seen, point)
+    env.check(seen == want, f"{point}: core events up to slot cycle {target} are {seen}, "
+              f"want {want}")
+
+
+async def decode_after_reset(env, case, slot, start, label):
+    expected = model_records(case.second, slot.cycle, slot.count)
+    await send_lists(env, case.second, slot.cycle)
+    last = max(e.release for e in expected)
+    await env.check_stream(start, expected, last - env.cycle + 400, label)
+
+
+@paired_case(400)
+async def soft_reset(dut):
+    """Soft reset while list A decodes with the gates working, at each point of its attempts:
+    list B afterwards gives the model's records on the model's cycles."""
+    seed = 406
+    env, rng, noise = await start_env(dut, seed, 80, 2000000, "soft reset under gating")
+    case = reset_case(rng, noise)
+    watch = GateWatch(env)
+    samples, pulses, latency = await reset_reference(env, seed, case, watch)
+    points = reset_points(env, samples, pulses)
+    dut._log.info("CTRL write response %d cycles after its valids, reset points %s", latency,
+                  points)
+
+    for point, target in points:
+        slot = await fresh_start(env, seed, case.symbol_cycles, case.carriers)
+        origin = slot.cycle
+        watch.start([])
+        start = len(env.records)
+        sender = cocotb.start_soon(send_lists(env, case.first, origin))
+
+        # Write the soft reset so that it flushes on the target cycle
+        resp = await env.write_at(CTRL, 1, origin + target - 2 - latency)
+        env.check(resp == 0, f"{point}: soft reset write {resp}")
+        response = env.b_cycles[-1] - origin
+        env.trace_line(f"{point}: soft reset response on slot cycle {response}")
+        env.check(response == target - 2, f"{point}: write response on slot cycle {response}, "
+                  f"want {target - 2}")
+        ctrl = await wait_soft_reset(env, point)
+        env.check(ctrl == env.gates_bit, f"{point}: CTRL {ctrl:#x} after the soft reset")
+        env.check(sender.done(), f"{point}: list A still being sent at the soft reset")
+        edges = [(c - origin, level) for c, level in env.tready_log if c - origin > response]
+        env.check(edges[:2] == [(response + 1, 0), (response + 3, 1)],
+                  f"{point}: llr_tready edges {edges[:3]} after the response")
+        watch.stop()
+        events_before(env, [(c - origin, *f) for c, *f in watch.cycles], samples, target,
+                      point)
+
+        # End the discarding of carrier 2, then decode list B in the next slot
+        await env.send_at(env.region_frame(2, env.noise_region(range(1))), env.cycle + 4)
+        second = await env.wait_slot()
+        await decode_after_reset(env, case, second, start, f"list B after {point}")
+        errors = await env.read_ok(input_error_count(2))
+        env.check(errors == 0, f"{point}: {errors} input errors from the discarded beats")
+        dut._log.info("%s: soft reset on slot cycle %d, list B as the model", point, target)
+    env.assert_clean()
+
+
+@paired_case(400)
+async def rst_n(dut):
+    """rst_n while list A decodes with the gates working, at each point of its attempts: list B
+    afterwards gives the model's records on the model's cycles."""
+    seed = 407
+    env, rng, noise = await start_env(dut, seed, 80, 2000000, "rst_n under gating")
+    case = reset_case(rng, noise)
+    watch = GateWatch(env)
+    samples, pulses, _ = await reset_reference(env, seed, case, watch)
+    points = reset_points(env, samples, pulses)
+    dut._log.info("reset points %s", points)
+
+    for point, target in points:
+        slot = await fresh_start(env, seed, case.symbol_cycles, case.carriers)
+        origin = slot.cycle
+        watch.start([])
+        start = len(env.records)
+        sender = cocotb.start_soon(send_lists(env, case.first, origin))
+
+        # Pull rst_n low before the edge of the target cycle
+        await env.wait_until(origin + target - 2)
+        watch.stop()
+        env.check(sender.done(), f"{point}: list A still being sent at rst_n")
+        env.check(len(env.records) == start, f"{point}: a record of list A left before rst_n")
+        events_before(env, [(c - origin, *f) for c, *f in watch.cycles], samples, target - 1,
+                      point)
+        env.trace_line(f"{point}: rst_n low from slot cycle {target}")
+        again = await fresh_start(env, seed + 1, case.symbol_cycles, case.carriers)
+        await decode_after_reset(env, case, again, start, f"list B after {point}")
+        dut._log.info("%s: rst_n on slot cycle %d, list B as the model", point, target)
+    env.assert_clean()
