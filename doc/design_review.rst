@@ -311,7 +311,7 @@ The plan for clock gating of idle cores was reviewed against the requirements an
      - At ``N`` = 512, F(9) writes stage 8 of copy ``l`` in eight chunks of 32 LLRs. With stage 8 gated as one group and its enable removed, every chunk loads all 256 LLRs and 224 of them are wrong. With the gates forced open, every channel-buffer row group loads the shared write data in every cycle and overwrites the buffer being decoded.
      - High
      - A gate never replaces an enable. Every flop keeps an explicit enable, and the gate of a group opens when any enable of the group is high.
-     - ``make eqcheck-gates`` (test enable tied to 1 against 0), and the entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start`` and ``core_gating``.
+     - ``make eqcheck-gates`` (test enable tied to 1 against 0), and the entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start``, ``core_gating`` and ``core_gating_random`` (100 random attempts with random gaps, flushes and pending leads).
    * - CG-2
      - On an idle core with its gate closed, the job registers and the walk's first operation load at the end of the handshake cycle, and only the start input from the subsystem says so, too late for a gate at the root of the core's clock tree. Registering the start moves every decode by a cycle (``N`` = 512, ``K`` = 164, ``L`` = 8, ``E`` = 432 would take 957 cycles instead of 956).
      - High
