@@ -53,12 +53,15 @@ done <"$flist"
 macros=(rtl/macros/*.sv)
 
 # Write tk_top with the two blocks as black boxes
+# The reader turns a loop variable of tk_core into a parameter of the boxed
+# instances, and the timer's netlist reader takes no parameters, so both
+# boxes lose theirs.
 rm -rf "$work"
 mkdir -p "$work"
 echo "$label: netlist of tk_top, log in $work/top_netlist.log"
 $YOSYS -q -l "$work/top_netlist.log" -m slang -p "read_slang --top tk_top \
   --blackboxed-module tk_core --blackboxed-module tk_subsys ${macros[*]} ${files[*]}; \
-  hierarchy -top tk_top; opt_clean; setparam -unset CORES tk_top/t:tk_subsys; write_verilog -noattr -noexpr -selected $work/tk_top.v" \
+  hierarchy -top tk_top; opt_clean; setparam -unset CORES tk_top/t:tk_subsys; setparam -unset l tk_top/t:tk_core; write_verilog -noattr -noexpr -selected $work/tk_top.v" \
   || fail "no netlist of tk_top (see $work/top_netlist.log)"
 
 # Run the timer on one script and stop at its first error
