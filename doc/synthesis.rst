@@ -330,9 +330,11 @@ The four parts must fit in the period less the setup uncertainty, 1,667 − 50 =
      - 1,617
      - 1,617
 
-The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 600 ps that the job word leaves its driver. The writes and the strobe had the job word's split in the earlier layouts (section "Layout results"), and every sum stayed the same when they moved. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core gets 100 ps more of these two crossings. For hold at BC, each side keeps at least 25 ps, and the two together cover the clock allowance of 50 ps, because the top-level wire may be short enough to count as none.
+The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 600 ps that the job word leaves its driver. The writes and the strobe had the job word's split in the earlier layouts (section "Layout results"), and every sum stayed the same when they moved. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core gets 100 ps more of these two crossings.
 
-A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The minimum delays use the insertion delays at BC in the same way. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those of the final layout of ``tk_core`` and those of the layout of ``tk_subsys`` on the RTL before the scheduler's rework (section "Layout results"), and it refuses a crossing whose four parts do not fit.
+Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less 25 ps that the receiver keeps for itself, plus the clock allowance. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the hold delay that the receiver's clock tree calls for. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay instead. The gates put up to three gate levels into the clock of the core's registers, and its latest clock at BC grew from 268 to 340 ps. While each receiver took its least input delay from the driver's earliest clock and 25 ps, the hold repair of the core placed chains of buffers of up to 380 ps at WC on its inputs, and the first layout with the gates missed setup at WC on them (section "Layout results").
+
+A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The output's minimum delay uses the other block's latest insertion delay at BC as the paragraph above gives, and the input's minimum delay the block's own. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those that the last layout of each block took (section "Layouts with the clock gates"), and it refuses a crossing whose four parts do not fit.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -458,6 +460,56 @@ Both blocks ran on four router threads, the default of ``make pnr``. ``tk_core``
 The figures are from the last layout of each block. The layouts before them, on the ``tk_subsys`` RTL before the fixes of design review rows RE-1, RE-2, RE-5 and RE-6 and with the earlier insertion delays of ``tk_subsys``, each ran alone on eight threads and passed: ``tk_core`` with 12.0 ps of setup slack at WC and 28.2 ps of hold slack at BC in 24.8 min and 7.3 GB, ``tk_subsys`` with 44.0 ps and 1.5 ps in 7.6 min and 3.6 GB (``make pnr PNR_BLOCK=tk_core``, ``make pnr PNR_BLOCK=tk_subsys``). The layout of ``tk_core`` before those, with the start strobe on the split of 600 and 867 ps, missed setup at WC by 14.9 ps from ``sched_core_start_valid`` into the RNTI registers of ``u_crc`` (``make pnr PNR_BLOCK=tk_core``, 18.8 min, 7.3 GB). The strobe is formed in ``tk_sched_dispatch`` from one compare of the turnaround time with the cycle counter and loads every job register of the core, so it gives the core 50 ps of the subsystem's part. Two layouts of ``tk_subsys`` before the last one missed hold at BC on the write ports to the core, by 7.7 ps with no hold margin and by 4.2 ps with a margin of 20 ps (``make pnr PNR_BLOCK=tk_subsys``, each about 6 min and 3.6 GB).
 
 Synthesized with its units kept, ``tk_core`` misses the timing report by about 1,032 ps and meets the layout estimate by 2 ps (the synthesis step of ``make pnr PNR_BLOCK=tk_core``). The worst paths run inside ``u_sort`` from ``free_before_q`` into ``norm_q`` through one AND4 gate that drives 144 loads without a buffer. Its output is a bit of the sorter's output ``sort_core_parent_hot``, so the loads lie on both sides of the unit's border. The flat netlist of the same RTL (``make synth SYNTH_TOP=tk_core``) misses the timing report by 54.3 ps (section "Results"). The layout buffers the net, and the routed core meets setup at WC.
+
+Layouts with the clock gates
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The figures above are those of release 1.0, before the clock gates. Both blocks were then laid out again on the RTL with the gates, each from its netlist with the units kept, on four router threads. ``tk_subsys`` passes. ``tk_core`` misses setup at WC by 23.6 ps after two layouts, and every other criterion of both blocks is met, the clock-gating checks included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Figure
+     - ``tk_core``, second layout (``make pnr PNR_BLOCK=tk_core``)
+     - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
+   * - Die area, cell area, utilization
+     - 122,920 µm², 74,188 µm², 61.8 %
+     - 92,753 µm², 48,472 µm², 53.7 %
+   * - Standard cells (taps included, fillers not)
+     - 570,859, with 345 clock gates
+     - 228,381 and 11 macros
+   * - Setup at WC, WNS / TNS (worst slack)
+     - −23.6 / −40.3 ps, on eight paths
+     - 0 / 0 ps (71.9 ps)
+   * - Hold at BC, WNS / TNS (worst slack)
+     - 0 / 0 ps (27.2 ps)
+     - 0 / 0 ps (3.6 ps)
+   * - Setup at BC and hold at WC, worst slack
+     - 309.7 ps and 30.5 ps
+     - 350.3 ps and 77.1 ps
+   * - Clock-gating checks, setup at WC and hold at BC, worst slack
+     - 132.1 ps and 186.9 ps
+     - no gate
+   * - Clock insertion delay, first to last register
+     - 536.1 to 639.8 ps at WC, 300.4 to 381.7 ps at BC
+     - 310.6 to 348.8 ps at WC, 181.8 to 210.8 ps at BC
+   * - Unrouted nets, router DRC violations
+     - 0, 0
+     - 0, 0
+   * - Run time of the flow (clock tree)
+     - 30.5 min (13.9 min)
+     - 9.7 min (1.5 min)
+   * - Run time and peak memory of the target, synthesis included
+     - 33.6 min, 8.0 GB, alone on the machine
+     - 19.0 min, 3.7 GB, beside lint, proofs and tests (load up to 50)
+   * - Result
+     - Fail
+     - Pass
+
+The gates put up to three gate levels into the clock of the core's registers, so its clock tree is much deeper than that of release 1.0 (401 to 449 ps at WC) and than that of ``tk_subsys``. The crossings between the blocks carry that difference. The first layout of ``tk_core`` took its least input delays from the subsystem's earliest clock, as release 1.0 did, and its hold repair put chains of buffers of up to 380 ps at WC on the inputs. It missed setup at WC by 28.9 ps (TNS −494.3 ps) on paths from ``sched_core_start_valid``, ``rrec_core_wr_valid`` and ``fset_core_wr_*``, and the clock-gating setup check at WC by 23.5 ps from ``fset_core_wr_addr`` into the enable of the CRC unit's set-header gate (31.4 min, 7.9 GB, beside small builds for its first quarter of an hour). Hold at the crossings is now budgeted from the receiver's clock (section "Port budgets between the blocks"). The second layout, with those budgets and the insertion delays of the first, misses setup at WC on one input path, from ``fset_core_wr_valid`` into the CRC unit's mark register (−23.6 ps), and on seven outputs of ``core_out_result`` from the CRC unit's relative metric (−7.0 to −0.1 ps), and its clock tree grew again. The core's outputs leave registers at the end of that deeper tree and are budgeted against the subsystem's earliest clock. The first layout of ``tk_subsys`` with the core's new insertion delays missed hold at BC by 28.4 ps on ``sched_core_pending`` and ``regs_core_gate_test``, whose driver was held to the core's latest clock, and setup at WC by 2.9 ps from ``core_out_done_valid`` into the result FIFO of ``tk_out`` (9.0 min, 3.7 GB, beside small builds). Those two crossings end at gate enables, which see the core's earliest clock, and the layout above holds them against it.
+
+``pnr/budgets.tcl`` holds the insertion delays that the last layout of each block took: those of the first gated layout of ``tk_core`` and those of the release 1.0 layout of ``tk_subsys``. The second layout of ``tk_core`` and the layout of ``tk_subsys`` above differ from them by up to 85 ps and 63 ps. Balancing the two clock trees, or fewer gate levels above the core's output and input registers, has not been tried.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^
@@ -892,7 +944,7 @@ You run the two simulations one at a time::
 
 Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist) and synthesize ``tk_top`` first when it is missing. The simulator runs the standard cells from the kit's behavioural models with their timing left out, so every cell switches at once, and every value has four states. The clock gates run from the kit's model of the gate cell, whose latch starts at x like every flip-flop, and the project's model of the cell is left out. The memory macros run from the project's models in ``rtl/macros``.
 
-Both runs watch every clock gate. From the fourth rising edge of ``clk`` after ``rst_n`` rises, the latch of each gate and its gated clock must be 0 or 1 on every rising edge of ``clk``, or the simulator reports an error, and the run fails with the count of such reports and the first one. The watch is bound to the gate cells by the run script, so the test modules are unchanged. No checker of the RTL is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
+Both runs watch every clock gate. From the fourth rising edge of ``clk`` after ``rst_n`` rises, the latch of each gate and its gated clock must be 0 or 1 on every rising edge of ``clk``, or the simulator reports an error, and the run fails with the count of such reports and the first one. The watch is bound to the gate cells by the run script, so the test modules are unchanged. Each watcher counts itself when it is bound and again at its first check, and eight edges after the reset the run prints how many of the bound gates are checked. The run fails when the netlist holds no gate cell or when a bound gate was never checked. Both runs keep the gates working, and each ends by reading ``CTRL``, whose ``GATES_OPEN`` must be 0. A small design of three gates and a copy with one gate enabled from a flip-flop that the reset never clears showed the watch at work, the first passing with 3 of 3 gates checked and the second failing on the unknown state of that gate. No checker of the RTL is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
 
 ``make gls`` runs one short blind search and compares every record with the reference model, as the RTL tests do:
 
@@ -929,7 +981,7 @@ The simulator runs the netlist at about 1.3 cycles per second after the reset (`
 Power
 -----
 
-``make power`` reports the power of the routed ``tk_core`` at WC (SS cells, 0.63 V, 100 C) in six runs: an idle core, and decoding at ``L`` = 2 and at ``L`` = 8, each with the gates working and with every gate forced open (``CTRL.GATES_OPEN``). It reads ``6_final.v``, ``6_final.sdc`` and ``6_final.spef`` from the layout of ``tk_core`` in ``build/pnr/`` and runs in ``build/power/`` (``POWER_BUILD``). The router reads the netlist with the WC libraries alone and the parasitics, and reports power with the clock of the constraints (600 MHz). The table in ``build/power/reports/power.txt`` gives, for each run, the dynamic power (internal and switching), the leakage, the total and the share of the nets whose activity comes from the simulation. ``POWER_NETLIST``, ``POWER_SDC`` and ``POWER_SPEF`` name other files, for example a synthesis netlist without parasitics.
+``make power`` reports the power of the routed ``tk_core`` at WC (SS cells, 0.63 V, 100 C) in six runs: an idle core, and decoding at ``L`` = 2 and at ``L`` = 8, each with the gates working and with every gate forced open (``CTRL.GATES_OPEN``). It reads ``6_final.v``, ``6_final.sdc`` and ``6_final.spef`` from the layout of ``tk_core`` in ``build/pnr/`` and runs in ``build/power/`` (``POWER_BUILD``). The router reads the netlist with the WC libraries alone and the parasitics, and reports power with the clock of the constraints (600 MHz). The table in ``build/power/reports/power.txt`` gives, for each run, the dynamic power (internal and switching), the leakage, the total and the share of the nets whose activity comes from the simulation. ``POWER_NETLIST``, ``POWER_SDC`` and ``POWER_SPEF`` name other files, for example a synthesis netlist without parasitics. The constraints and parasitics default to the files beside the netlist, the run fails on a netlist without gate cells, and every report begins with the names of the netlist, constraints and parasitics that it used.
 
 The activity comes from RTL simulations of ``tk_core`` driven by the core testbench's driver (``dv/power/test_power_activity.py``). In the idle run the core stays idle for 2,000 cycles after reset, with no attempt pending and no write. Each decoding run decodes three attempts of the largest code (``N`` = 512, ``K`` = 109, ``E`` = 326, blind mode, no noise) back to back, with each set and channel fill written while the attempt before decodes, and checks every result against the model. Its window runs from the first start handshake to the last done. The simulator dumps every signal, and ``dv/power/vcd_activity.py`` counts, for each bit in the window, its transitions per cycle and the share of time it is 1. The testbench clock is 10 ns, so the counts are taken per cycle and applied at the clock of the constraints.
 
