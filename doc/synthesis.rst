@@ -403,7 +403,7 @@ The two cores share one model, as they share one routed netlist and its parasiti
 Layout results
 ~~~~~~~~~~~~~~
 
-Both blocks are laid out on the final RTL from their netlists with the units kept, with the port budgets of this section. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
+Both blocks were laid out on the RTL of release 1.0 from their netlists with the units kept, with the port budgets of that release. The layouts with the clock gates follow the table. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
 
 .. list-table::
    :header-rows: 1
