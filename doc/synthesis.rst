@@ -976,6 +976,8 @@ Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` write
      - 250 s, of which 227 s simulating
      - 15.9 GB
 
+These figures are from the RTL of release 1.0. On the current RTL with the clock gates, whose synthesized ``tk_top`` holds 1,117,731 cells, 194,178 registers and 690 gates (``make synth SYNTH_TOP=tk_top``, 2.6 min, 4.6 GB), both runs pass again, alone on the machine, with all 690 gates watched. ``make gls`` ran 1,191 cycles in 672 s with a peak of 17.8 GB, and ``make gls-reset`` checked 305 edges in 75 s with a peak of 15.7 GB and read ``CTRL`` as 0.
+
 The simulator runs the netlist at about 1.3 cycles per second after the reset (``make gls``), and each run needs the memory of the table, so run one simulation at a time with nothing large beside it.
 
 Power
