@@ -613,6 +613,42 @@ Timing of ``tk_top`` results
 
 The two cores give the same reset figures, and the table gives the lower crossing figure of the two cores. The timer left 4,586 drivers without parasitics, the top-level nets between the blocks, which the wire allowance of 100 ps covers. The timer ran 2,575 s, and the whole target 43.0 min with a peak of 15.9 GB. On the layouts before the fixes of design review rows RE-1, RE-2, RE-5 and RE-6 the same target passed with 33.3 ps of setup slack at WC and 26.8 ps of hold slack at BC in 40.7 min and 16.6 GB.
 
+``tk_top`` with the clock gates, timed from the layouts of section "Layouts with the clock gates" (the second layout of ``tk_core``, which misses its own budget by 23.6 ps, and the passing layout of ``tk_subsys``), meets 600 MHz with no negative slack at either corner (``make pnr-top``). The timer reads the clock trees of both blocks as routed, so the crossings see the real difference of their insertion delays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure, with the clock gates
+     - WC
+     - BC
+   * - Setup, WNS / TNS (worst slack)
+     - 0 / 0 ps (24.6 ps)
+     - 0 / 0 ps (662.7 ps)
+   * - Hold, WNS / TNS (worst slack)
+     - 0 / 0 ps (73.2 ps)
+     - 0 / 0 ps (28.1 ps)
+   * - Worst crossing, ``tk_subsys`` to a core, setup / hold
+     - 24.6 ps, set-image write valid (``write_valid_c2`` of ``tk_fset``) into the CRC unit's mark register
+     - 142.7 ps, set-image write into the CRC unit's power index register
+   * - Worst crossing, a core to ``tk_subsys``, setup / hold
+     - 335.5 ps, the core's busy flag into the set-load state of dispatch
+     - 189.4 ps, the CRC unit's carrier into the result FIFO of ``tk_out``
+   * - Attempt-pending flag into the core and path gates, setup / hold
+     - 554.6 ps
+     - 235.7 ps
+   * - Gate test bit into every gate, setup / hold
+     - 202.3 ps
+     - 176.5 ps
+   * - Clock-gating checks of each core, setup / hold
+     - 132.1 ps
+     - 176.5 ps
+   * - Reset into each core, recovery / removal
+     - 162.2 ps
+     - 212.8 ps
+
+The table gives the lower figure of the two cores. The timer left 4,645 drivers without parasitics, the top-level nets between the blocks, which the wire allowance covers. It ran 2,618 s, and the whole target 43.7 min with a peak of 21.1 GB, alone on the machine.
+
 Two earlier runs of ``make pnr-top`` gave no slack. The first, on the ``tk_subsys`` layout of the RTL before the scheduler's rework, was stopped before its reports. The second, on the earlier layouts of the final RTL, was ended by the kernel at 10.1 GB when the shared machine ran out of memory with the CI checks running beside it.
 
 Equivalence and gate-level simulation
