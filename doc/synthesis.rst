@@ -1089,6 +1089,6 @@ These checks have not been run:
 * ``tk_top`` has not been laid out as one design. It is laid out as its two blocks and timed as one design from them (section "Timing of tk_top results").
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
 * The routed netlists have not been simulated at gate level. ``make gls`` and ``make gls-reset`` run the synthesized ``tk_top``.
-* The layouts, the timing of ``tk_top``, the gate-level runs and the proofs of the chains have not been run on the RTL with clock gates. The figures above are those of the RTL without gates.
+* On the RTL with clock gates, the layout of ``tk_core`` misses its setup budget by 23.6 ps (section "Layouts with the clock gates"), the proof of its synthesis netlist's ``tk_walk`` against the RTL gives no answer, and ``make power`` has not been run on the routed ``tk_core``. The layout of ``tk_subsys``, the timing of ``tk_top``, the gate-level runs and the other proofs of the chains pass.
 * The proof of the whole ``tk_core`` with its gates forced open (``tk_core.gates``) gave no answer: on the final RTL it ended undecided after 29 s, and on an intermediate state it ran out its budget after up to 1,606 s, so the core and path gates are not proved by equivalence. On the netlist of the final RTL the write-group gates of ``tk_walk`` (32 s), ``tk_llrpe`` (566 s, 3.8 GB), ``tk_psum`` (31 s) and ``tk_crc`` (121 s) were proved (``make eqcheck-gates GATES_NETLIST=...``, 13.3 min in all). ``tk_sort`` holds no gate of its own.
 * ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside ``tk_top`` are covered by the gate-level runs only.
