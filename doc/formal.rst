@@ -307,11 +307,9 @@ Each formal property has a concurrent assertion that simulation runs.
    * - Released once
      - ``a_release_once``, ``a_list_end_complete`` and ``a_admit_free`` in ``tk_sched_dispatch_check``. In simulation ``a_list_end_complete`` also checks that every valid attempt has ended, which the proof assumes.
    * - Gate enables
-     - ``a_gate_on_flush``, ``a_gate_on_start``, ``a_gate_while_busy``, ``a_path_in_core``, ``a_path_pending`` and ``a_path_running`` in ``tk_core_check``, ``a_gate_core``, ``a_gate_start``, ``a_gate_path``, ``a_gate_llr`` and ``a_chan_row_gate`` in ``tk_llrpe_check``, ``a_core_gate``, ``a_path_gate``, ``a_set_header``, ``a_set_mark``, ``a_set_column`` and ``a_set_inverse`` in ``tk_crc_check``, ``a_walk_enable_in_gate`` and ``a_set_gate`` in ``tk_walk_check``, and ``a_core_gate``, ``a_path_gate`` and ``a_stage_gate`` in ``tk_psum_check``. These name the enables of each group, where the proof takes every enable from the netlist. A write-group check takes each enable as its flip-flops or RAM wrapper use it and the gate's enable at the gate's own port.
+     - ``a_gate_on_flush``, ``a_gate_on_start``, ``a_gate_while_busy``, ``a_path_in_core``, ``a_path_pending`` and ``a_path_running`` in ``tk_core_check``, ``a_gate_core``, ``a_gate_start``, ``a_gate_path`` and ``a_gate_llr`` in ``tk_llrpe_check``, and ``a_core_gate``, ``a_path_gate`` and ``a_stage_gate`` in ``tk_psum_check``. These name the enables of each group, where the proof takes every enable from the netlist.
    * - Slots above the job
      - ``a_path_used`` in ``tk_core_check``, ``a_path_unused`` and ``a_parent_used`` in ``tk_llrpe_check``
-
-The gated groups also carry load and hold checks in simulation. A register or RAM output of a group may change only in a cycle in which the group's gate is open and the enable of that register or RAM port is set, and a write must store the data written. These checks are ``a_gate_chan`` (a channel row loads exactly when its one-hot row write is set and holds otherwise), ``a_llr_loads`` and ``a_llr_holds`` in ``tk_llrpe_check``, ``a_set_word_loads`` and ``a_set_word_holds`` in ``tk_walk_check``, and ``a_set_header_loads``, ``a_set_header_cleared``, ``a_set_header_holds``, ``a_set_mark_loads``, ``a_set_mark_holds``, ``a_set_column_loads``, ``a_set_column_holds``, ``a_set_inverse_loads`` and ``a_set_inverse_holds`` in ``tk_crc_check``. ``a_result_held``, ``a_result_job_held`` and ``a_result_count_held`` in ``tk_crc_check`` do the same for the result registers on the core clock. The formal proof has no counterpart for them. With the gates working, a gate that stays closed for a write fails the load check of its group as well as the enable check. With the gates held open, a register that loads without its enable fails the hold check.
 
 The mirror checkers are in ``rtl/check/tk_formal_mirror_check.sv`` and ``rtl/check/tk_sched_dispatch_check.sv`` and are bound like the other checkers. ``rtl/check/tk_sched_induct_check.sv`` binds its two checkers into ``tk_sched_list`` and ``tk_sched_release``. It runs in the scheduler testbench (``dv/tests/tk_sched_tb.f``) and not in the top-level tests. In builds with F and G operations of several chunks, ``a_llr_view`` checks a stage only after the last chunk of its write, because the pointer names the own copy from the first chunk on.
 

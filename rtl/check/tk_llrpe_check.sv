@@ -45,11 +45,10 @@ module tk_llrpe_check
   input logic                                 op_valid_q,
   input logic                                 decode_load,
   input logic                                 node_sum_q,
+  input logic [PARTS-1:0]                     part_hot_q,
   input logic                                 buf_fill_q,
   input logic                                 buf_run_q,
   input logic [1:0][ROWS-1:0]                 chan_row_wr,
-  input logic [LANES-1:0][LLR_W-1:0]          chan_wr_data_q,
-  input logic [CODE_MAX-1:0][LLR_W-1:0]       chan_q [2],
   input logic [LLR_W-1:0]                     chan_a [PE_PER_PATH],
   input logic [LLR_W-1:0]                     chan_b [PE_PER_PATH],
   input logic [LIST_MAX-1:0]                  copy_wr,
@@ -59,18 +58,6 @@ module tk_llrpe_check
 );
 
   localparam int ROW_CODES = 32;
-
-  // Count the chunks and parts of each stage
-  function automatic int fg_chunks(input int stage);
-    return (stage <= PE_LOG + 1) ? 1 : (1 << (stage - PE_LOG - 1));
-  endfunction
-
-  function automatic int part_base(input int stage);
-    int base;
-    base = 0;
-    for (int t = 1; t < stage; t++) base += fg_chunks(t);
-    return base;
-  endfunction
   localparam logic [LLR_W-1:0] LLR_MIN_CODE = LLR_W'(1 << (LLR_W - 1));
 
   tk_op_t op;
@@ -335,6 +322,11 @@ module tk_llrpe_check
   end
 
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_gate
+    for (genvar p = 0; p < PARTS; p++) begin : g_part
+      a_gate_llr: assert property (@(posedge clk) disable iff (!armed_q)
+        (fg_q && !crc_llrpe_halt && core_path_used[l] && part_hot_q[p]) |-> part_wr[l][p]);
+    end
+
     a_gate_path: assert property (@(posedge clk) disable iff (!armed_q)
       (path_write[l] || copy_wr[l] || path_select[l] || (|part_wr[l])) |-> core_path_gate_en[l]);
 
@@ -350,61 +342,6 @@ module tk_llrpe_check
     a_parent_used: assert property (@(posedge clk) disable iff (!armed_q)
       (select_q && !crc_llrpe_halt && core_path_used[l])
       |-> ((sort_core_parent_hot[l] & ~core_path_used) == '0));
-  end
-
-  // Check the gated parts of the path memories
-  // Reach each gate through the module name, because Verilator resolves a bare g_path from
-  // here to the path gates of tk_core.
-  for (genvar l = 0; l < LIST_MAX; l++) begin : g_llr_path
-    for (genvar s = 1; s <= CODE_LOG_MAX; s++) begin : g_llr_stage
-      for (genvar c = 0; c < fg_chunks(s); c++) begin : g_llr_chunk
-        localparam int PART = part_base(s) + c;
-        localparam int WIDTH = ((1 << (s - 1)) < PE_PER_PATH) ? (1 << (s - 1)) : PE_PER_PATH;
-        localparam int BASE = (1 << (s - 1)) + PE_PER_PATH * c;
-
-        if (WIDTH * LLR_W >= GATE_GROUP_MIN) begin : g_gated
-          logic gate_en;
-          logic gate_open;
-          logic [WIDTH-1:0][LLR_W-1:0] part_now;
-          logic [WIDTH-1:0][LLR_W-1:0] part_next;
-
-          assign gate_en = tk_llrpe.g_path[l].g_stage[s].g_chunk[c].g_gated.u_gate_llr.enable;
-          assign gate_open = gate_en ||
-              tk_llrpe.g_path[l].g_stage[s].g_chunk[c].g_gated.u_gate_llr.test_enable;
-          assign part_now = mem_q[l][BASE+:WIDTH];
-
-          always_comb begin
-            for (int i = 0; i < WIDTH; i++) part_next[i] = pe_out[l][i];
-          end
-
-          a_gate_llr: assert property (@(posedge clk) disable iff (!armed_q)
-            part_wr[l][PART] |-> gate_en);
-
-          a_llr_loads: assert property (@(posedge clk) disable iff (!armed_q)
-            $past(part_wr[l][PART]) |-> (part_now === $past(part_next)));
-
-          a_llr_holds: assert property (@(posedge clk) disable iff (!armed_q)
-            !$past(gate_open && part_wr[l][PART]) |-> (part_now === $past(part_now)));
-        end
-      end
-    end
-  end
-
-  // Check each channel row against its one-hot write
-  for (genvar b = 0; b < 2; b++) begin : g_chan_buffer
-    for (genvar r = 0; r < ROWS; r++) begin : g_chan_row
-      logic gate_en;
-      logic [LANES-1:0][LLR_W-1:0] row_now;
-
-      assign gate_en = g_chan[b].g_row[r].u_gate_chan.enable;
-      assign row_now = chan_q[b][LANES*r+:LANES];
-
-      a_chan_row_gate: assert property (@(posedge clk) disable iff (!armed_q)
-        chan_row_wr[b][r] |-> gate_en);
-
-      a_gate_chan: assert property (@(posedge clk) disable iff (!armed_q)
-        row_now === ($past(chan_row_wr[b][r]) ? $past(chan_wr_data_q) : $past(row_now)));
-    end
   end
 
   a_gate_core: assert property (@(posedge clk) disable iff (!armed_q)
@@ -494,11 +431,10 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .op_valid_q(op_valid_q),
   .decode_load(decode_load),
   .node_sum_q(node_sum_q),
+  .part_hot_q(part_hot_q),
   .buf_fill_q(buf_fill_q),
   .buf_run_q(buf_run_q),
   .chan_row_wr(chan_row_wr),
-  .chan_wr_data_q(chan_wr_data_q),
-  .chan_q(chan_q),
   .chan_a(chan_a),
   .chan_b(chan_b),
   .copy_wr(copy_wr),

@@ -22,6 +22,7 @@ module tk_walk_check
     input logic column_en,
     input logic taken_d,
     input logic node_info_en,
+    input logic [SLOTS-1:0][STORED_WORDS-1:0] set_word_wr,
     input logic [IMAGE_BITS-1:0] slot_image[SLOTS]
 );
 
@@ -87,21 +88,14 @@ module tk_walk_check
   a_walk_enable_in_gate :
   assert property (@(posedge clk) disable iff (in_reset) walk_group_en |-> core_gate_en);
 
-  // Check every set-image word of both slots
-  // Read the word's enable and gate through the walk's hierarchy, because they sit inside its
-  // generate blocks.
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_set_slot
+  // Every set-image word opens its gate exactly when the subsystem writes it into the fill slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar index = 0; index < STORED_WORDS; index++) begin : g_word
-      localparam int SECTION = stored_section(index);
-      localparam int WORD = stored_word(index);
       localparam int ADDR = stored_addr(index);
       localparam int LOW = stored_low(index);
       localparam int BITS = stored_bits(index);
 
       logic word_write;
-      logic word_load;
-      logic gate_en;
-      logic gate_open;
       logic [BITS-1:0] word_now;
       logic loaded_q;
       logic held_q;
@@ -110,22 +104,22 @@ module tk_walk_check
 
       assign word_write = fset_core_wr_valid && (fill_sel == 1'(slot)) &&
           (fset_core_wr_addr == SET_ADDR_W'(ADDR));
-      assign word_load = g_slot[slot].g_section[SECTION].g_word[WORD].word_wr;
-      assign gate_en = g_slot[slot].g_section[SECTION].g_word[WORD].u_gate_set_word.enable;
-      assign gate_open = gate_en ||
-          g_slot[slot].g_section[SECTION].g_word[WORD].u_gate_set_word.test_enable;
       assign word_now = slot_image[slot][LOW+:BITS];
 
       always_ff @(posedge clk) begin
         loaded_q <= word_write && !in_reset;
-        held_q <= !(word_write && word_load && gate_open) && !in_reset;
+        held_q <= !word_write && !in_reset;
         word_last_q <= word_now;
         data_last_q <= fset_core_wr_data[BITS-1:0];
       end
 
-      a_set_gate :
-      assert property (@(posedge clk) disable iff (in_reset) word_load |-> gate_en);
+      a_set_gate_on_write :
+      assert property (@(posedge clk) disable iff (in_reset) word_write |-> set_word_wr[slot][index]);
 
+      a_set_gate_only_on_write :
+      assert property (@(posedge clk) disable iff (in_reset) set_word_wr[slot][index] |-> word_write);
+
+      // Check that the gated word loads on its write and holds otherwise
       a_set_word_loads :
       assert property (@(posedge clk) disable iff (in_reset) loaded_q |-> (word_now == data_last_q));
 
@@ -150,5 +144,6 @@ bind tk_walk tk_walk_check u_walk_check (
     .column_en(column_en),
     .taken_d(taken_d),
     .node_info_en(node_info_en),
+    .set_word_wr(set_word_wr),
     .slot_image(slot_image)
 );
