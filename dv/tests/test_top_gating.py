@@ -135,8 +135,8 @@ def toggle_list(rng, noise):
     return settings, region, sent
 
 
-async def restart(env, seed, symbol_cycles):
-    """rst_n with the timebase started again from slot 1, as at the start of a test."""
+async def reset_stopped(env, seed, symbol_cycles):
+    """rst_n with the timebase stopped and set back to slot 1."""
     if env.timebase.task is not None:
         env.timebase.task.cancel()
         env.timebase.task = None
@@ -145,6 +145,11 @@ async def restart(env, seed, symbol_cycles):
     env.timebase.symbol_cycles = symbol_cycles
     env.rng = random.Random(seed)
     await env.reset()
+
+
+async def restart(env, seed, symbol_cycles):
+    """rst_n with the timebase started again from slot 1, as at the start of a test."""
+    await reset_stopped(env, seed, symbol_cycles)
     env.timebase.start()
 
 
@@ -514,14 +519,7 @@ def trace_events(env, events, what):
 async def fresh_start(env, seed, symbol_cycles, carriers):
     """rst_n, then the carriers committed before the timebase runs, so that the first slot
     start finds their tables active. Returns that slot start."""
-    if env.timebase.task is not None:
-        env.timebase.task.cancel()
-        env.timebase.task = None
-    env.dut.tb_strobe.value = 0
-    env.timebase.slot = 1
-    env.timebase.symbol_cycles = symbol_cycles
-    env.rng = random.Random(seed)
-    await env.reset()
+    await reset_stopped(env, seed, symbol_cycles)
 
     # Hold the gates open again in the gates-open run, since rst_n clears the bit
     if GATE_MODE is not None:
