@@ -274,67 +274,97 @@ Until the clock tree stage, every path into an asynchronous set or reset pin is 
 Port budgets between the blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A path from a register of one block to a register of the other is split into four parts, each counted from the clock at the registers rather than from the ideal clock at the port:
+A path from a register of one block to a register of the other is split into four parts:
 
 * the driver's part, from the clock at the launching register to the port of the driving block,
 * the top-level wire between the two blocks,
 * the clock allowance, the difference in clock arrival at the clock pins of the two blocks, and
-* the receiver's part, from the port of the receiving block to the capturing register, its setup time included, less the clock at that register.
+* the receiver's part, from the port of the receiving block to the capturing register, its setup time included.
 
-The four parts must fit in the period less the setup uncertainty, 1,667 − 50 = 1,617 ps:
+Both parts of a crossing count from one clock point, the driving block's latest register clock at WC. The path must end by the receiver's earliest register clock in the next cycle, less the setup uncertainty. A crossing therefore fits when the driver's latest insertion delay at WC, the driver's part, the wire, the clock allowance and the receiver's part add up to no more than 1,667 − 50 = 1,617 ps plus the receiver's earliest insertion delay at WC. The receiver's part is the least time that the receiver needs, and whatever is left of the cycle beyond it also goes to the receiver, so the skew of each clock tree is counted once. At WC the core's last register sees the clock about 290 ps after the subsystem's, so the crossings into a core have that much more room and those out of it that much less.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 12 10 10 10 12
+   :widths: 28 9 9 8 9 9 10 9 9
 
    * - Crossing (port of ``tk_subsys``, port of ``tk_core``)
      - Driver's part (ps)
      - Receiver's part (ps)
      - Wire (ps)
-     - Clock (ps)
+     - Clock allowance (ps)
+     - Driver's latest clock (ps)
+     - Receiver's earliest clock (ps)
      - Sum (ps)
      - Limit (ps)
    * - Reset, flush and writes, subsystem to core (``rst_sync_n`` to ``rst_n``, ``regs_all_flush`` to ``flush``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
-     - 400
+     - 440
      - 1,067
      - 100
      - 50
-     - 1,617
-     - 1,617
+     - 349
+     - 536
+     - 2,006
+     - 2,153
    * - Start strobe, subsystem to core (``sched_core_start_valid``)
-     - 550
+     - 590
      - 917
      - 100
      - 50
-     - 1,617
-     - 1,617
+     - 349
+     - 536
+     - 2,006
+     - 2,153
    * - Job, subsystem to core (``sched_core_job``)
-     - 600
+     - 640
      - 867
      - 100
      - 50
-     - 1,617
-     - 1,617
+     - 349
+     - 536
+     - 2,006
+     - 2,153
    * - Attempt-pending flag and gate test bit, subsystem to core (``sched_core_pending``, ``regs_core_gate_test``)
-     - 300
+     - 340
      - 1,167
      - 100
      - 50
-     - 1,617
-     - 1,617
+     - 349
+     - 536
+     - 2,006
+     - 2,153
    * - Core to subsystem (``core_sched_start_ready``, ``core_sched_busy``, ``core_out_done_valid``, ``core_out_result``)
-     - 400
-     - 1,067
+     - 220
+     - 900
      - 100
      - 50
-     - 1,617
-     - 1,617
+     - 640
+     - 311
+     - 1,910
+     - 1,928
 
-The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 600 ps that the job word leaves its driver. The writes and the strobe had the job word's split in the earlier layouts (section "Layout results"), and every sum stayed the same when they moved. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core gets 100 ps more of these two crossings.
+The crossings into a core have 147 ps to spare and those out of it 18 ps.
 
-Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less 25 ps that the receiver keeps for itself, plus the clock allowance. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the hold delay that the receiver's clock tree calls for. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay instead. The gates put up to three gate levels into the clock of the core's registers, and its latest clock at BC grew from 268 to 340 ps. While each receiver took its least input delay from the driver's earliest clock and 25 ps, the hold repair of the core placed chains of buffers of up to 380 ps at WC on its inputs, and the first layout with the gates missed setup at WC on them (section "Layout results").
+The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 640 ps that the job word leaves its driver. In the earlier layouts of section "Layout results", the writes and the strobe had the job word's split of 600 and 867 ps. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 100 ps larger than that of the writes.
 
-A block turns these parts into port delays with the other block's clock tree. An input delay is the other block's latest insertion delay at WC, plus the driver's part, the wire and the clock allowance. An output delay is the receiver's part, the wire and the clock allowance, less the other block's earliest insertion delay at WC. The output's minimum delay uses the other block's latest insertion delay at BC as the paragraph above gives, and the input's minimum delay the block's own. The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those that the last layout of each block took (section "Layouts with the clock gates"), and it refuses a crossing whose four parts do not fit.
+Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less the receiver's least part, plus the clock allowance. The least part is 65 ps for ``tk_core`` and 25 ps for ``tk_subsys``. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the rest of the hold delay that the receiver's clock tree calls for. The core's clock tree is the later one at BC as well, so the core keeps the larger least part, and the subsystem's outputs to it need fewer hold buffers. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay at BC instead.
+
+A block turns these budgets into port delays, each counted from the ideal clock edge:
+
+======================= =====================================================================
+Port delay              Value
+======================= =====================================================================
+Output, maximum         The period, less the setup uncertainty, the block's own latest
+                        insertion delay at WC and the driver's part
+Output, minimum         The receiver's least part, less the clock allowance and the
+                        receiver's insertion delay at BC
+Input, maximum          The driver's latest insertion delay at WC, plus the driver's part,
+                        the wire and the clock allowance
+Input, minimum          The block's own insertion delay at BC, less its own least part
+======================= =====================================================================
+
+The insertion delay at BC in the minimum delays is the receiver's latest, or its earliest for the gate enables. For the channel-buffer writes, for example, ``tk_subsys`` gets output delays of 828 and −367 ps, and ``tk_core`` input delays of 939 and 317 ps.
+
+The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those of the layouts in section "Layouts with the clock gates" (``tk_core`` 536 to 640 ps at WC and 300 to 382 ps at BC, ``tk_subsys`` 311 to 349 ps at WC and 182 to 211 ps at BC). It refuses, with an error that names the port, any crossing whose sum exceeds its limit. The check runs whenever a block's constraints or the timing of ``tk_top`` read the file, and ``tclsh pnr/budgets.tcl`` runs it alone. When you take the insertion delays of a new layout into the file, run the check again before the next layout, and move the parts of a crossing that it refuses.
 
 Pass criteria
 ~~~~~~~~~~~~~
