@@ -61,16 +61,16 @@ External ports of tk_core
      - Start handshake. Ready is high whenever no attempt runs, from the cycle after done.
    * - ``sched_core_job`` (``tk_core_job_t``)
      - in
-     - Attempt settings, sampled at the start handshake.
+     - Attempt settings, sampled at the start handshake (see `Job and result`_).
    * - ``rrec_core_wr_valid``, ``rrec_core_wr_row[4:0]``, ``rrec_core_wr_data[15:0][7:0]``
      - in
      - Channel-buffer write, 16 LLRs of codeword positions ``16 row`` to ``16 row + 15``, into the fill buffer.
    * - ``fset_core_wr_valid``, ``fset_core_wr_addr[5:0]``, ``fset_core_wr_data[63:0]``
      - in
-     - Set-image write into the fill set slot (image layout below).
+     - Set-image write into the fill set slot (see `Set image`_).
    * - ``core_out_done_valid``, ``core_out_result`` (``tk_core_result_t``)
      - out
-     - One-cycle done pulse, ``C`` cycles after the start handshake, with the outcome.
+     - One-cycle done pulse, ``C`` cycles after the start handshake, with the outcome (see `Job and result`_).
    * - ``core_sched_busy``
      - out
      - High from the start handshake to done.
@@ -82,6 +82,78 @@ External ports of tk_core
      - Forces every clock gate of the core open (``CTRL.GATES_OPEN``).
 
 Each core has two channel buffers and two set slots. The fill select starts at 0 and toggles at every start handshake. Fill writes go to the buffer and slot that the fill select names, and a started attempt uses the other pair. The scheduler starts no fill for a core's next attempt before its current attempt has started.
+
+Job and result
+~~~~~~~~~~~~~~
+
+``tk_core_job_t`` is 163 bits wide:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Contents
+   * - 162:161
+     - ``carrier``
+     - Carrier, returned in the result.
+   * - 160:155
+     - ``attempt``
+     - Attempt index, returned in the result.
+   * - 154:153
+     - ``mode``
+     - ``tk_mode_e``: 0 blind, 1 known candidate, 2 broadcast.
+   * - 152:151
+     - ``list_log``
+     - ``L = 2^list_log``, at most ``LIST_MAX``.
+   * - 150
+     - ``early_term``
+     - Early termination on.
+   * - 149:142
+     - ``rnti_mask``
+     - RNTI mask of the attempt, bit ``r`` for ``rnti[r]``.
+   * - 141:14
+     - ``rnti``
+     - The carrier's eight RNTIs, ``rnti[r]`` in bits ``16r + 29`` to ``16r + 14``.
+   * - 13:0
+     - ``predicted``
+     - ``C`` at the job's ``L``.
+
+The core does not use ``mode`` and takes broadcast mode from the set header instead. Inside the core ``predicted`` is read only by the core checker, which asserts that done comes exactly that many cycles after the start handshake.
+
+``tk_core_result_t`` is 206 bits wide and is valid in the done cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Contents
+   * - 205:204
+     - ``carrier``
+     - ``carrier`` of the job.
+   * - 203:198
+     - ``attempt``
+     - ``attempt`` of the job.
+   * - 197
+     - ``found``
+     - A path is live at the end.
+   * - 196:194
+     - ``rnti_index``
+     - Lowest set bit of the winner's RNTI mask, 0 in broadcast mode.
+   * - 193:178
+     - ``metric``
+     - Reliability metric of the winner, saturated at 65535.
+   * - 177:164
+     - ``measured``
+     - Cycles from the start handshake to done, saturated at 16383.
+   * - 163:0
+     - ``bits``
+     - Bit ``m`` is ``c_m`` of the winner for ``m < K`` and 0 above.
+
+``rnti_index``, ``metric`` and ``bits`` are 0 when ``found`` is 0.
 
 Set image
 ~~~~~~~~~
@@ -95,7 +167,7 @@ A set is 62 words of 64 bits (``SET_WORDS``), loaded in word order. Bit ``b`` of
    * - Words
      - Contents
    * - 0
-     - ``tk_set_header_t``. Its ``predicted`` field holds ``C`` at ``L = 8``.
+     - Set header (``tk_set_header_t``).
    * - 1 to 8
      - Frozen map: bit ``i`` set when ``u_i`` is frozen (bits at and above ``N`` are 1).
    * - 9 to 29
@@ -106,6 +178,64 @@ A set is 62 words of 64 bits (``SET_WORDS``), loaded in word order. Bit ``b`` of
      - Rate-0 map: bit ``o(s) + j`` set when node ``j`` of stage ``s`` is Rate-0, for ``1 <= s < n`` and ``j < N / 2^s``, with ``o(s) = 512 - 2^(10-s)`` (stage 1 at 0, stage 2 at 256, up to stage 8 at 508).
    * - 46 to 61
      - Fast classes (``tk_fast_e``, two bits): field ``o(s) + j`` for node ``j`` of stage ``s``, ``1 <= s <= 5`` and ``s < n``, in bits ``[2f+1:2f]`` of word ``46 + F / 32`` with ``f = F mod 32``. A Rate-0 or split node has ``FAST_NONE``. A REP or Rate-1 node whose information bits are CRC bits has its ordinary class, and the walk finds the CRC case in the CRC map.
+
+The set header is laid out as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Contents
+   * - 63:48
+     - ``reserved``
+     - Always 0.
+   * - 47:34
+     - ``predicted``
+     - ``C`` at ``L = 8``.
+   * - 33
+     - ``bcast``
+     - Broadcast set.
+   * - 32:31
+     - ``rm_mode``
+     - ``tk_rm_e``: 0 repetition, 1 puncturing, 2 shortening.
+   * - 30:27
+     - ``code_log``
+     - ``n``.
+   * - 26:19
+     - ``k``
+     - ``K``.
+   * - 18:11
+     - ``a_prime``
+     - ``A'``.
+   * - 10:0
+     - ``e``
+     - ``E``.
+
+The core uses ``code_log``, ``k``, ``a_prime`` and ``bcast`` and ignores the other fields.
+
+The fast classes are coded as ``tk_fast_e``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Code
+     - Name
+     - Node
+   * - 0
+     - ``FAST_NONE``
+     - Split node, or Rate-0.
+   * - 1
+     - ``FAST_RATE1``
+     - Rate-1.
+   * - 2
+     - ``FAST_REP``
+     - Repetition.
+   * - 3
+     - ``FAST_SPC``
+     - Single parity check.
 
 The frozen-set generator also returns one decode length per list size (``fset_sched_pred_cycles[list_log]``).
 
