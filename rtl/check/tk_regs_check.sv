@@ -30,8 +30,12 @@ module tk_regs_check
   input logic        write_refused,
   input logic [CARRIERS-1:0] write_carrier,
   input logic [CARRIERS-1:0] commit_pending,
+  input logic [CARRIERS-1:0] commit_due,
   input logic [CARRIERS-1:0] swap,
-  input logic [CARRIERS-1:0] swap_hold,
+  input logic [CARRIERS-1:0] sched_regs_expanding,
+  input logic [CARRIERS-1:0] llrbuf_regs_region_open,
+  input logic [CARRIERS-1:0] llrbuf_regs_write_bank,
+  input logic                sched_regs_slot_start,
   input logic [CARRIERS-1:0] shadow_enable,
   input logic [CARRIERS-1:0][1:0] shadow_window_base,
   input logic [CARRIERS-1:0][2:0] shadow_window_count,
@@ -134,10 +138,41 @@ module tk_regs_check
   assert property (@(posedge clk) disable iff (!checks_on)
       write_do && write_refused |=> s_axil_bresp == 2'b10);
 
+  // Follow region starts and ends
+  logic [CARRIERS-1:0] region_open_q;
+  logic [CARRIERS-1:0] write_bank_q;
+  logic flush_q;
+  logic [CARRIERS-1:0] region_new_slot;
+  logic [CARRIERS-1:0] region_ended;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_open_q <= '0;
+      write_bank_q <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      region_open_q <= llrbuf_regs_region_open;
+      write_bank_q <= llrbuf_regs_write_bank;
+      flush_q <= regs_all_flush;
+    end
+  end
+
+  assign region_new_slot = llrbuf_regs_region_open & ~region_open_q &
+      {CARRIERS{sched_regs_slot_start}};
+  assign region_ended = flush_q ? '0 : llrbuf_regs_write_bank ^ write_bank_q;
+
   // Held swaps and committed shadows
+  // An open region holds only a swap that keeps the carrier enabled, and after its llr_tlast
+  // beat also one that disables it.
   for (genvar c = 0; c < CARRIERS; c++) begin : g_carrier
     swap_not_held_a :
-    assert property (@(posedge clk) disable iff (!checks_on) swap[c] |-> !swap_hold[c]);
+    assert property (@(posedge clk) disable iff (!checks_on)
+        swap[c] |-> !sched_regs_expanding[c] && (!llrbuf_regs_region_open[c] ||
+        region_new_slot[c] || (!shadow_enable[c] && !region_ended[c])));
+    swap_disables_a :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        commit_due[c] && !shadow_enable[c] && !sched_regs_expanding[c] && !region_ended[c]
+        |-> swap[c]);
     commit_kept_a :
     assert property (@(posedge clk) disable iff (!checks_on)
         commit_pending[c] && !swap[c] |=> commit_pending[c]);
@@ -239,8 +274,12 @@ bind tk_regs tk_regs_check u_regs_check (
   .write_refused (write_committed || write_overlap),
   .write_carrier (write_carrier),
   .commit_pending(commit_pending),
+  .commit_due    (commit_due),
   .swap          (swap),
-  .swap_hold     (swap_hold),
+  .sched_regs_expanding(sched_regs_expanding),
+  .llrbuf_regs_region_open(llrbuf_regs_region_open),
+  .llrbuf_regs_write_bank(llrbuf_regs_write_bank),
+  .sched_regs_slot_start(sched_regs_slot_start),
   .shadow_enable (shadow_enable),
   .shadow_window_base(shadow_window_base),
   .shadow_window_count(shadow_window_count),

@@ -332,6 +332,7 @@ module tk_regs
   // that slot start passes in the cycle in which the region opens.
   logic [CARRIERS-1:0] region_open_q;
   logic [CARRIERS-1:0] region_opening;
+  logic [CARRIERS-1:0] region_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,8 +343,32 @@ module tk_regs
   end
 
   assign region_opening = llrbuf_regs_region_open & ~region_open_q;
-  assign swap_hold = sched_regs_expanding | (llrbuf_regs_region_open
-      & ~(region_opening & {CARRIERS{sched_regs_slot_start}}));
+  assign region_hold = llrbuf_regs_region_open
+      & ~(region_opening & {CARRIERS{sched_regs_slot_start}});
+
+  // Find a region whose llr_tlast beat was written in the previous cycle
+  // The write bank flips a cycle after that beat and the expansion hold starts a cycle later.
+  // The flip after a flush ends no region.
+  logic [CARRIERS-1:0] write_bank_q;
+  logic flush_q;
+  logic [CARRIERS-1:0] region_ended;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_bank_q <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      write_bank_q <= llrbuf_regs_write_bank;
+      flush_q <= regs_all_flush;
+    end
+  end
+
+  assign region_ended = (llrbuf_regs_write_bank ^ write_bank_q) & ~{CARRIERS{flush_q}};
+
+  // Let a swap that disables the carrier pass an open region without its llr_tlast beat
+  // The disabled carrier drops every later beat, so the region would never end and would hold
+  // the swap for ever. Its bank in WRITE is freed instead.
+  assign swap_hold = sched_regs_expanding | (region_hold & (shadow_enable | region_ended));
   assign swap = commit_due & ~swap_hold;
 
   // A COMMIT written during a delayed swap stays pending for the next slot start.
