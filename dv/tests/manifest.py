@@ -117,6 +117,8 @@ COCOTB_TESTS = [
     top("top_slot_edge", 93),
     # Held table swap and shadow writes refused while COMMIT is set, up to the copy.
     top("top_held_swap", 95),
+    # Carrier disabled while its region waits for its last beat: swap taken and bank freed.
+    top("top_cut_region", 107),
     # A list planned to the last cycle of its deadline.
     top("top_margin", 96),
     # Broadcast, known-candidate and blind modes against the model.
