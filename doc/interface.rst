@@ -78,8 +78,8 @@ There is one clock domain. The block has two resets.
 
 The soft reset is started by writing 1 to ``CTRL.SOFT_RESET``. It flushes the datapath and keeps every register and table, the counters, the cycle counter and the latched slot start. Its sequence is:
 
-1. ``llr_tready`` goes low on the cycle after the write response.
-2. If a record is on the results stream (its first beat presented and its fifth not yet accepted), its remaining beats are sent unchanged, at whatever pace the sink accepts them. No new record starts.
+1. ``llr_tready`` goes low in the cycle after the one in which ``BVALID`` of that write first rises, whether or not ``BREADY`` is high.
+2. If a record is on the results stream (its first beat presented and its fifth not yet accepted), its remaining beats are sent unchanged, at whatever pace the sink accepts them. A record whose first beat is presented in the cycle of step 1 is sent whole, and no record starts after that cycle.
 3. On the cycle after the last beat of that record is accepted (or on the cycle after step 1 when no record is in flight), every job list, list context, window, rejection entry, result-store entry, core, the rate-recovery unit and the frozen-set cache are cleared. Every bank of every carrier becomes FREE and every carrier's write bank becomes bank 0. ``res_tvalid`` is low from this cycle.
 4. One cycle later ``CTRL.SOFT_RESET`` reads 0 and ``llr_tready`` returns high.
 
@@ -90,7 +90,7 @@ After the soft reset, each carrier discards its beats up to and including its ne
 Timebase and cycle counter
 --------------------------
 
-A free-running 32-bit cycle counter starts at 0 when ``rst_n`` is released and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A carrier's deadline ``D`` is the slot start latched for its region (see `Bank ownership`_) plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets, plans and any time for which the sink holds ``res_tready`` low must stay below 2^31 cycles, because a release cycle 2^31 cycles or more in the past compares as ahead of the counter.
+A free-running 32-bit cycle counter reads 0 in the first cycle after the two synchronizer cycles, the first cycle in which ``llr_tready`` can be high after ``rst_n``, and wraps at 2^32. At every ``tb_strobe`` whose ``tb_count[3:0]`` is 0, the block latches the counter value as the slot start and ``tb_count`` as the slot count. A ``tb_strobe`` while ``rst_n`` is low or in the two synchronizer cycles after it rises is ignored. A carrier's deadline ``D`` is the slot start latched for its region (see `Bank ownership`_) plus the carrier's ``DEADLINE`` offset, taken in the cycle of the trigger. Every comparison of two cycle values is done modulo 2^32 on their signed 32-bit difference, so a time is "before" another when the difference is negative. Offsets, plans and any time for which the sink holds ``res_tready`` low must stay below 2^31 cycles, because a release cycle 2^31 cycles or more in the past compares as ahead of the counter.
 
 The counter value at the slot start of the triggering slot is not needed anywhere else. Records carry the slot count (``tb_count`` of that slot start), not the cycle.
 
@@ -103,7 +103,7 @@ Each carrier owns a window of whole quarters of 32 CCEs in each of the two banks
 
 The window that the LLR sink uses for a carrier (its effective window) follows the active ``WINDOW`` only at a region boundary. It is taken over when the carrier's write bank is not in WRITE and no quarter that the change moves (a quarter in the old or the new window but not in both) belongs to a bank in WRITE or SEARCH of any carrier. A bank's quarters are those of the effective window in force at its first beat. In addition, a carrier takes over no quarter that is still in another carrier's effective window, and a disabled carrier gives up its effective window (it becomes empty, and its open region no longer holds its swap). Until then the old window stays in effect, for input checks and for the trigger. Each trigger copies the effective window into the list context, and the list's validity checks and soft-bit reads use that copy.
 
-A beat position counter counts the beats of the current CCE. It advances on every accepted beat and returns to 0 after the seventh beat or when ``llr_tuser`` changes. A beat whose tag differs from the previous beat's while the counter is not 0 ends the earlier CCE early. That CCE keeps the beats that were written, an input error is counted for the carrier of the earlier CCE, and the new beat is beat 0 of its own CCE.
+A beat position counter counts the beats of the current CCE. It advances on every accepted beat and returns to 0 after the seventh beat or when ``llr_tuser`` changes. A beat whose tag differs from the previous beat's while the counter is not 0 ends the earlier CCE early. That CCE keeps the beats that were written, an input error is counted for the carrier of the earlier CCE, and the new beat is beat 0 of its own CCE. The input error is counted also when the beats of the earlier CCE were dropped (disabled carrier, outside the window or overrun), and not when they were discarded after a soft reset.
 
 Bank ownership
 ~~~~~~~~~~~~~~
@@ -119,7 +119,7 @@ A bank returns to FREE at the list-done event of the list that it triggered. A b
 
 Each bank keeps a complete flag for each of its 128 CCE slots (quarter ``q``, CCE ``c mod 32``). A written beat with beat position 0 clears the flag of its CCE, and a written seventh beat sets it when all seven beats of that CCE were written. Every flag of a bank is cleared when the bank returns to FREE and by the soft reset. A CCE that lost beats to an overrun, a tag change or a later partial rewrite in the same region therefore has its flag clear when the list is searched.
 
-The first written beat of a region (the beat that moves the write bank from FREE to WRITE) fixes the slot that the region belongs to. The block latches for the carrier, in that cycle, whether a slot start has been seen, the latched slot start and the slot count. The trigger checks and the list context use these values, not the ones current at ``llr_tlast``. From that beat until the list's expansion has ended, or its trigger has been rejected, the carrier's table swap is held (see `Registers`_).
+The first written beat of a region (the beat that moves the write bank from FREE to WRITE) fixes the slot that the region belongs to. The block latches for the carrier, in that cycle, whether a slot start has been seen, the latched slot start and the slot count. The trigger checks and the list context use these values, not the ones current at ``llr_tlast``. From that beat until the list's expansion has ended, or its trigger has been rejected, the carrier's table swap is held (see `Registers`_). An open region holds no swap that leaves the carrier disabled (a ``COMMIT`` whose settings have ``MODE.ENABLE`` = 0), except in the cycle after its ``llr_tlast`` beat, from which its trigger holds the swap. A ``llr_tlast`` beat accepted in the cycle of such a copy is still written and triggers, and its list is checked and expanded with the copied settings.
 
 Job lists
 ---------
@@ -143,7 +143,7 @@ Expansion
 
 Otherwise the active candidate table is expanded into attempts. Lists are expanded and planned one at a time in the order of their checks. The expansion makes one attempt in two cycles and passes a candidate in one cycle. Every candidate walked is passed once, after its last enabled size or at once when it is not valid or has no enabled size. The expansion stalls while seven predictions of the list are outstanding, so its length depends on the frozen-set cache and is not part of any rule that you must meet. In blind mode every candidate with ``VALID`` = 1 is taken in table order (index 0 to 47), and each of its enabled sizes (``SIZE_MASK`` bit ``s``) in size order 0 to 3 gives one attempt. The attempt's RNTI mask is the candidate's ``RNTI_MASK`` ANDed with the RNTI enables. In known-candidate mode only candidate 0 is expanded, only at its lowest enabled size, and its RNTI mask is reduced to the lowest set bit of that AND. In broadcast mode only candidate 0 at its lowest enabled size is expanded, and no RNTI is used. Attempts are numbered 0 upward in the order of expansion.
 
-The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables, the slot count latched for the region and the window copied at the trigger. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that falls due between the region's first beat and the end of its expansion waits until the expansion has ended.
+The expansion copies the job settings into the carrier's list context: mode, list size, early termination, ``D``, the screening threshold, the eight RNTIs with their enables, the slot count latched for the region and the window copied at the trigger. Every later step reads the context, never the live tables, so a table swap after the expansion cannot change the list. A table swap that the region holds (see `Bank ownership`_) waits until the expansion has ended.
 
 
 Attempt validity
@@ -181,6 +181,8 @@ Each valid attempt's decode length ``C`` is predicted from its frozen set (see `
 * ``start = max(t(core_free), rrec_end, set_end)`` and ``end = start + C``.
 * ``core_free = end + TURNAROUND`` (4), ``rrec_free = rrec_end`` and ``set_free = set_end`` for the next attempt.
 
+The frozen-set cache holds four sets. A prediction that misses stores its set in place of the least recently used entry that no attempt pins, and stores nothing when every entry is pinned. A prediction that hits, and a stored set, become the most recently used entry, and loads change no order.
+
 The list is admitted when the latest ``end`` plus ``RESULT_LATENCY`` (16) is not after ``D``. A list with no valid attempt is always admitted. If the plan misses ``D`` the list is rejected with reason ``DEADLINE``. The plan decides only the deadline: the list's window was taken at its check, and a commit takes no window. A rejected list leaves every stored time as it was. Planning takes at most four cycles per attempt, and the stored times are committed only on admission (see `Admission lead`_ for a list that is not decided in time). Because planning takes time, ``now`` in the rules above is not the cycle in which planning starts but the commit cycle plus ``DISPATCH_LEAD`` (4), the earliest cycle in which dispatch can act on the plan. The commit cycle is the cycle in which the list's context is handed to the output unit. The plan is done in the cycle before the commit cycle.
 
 Admission lead
@@ -206,7 +208,7 @@ Admitted attempts are dispatched in attempt order. Rate recovery fills the plann
 List done
 ~~~~~~~~~
 
-Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). An admitted list stays in flight from its trigger until the last beat of its last record has been accepted. A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) stays in flight until its rejection record has left, because that record is held in the list's own result-store entry. A trigger rejected at its check never puts a list in flight and does not touch a list that is already in flight.
+Every trigger ends in exactly one list-done event, which frees the bank that the trigger moved to SEARCH. The event comes after the last rate-recovery read of the list, or at once when no attempt of the list needs one (a rejected list, or one with no valid attempt). A trigger rejected at its check in cycle ``t`` frees its bank for beats accepted from cycle ``t + 2``, and a list with no valid attempt committed in cycle ``c`` frees it from cycle ``c + 1``, when no other list-done event meets it. An admitted list stays in flight from its trigger until the last beat of its last record has been accepted. A list rejected after its check (``DEADLINE`` or ``UNDECIDED``) stays in flight until its rejection record has left, because that record is held in the list's own result-store entry. A trigger rejected at its check never puts a list in flight and does not touch a list that is already in flight.
 
 Release
 ~~~~~~~
@@ -219,7 +221,7 @@ A trigger rejected at its check (``NO_SLOT``, ``IN_FLIGHT``, ``LATE_TRIGGER``, `
 
 While a carrier's rejection entry waits, a further check rejection of that carrier gets no record of its own. It only increments the waiting record's ``REJECT_COUNT`` (saturating at 255), which counts the check rejections after the first. The register ``REJECT_COUNT[c]`` counts each of them at its check (see `Registers`_). A check rejection in the cycle of the hand-over or later opens a new entry. A list's own rejection record and the carrier's rejection entry are never counted into each other. With ``res_tready`` high, every record leaves on its window and never late. The hand-over of a rejection entry also waits in a cycle in which the output queue is full or a late record of a list is still to be queued. Its window then starts ``OUT_PREP`` cycles after the cycle in which it is handed over, and the record leaves late only when the sink stalls.
 
-If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free, ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts each record whose first beat was accepted after its release cycle. A record is never dropped or reordered because it is late.
+If the sink holds ``res_tready`` low past a release cycle, the waiting records leave in release order as soon as the stream is free. ``STATUS.LATE`` and ``IRQ_STATUS.LATE`` are set, and ``LATE_COUNT`` counts, when a record's first beat is accepted after its release cycle. A record that a soft reset discards sets neither bit and is not counted. A record is never dropped or reordered because it is late.
 
 Records
 -------
@@ -390,6 +392,8 @@ The payload is given for detected, screened and duplicate records, and payload b
 
 A rejection record has ``STATUS`` 5, its reason, the carrier, ``LAST`` = 1, the slot count latched for its region (0 when no slot start had been latched at the region's first beat), the list size code of the active settings and ``REJECT_COUNT``. Every other field is 0.
 
+An ``INVALID`` record has ``STATUS`` 4, its reason, the carrier and its attempt's ``CANDIDATE``, ``SIZE_INDEX``, ``FIRST_CCE``, ``AL_CODE``, ``SIZE``, ``LIST_LOG``, ``TIMESTAMP``, ``ATTEMPT`` and ``LAST``. Every other field is 0.
+
 Duplicate rule
 ~~~~~~~~~~~~~~
 
@@ -550,7 +554,7 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
    * - 0x0008
      - ``STATUS``
      - RO
-     - ``[0]`` soft reset busy, ``[1]`` ``LATE`` (sticky, cleared by writing 1 to ``IRQ_STATUS.LATE``), ``[2]`` slot start latched, ``[7:4]`` list in flight per carrier, ``[11:8]`` write bank per carrier.
+     - ``[0]`` soft reset busy, ``[1]`` ``LATE`` (sticky, cleared by writing 1 to ``IRQ_STATUS.LATE``), ``[2]`` slot start latched, ``[7:4]`` list in flight per carrier (also set between a trigger's ``llr_tlast`` beat and its check, whatever the check then decides), ``[11:8]`` write bank per carrier.
    * - 0x000C
      - ``IRQ_STATUS``
      - RW1C
@@ -602,13 +606,15 @@ The register map is 32 bits wide and word aligned. An access to an unmapped addr
 
 ``ID`` gives the release of the block: the letters TK (0x544B) in bits 31 to 16, the major release (1) in bits 15 to 8 and the minor release (0) in bits 7 to 0.
 
-A read of a global register returns the value that the register holds in the cycle after its read address is accepted.
+A read of a global register returns the value that the register holds in the cycle after its read address is accepted. A register write acts in the cycle after both its AW and W handshakes have completed, and the same-cycle rules of `Where requests meet`_ mean that cycle.
+
+Each counter holds its new count from the second cycle after its event, and each ``IRQ_STATUS`` bit is set from the cycle after its event. The event is the acceptance of a record's last beat for ``RECORD_COUNT``, ``DETECT_COUNT`` and ``DETECTION``, the acceptance of a late record's first beat for ``LATE_COUNT`` and ``LATE``, the cycle after a beat's acceptance for ``OVERRUN_COUNT[c]``, ``INPUT_ERROR_COUNT[c]``, ``OVERRUN`` and ``INPUT_ERROR``, and the cycle after an attempt's start for ``DECODE_COUNT``.
 
 ``IRQ_STATUS.REJECT`` and ``REJECT_COUNT[c]`` follow the rejection decision, not its record. When a trigger of carrier ``c`` is rejected at its check in cycle ``t``, ``REJECT`` is set from cycle ``t + 2`` and ``REJECT_COUNT[c]`` holds the new count from cycle ``t + 3``. A read of ``IRQ_STATUS`` whose address is accepted in cycle ``t + 1`` or later therefore sees the bit, and a read of ``REJECT_COUNT[c]`` accepted in cycle ``t + 2`` or later sees the count. The timing is the same whether the rejection opens the carrier's rejection entry or is only counted into a waiting one. When a list is rejected after its check (``DEADLINE`` or ``UNDECIDED``) in cycle ``r``, both come one cycle later, in cycles ``r + 3`` and ``r + 4``, provided that no other list was rejected after its check in cycle ``r`` or in the ``REJECT_LATENCY`` cycles before it and no trigger of the same carrier is checked in cycle ``r + 1``. Otherwise they can come later, because these rejections are taken one at a time, but never more than ``REJECT_LATENCY`` cycles after ``r``. Every rejection is therefore counted before its record leaves, and ``REJECT_COUNT[c]`` can be ahead of the records on the stream. The register counts every rejection and wraps like the other counters, while the record's ``REJECT_COUNT`` field saturates at 255. A rejection decided before step 3 of a soft reset is counted and sets ``REJECT``, although its record is discarded.
 
 ``IRQ_STATUS.LIST_DONE`` follows the records. When the last beat of a list's last record is accepted in cycle ``L``, ``LIST_DONE`` is set from cycle ``L + 1``, the first cycle in which the list is no longer in flight. The rejection record of a list rejected after its check is that list's last record. The record of a trigger rejected at its check sets no ``LIST_DONE`` when it leaves, because such a trigger never puts a list in flight, and its rejection has already set ``REJECT`` at the check.
 
-Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's swap is held in that cycle (from its region's first beat to the end of its expansion, see `Bank ownership`_), the copy and the clearing wait for the first cycle in which the hold has ended. While a carrier's ``COMMIT`` bit is set, every write to its shadow settings is refused with ``SLVERR`` and not applied, so a held swap takes exactly the settings that were committed. A shadow write in the cycle of the copy is refused in the same way, because the bit is still set. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``.
+Each carrier ``c`` has its settings at ``0x1000 + 0x400 c``. Writes and reads at these offsets reach the shadow copy. The active copy, which the block uses, is readable at the same offset plus 0x200 and cannot be written. At a slot start, every carrier whose ``COMMIT`` bit is set copies its whole shadow to its active copy in one cycle and clears the bit. If the carrier's swap is held in that cycle, the copy and the clearing wait for the first cycle in which the hold has ended. The swap is held from the first beat of the carrier's region to the end of the region's expansion (see `Bank ownership`_), but a swap that disables the carrier passes an open region whose ``llr_tlast`` beat has not been accepted before the copy cycle. While a carrier's ``COMMIT`` bit is set, every write to its shadow settings is refused with ``SLVERR`` and not applied, so a held swap takes exactly the settings that were committed. A shadow write in the cycle of the copy is refused in the same way, because the bit is still set. Until the first slot start after ``rst_n`` has been latched, a ``COMMIT`` copies in the cycle after the write instead, so a carrier can be set up and enabled before the timebase runs. Its triggers are then rejected with reason ``NO_SLOT``. While the carrier's swap is held, such an early copy also waits for the first cycle without the hold.
 
 The copy at a slot start is made in the cycle after the ``tb_strobe`` cycle (cycle ``S + 1`` for a strobe in cycle ``S``), and a copy that waited for its hold is made in the first cycle without the hold. The LLR sink checks a beat accepted in cycle ``c`` against ``ENABLE`` as the active copy held it at the start of cycle ``c``, so a copy in cycle ``K`` governs ``ENABLE`` for beats from cycle ``K + 1``. The effective window (see `LLR input`_) can follow the new ``WINDOW`` from cycle ``K + 2``. Beats accepted in the strobe cycle and the next are therefore still checked against the settings before the swap, also for a region whose first beat falls on the strobe, and firmware that enables a carrier at a slot start must send that carrier's first beat no earlier than cycle ``S + 3``.
 
@@ -663,7 +669,7 @@ Errors
    * - Attempt with ``K > E``, a CCE range outside the window, an unsupported AL or a bad size
      - ``INVALID`` record, not decoded.
    * - Table swap due between a region's first beat and the end of its expansion
-     - The swap waits for the expansion to end.
+     - The swap waits for the expansion to end, unless it disables the carrier and the region's ``llr_tlast`` beat has not been accepted before the copy cycle.
    * - Shadow write to a carrier whose ``COMMIT`` bit is set
      - ``SLVERR``, not applied.
    * - ``WINDOW`` or ``MODE`` write that makes two enabled windows overlap
@@ -693,7 +699,7 @@ Where requests meet
    * - Shadow write and slot-start copy in the same cycle
      - The write is refused with ``SLVERR`` (the ``COMMIT`` bit is set), and the active copy takes the committed shadow.
    * - ``COMMIT`` write and slot start in the same cycle
-     - The copy happens at this slot start.
+     - A ``COMMIT`` that acts in the strobe cycle ``S`` or in the copy cycle ``S + 1`` is taken by that copy.
    * - Triggers of two carriers in the same cycle, or a trigger while another carrier's list is expanded or planned
      - Lists are expanded and planned one at a time, in trigger order, lower carrier first within a cycle. The order is free for the user but the plan of the earlier list is committed first.
    * - A commit and the admission lead of the same list in one cycle
@@ -719,7 +725,7 @@ Where requests meet
    * - Region's first beat and a slot start in the same cycle
      - The region belongs to the new slot, and a swap due at that slot start is taken before the hold begins. The beats accepted in the strobe cycle and the next are checked against the settings before the swap (see `Registers`_).
    * - Region's first beat one cycle before a slot start
-     - The region belongs to the slot before, and a swap due at that slot start is held until the end of the region's expansion.
+     - The region belongs to the slot before, and a swap due at that slot start is held until the end of the region's expansion, unless it disables the carrier and the region's ``llr_tlast`` beat has not been accepted before the copy cycle.
    * - Release read and core write of the result store in the same cycle
      - The release read goes first and the core write waits, so release timing is exact.
    * - Dispatch set load and prediction walk in the frozen-set generator
