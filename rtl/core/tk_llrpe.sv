@@ -415,18 +415,22 @@ module tk_llrpe
     slot_t own_ptr_q [STAGES];
     logic [NODE-1:0][LLR_W-1:0] own_shadow_q;
 
-    // Pick the copy for the next operation from the pointers after this edge. A stage written
-    // now reads the own copy, and the channel stage reads no copy. No F or G comes with a
-    // selection, so a selected slot reads through the copy that its parent would read. The
-    // start handshake and the selection only choose between finished lookups, which keeps them
-    // off the stage decode.
+    // Look up the copy for the next operation from the pointers after this edge. A stage written
+    // now reads the own copy, and the channel stage reads no copy.
     always_comb begin
       step_ptr = (|step_hot) ? '0 : slot_t'(l);
-      parent_hot = '0;
       for (int s = 1; s < STAGES; s++) begin
         if (step_hot[s-1]) step_ptr |= (wr_en && stage_hot_q[s]) ? slot_t'(l) : ptr_q[l][s];
       end
       step_copy_hot[l] = LIST_MAX'(1) << step_ptr;
+    end
+
+    // No F or G comes with a selection, so a selected slot reads through the copy that its parent
+    // would read. The start handshake and the selection only choose between finished lookups,
+    // which keeps them off the stage decode. Keep the parents' OR out of the lookup block, because
+    // an always_comb is not woken by the lookups that it writes, those of the other slots included.
+    always_comb begin
+      parent_hot = '0;
       for (int p = 0; p < LIST_MAX; p++) begin
         if (sort_core_parent_hot[l][p]) parent_hot |= step_copy_hot[p];
       end
