@@ -133,6 +133,8 @@ COCOTB_TESTS = [
     top("top_full_lists", 101, 900),
     # Two paths that pass every CRC check to the end, at L = 8 and L = 4.
     top("top_winner", 102),
+    # Noisy blocks whose REP right child hands its pointers to a COMBINE, at L = 8 and L = 4.
+    top("top_path_copy", 103),
     # Scheduler with behavioural neighbours against the planning model.
     sched("sched", 23, 1800),
     # Scheduler window rules under random triggers, on fixed seeds.
