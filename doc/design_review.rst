@@ -292,6 +292,21 @@ A read-through of the input, register and output units before release, with a sh
      - Low
      - None. The scheduler takes the same flush with the same priority and drops that start too, so no attempt is lost at the ports. Gating the ready with the flush would make the core's output depend on an input within the cycle, which the port budgets between the blocks do not allow.
      - Not tested at the core alone. The flush tests of ``top_reset`` cover the block.
+   * - RE-9
+     - In the block that looks up each path's LLR copy, slot ``l`` wrote its own lookup and read the lookups of the other slots, which the other instances of the block write. An ``always_comb`` is not woken by a variable that it writes, so a simulator that evaluates the eight instances once each in slot order gives a slot a higher slot's lookup from the evaluation before. After the selection of a REP right child at stage 1, the copy select of the following ``COMBINE`` then lagged the pointers and ``a_path_copy`` fired in Verilator at ``L`` = 4 and 8. No record changed.
+     - Low
+     - The lookup and the parents' OR are two ``always_comb`` blocks, with no change of logic. No other block of the RTL or of the bound checkers reads an element that it, or another instance of it, writes without assigning it first.
+     - ``top_path_copy`` (noisy decodes at ``L`` = 8 and 4, on the simulator and on the Verilator build with assertions). It passes with the mend, but the firing before the mend was not reproduced (README, known issues).
+   * - RE-10
+     - A carrier's region is cut off without ``llr_tlast``, and firmware commits settings that disable the carrier. The open region held the swap that would disable the carrier for ever, so ``COMMIT`` stayed set, every shadow write of the carrier got ``SLVERR``, its bank stayed in WRITE and its quarter could not be given to another carrier, until another ``llr_tlast`` beat of the carrier or a soft reset.
+     - Medium
+     - An open region holds no swap that leaves its carrier disabled, except in the cycle after its ``llr_tlast`` beat, from which its trigger holds the swap. The bank in WRITE is then freed as the interface specification gives (section "Bank ownership").
+     - ``top_cut_region``
+   * - RE-11
+     - The output delay of a driving block credited the receiver's earliest clock to the driver, while the receiver's input delay charged the driver's latest clock, so into a core, whose clock tree ends later, both blocks could meet their budgets and the joined path still run up to the difference of the trees past the cycle. The composition check added the four parts only.
+     - Medium
+     - Both parts of a crossing count from the driver's latest register clock, and ``pnr/budgets.tcl`` refuses a crossing whose parts, with the driver's latest and the receiver's earliest insertion delay, do not end by the receiver's clock. On the figures that it held before, it refuses the core's outputs by 182 ps.
+     - The check in ``pnr/budgets.tcl``, run by every layout and by ``make pnr-top`` (Turku-SCL synthesis, section "Port budgets between the blocks").
 
 Review of clock gating
 ----------------------

@@ -296,7 +296,16 @@ Both parts of a crossing count from one clock point, the driving block's latest 
      - Receiver's earliest clock (ps)
      - Sum (ps)
      - Limit (ps)
-   * - Reset, flush and writes, subsystem to core (``rst_sync_n`` to ``rst_n``, ``regs_all_flush`` to ``flush``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
+   * - Reset, subsystem to core (``rst_sync_n`` to ``rst_n``)
+     - 560
+     - 947
+     - 100
+     - 50
+     - 349
+     - 536
+     - 2,006
+     - 2,153
+   * - Flush and writes, subsystem to core (``regs_all_flush`` to ``flush``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
      - 440
      - 1,067
      - 100
@@ -344,9 +353,9 @@ Both parts of a crossing count from one clock point, the driving block's latest 
 
 The crossings into a core have 147 ps to spare and those out of it 18 ps.
 
-The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 640 ps that the job word leaves its driver. In the earlier layouts of section "Layout results", the writes and the strobe had the job word's split of 600 and 867 ps. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 100 ps larger than that of the writes.
+The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The reset leaves the synchronizer at the root of the subsystem's own reset tree and reaches its port through that tree, so it takes 120 ps of the core's part. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 640 ps that the job word leaves its driver. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 100 ps larger than that of the writes.
 
-Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less the receiver's least part, plus the clock allowance. The least part is 65 ps for ``tk_core`` and 25 ps for ``tk_subsys``. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the rest of the hold delay that the receiver's clock tree calls for. The core's clock tree is the later one at BC as well, so the core keeps the larger least part, and the subsystem's outputs to it need fewer hold buffers. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay at BC instead.
+Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less the receiver's least part, plus the clock allowance. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the rest of the hold delay that the receiver's clock tree calls for. The core's clock tree is the later one at BC as well, so the core keeps part of that hold delay: 110 ps on the write data (``rrec_core_wr_data``, ``fset_core_wr_data``), whose setup paths in the core are short, and 65 ps on its other inputs. The subsystem keeps 25 ps. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay at BC instead.
 
 A block turns these budgets into port delays, each counted from the ideal clock edge:
 
@@ -362,7 +371,7 @@ Input, maximum          The driver's latest insertion delay at WC, plus the driv
 Input, minimum          The block's own insertion delay at BC, less its own least part
 ======================= =====================================================================
 
-The insertion delay at BC in the minimum delays is the receiver's latest, or its earliest for the gate enables. For the channel-buffer writes, for example, ``tk_subsys`` gets output delays of 828 and −367 ps, and ``tk_core`` input delays of 939 and 317 ps.
+The insertion delay at BC in the minimum delays is the receiver's latest, or its earliest for the gate enables. For the channel-buffer write strobe and row, for example, ``tk_subsys`` gets output delays of 828 and −367 ps, and ``tk_core`` input delays of 939 and 317 ps.
 
 The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those of the layouts in section "Layouts with the clock gates" (``tk_core`` 536 to 640 ps at WC and 300 to 382 ps at BC, ``tk_subsys`` 311 to 349 ps at WC and 182 to 211 ps at BC). It refuses, with an error that names the port, any crossing whose sum exceeds its limit. The check runs whenever a block's constraints or the timing of ``tk_top`` read the file, and ``tclsh pnr/budgets.tcl`` runs it alone. When you take the insertion delays of a new layout into the file, run the check again before the next layout, and move the parts of a crossing that it refuses.
 
