@@ -297,15 +297,15 @@ Both parts of a crossing count from one clock point, the driving block's latest 
      - Sum (ps)
      - Limit (ps)
    * - Reset, subsystem to core (``rst_sync_n`` to ``rst_n``)
-     - 560
-     - 947
+     - 520
+     - 987
      - 100
      - 50
      - 349
      - 536
      - 2,006
      - 2,153
-   * - Flush and writes, subsystem to core (``regs_all_flush`` to ``flush``, ``rrec_core_wr_*``, ``fset_core_wr_*``)
+   * - Flush, subsystem to core (``regs_all_flush`` to ``flush``)
      - 440
      - 1,067
      - 100
@@ -314,9 +314,18 @@ Both parts of a crossing count from one clock point, the driving block's latest 
      - 536
      - 2,006
      - 2,153
+   * - Writes, subsystem to core (``rrec_core_wr_*``, ``fset_core_wr_*``)
+     - 400
+     - 1,107
+     - 100
+     - 50
+     - 349
+     - 536
+     - 2,006
+     - 2,153
    * - Start strobe, subsystem to core (``sched_core_start_valid``)
-     - 590
-     - 917
+     - 570
+     - 937
      - 100
      - 50
      - 349
@@ -353,9 +362,9 @@ Both parts of a crossing count from one clock point, the driving block's latest 
 
 The crossings into a core have 147 ps to spare and those out of it 18 ps.
 
-The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The reset leaves the synchronizer at the root of the subsystem's own reset tree and reaches its port through that tree, so it takes 120 ps of the core's part. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 50 ps of the 640 ps that the job word leaves its driver. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 100 ps larger than that of the writes.
+The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, the writes reach the channel buffer and the set image through a row decode, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``. The write ports of ``tk_subsys`` hold nothing but hold buffers after their flip-flops, while in the core the set-image data also feeds the CRC unit's set tables, so the writes give the core 40 ps more than the flush. The reset leaves the synchronizer at the root of the subsystem's own reset tree and reaches its port through that tree, so it gives the subsystem 120 ps more than the writes. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 70 ps of the 640 ps that the job word leaves its driver. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 60 ps larger than that of the writes.
 
-Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less the receiver's least part, plus the clock allowance. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the rest of the hold delay that the receiver's clock tree calls for. The core's clock tree is the later one at BC as well, so the core keeps part of that hold delay: 110 ps on the write data (``rrec_core_wr_data``, ``fset_core_wr_data``), whose setup paths in the core are short, and 65 ps on its other inputs. The subsystem keeps 25 ps. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay at BC instead.
+Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less the receiver's least part, plus the clock allowance. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the rest of the hold delay that the receiver's clock tree calls for. The core's clock tree is the later one at BC as well, so the core keeps part of that hold delay: 110 ps on the channel-buffer data (``rrec_core_wr_data``), whose setup paths in the core are short, 90 ps on the set-image data, 80 ps on the write strobes, row and address, and 65 ps on its other inputs. The subsystem keeps 25 ps. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay at BC instead.
 
 A block turns these budgets into port delays, each counted from the ideal clock edge:
 
@@ -371,7 +380,7 @@ Input, maximum          The driver's latest insertion delay at WC, plus the driv
 Input, minimum          The block's own insertion delay at BC, less its own least part
 ======================= =====================================================================
 
-The insertion delay at BC in the minimum delays is the receiver's latest, or its earliest for the gate enables. For the channel-buffer write strobe and row, for example, ``tk_subsys`` gets output delays of 828 and −367 ps, and ``tk_core`` input delays of 939 and 317 ps.
+The insertion delay at BC in the minimum delays is the receiver's latest, or its earliest for the gate enables. For the channel-buffer write strobe and row, for example, ``tk_subsys`` gets output delays of 868 and −352 ps, and ``tk_core`` input delays of 899 and 302 ps.
 
 The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds those of the layouts in section "Layouts with the clock gates" (``tk_core`` 536 to 640 ps at WC and 300 to 382 ps at BC, ``tk_subsys`` 311 to 349 ps at WC and 182 to 211 ps at BC). It refuses, with an error that names the port, any crossing whose sum exceeds its limit. The check runs whenever a block's constraints or the timing of ``tk_top`` read the file, and ``tclsh pnr/budgets.tcl`` runs it alone. When you take the insertion delays of a new layout into the file, run the check again before the next layout, and move the parts of a crossing that it refuses.
 
@@ -546,9 +555,71 @@ The figures above are those of release 1.0, before the clock gates. Both blocks 
      - Fail
      - Pass
 
-The gates put up to three gate levels into the clock of the core's registers, so its clock tree is much deeper than that of release 1.0 (401 to 449 ps at WC) and than that of ``tk_subsys``. The crossings between the blocks carry that difference. The first layout of ``tk_core`` took its least input delays from the subsystem's earliest clock, as release 1.0 did, and its hold repair put chains of buffers of up to 380 ps at WC on the inputs. It missed setup at WC by 28.9 ps (TNS −494.3 ps) on paths from ``sched_core_start_valid``, ``rrec_core_wr_valid`` and ``fset_core_wr_*``, and the clock-gating setup check at WC by 23.5 ps from ``fset_core_wr_addr`` into the enable of the CRC unit's set-header gate (31.4 min, 7.9 GB, beside small builds for its first quarter of an hour). Hold at the crossings is now budgeted from the receiver's clock (section "Port budgets between the blocks"). The second layout, with those budgets and the insertion delays of the first, misses setup at WC on one input path, from ``fset_core_wr_valid`` into the CRC unit's mark register (−23.6 ps), and on seven outputs of ``core_out_result`` from the CRC unit's relative metric (−7.0 to −0.1 ps), and its clock tree grew again. The core's outputs leave registers at the end of that deeper tree and are budgeted against the subsystem's earliest clock. The first layout of ``tk_subsys`` with the core's new insertion delays missed hold at BC by 28.4 ps on ``sched_core_pending`` and ``regs_core_gate_test``, whose driver was held to the core's latest clock, and setup at WC by 2.9 ps from ``core_out_done_valid`` into the result FIFO of ``tk_out`` (9.0 min, 3.7 GB, beside small builds). Those two crossings end at gate enables, which see the core's earliest clock, and the layout above holds them against it.
+The gates put up to three gate levels into the clock of the core's registers, so its clock tree is much deeper than that of release 1.0 (401 to 449 ps at WC) and than that of ``tk_subsys``. The crossings between the blocks carry that difference. The first layout of ``tk_core`` took its least input delays from the subsystem's earliest clock, as release 1.0 did, and its hold repair put chains of buffers of up to 380 ps at WC on the inputs. It missed setup at WC by 28.9 ps (TNS −494.3 ps) on paths from ``sched_core_start_valid``, ``rrec_core_wr_valid`` and ``fset_core_wr_*``, and the clock-gating setup check at WC by 23.5 ps from ``fset_core_wr_addr`` into the enable of the CRC unit's set-header gate (31.4 min, 7.9 GB, beside small builds for its first quarter of an hour). Hold at the crossings was then budgeted from the receiver's clock. The second layout, with those budgets and the insertion delays of the first, misses setup at WC on one input path, from ``fset_core_wr_valid`` into the CRC unit's mark register (−23.6 ps), and on seven outputs of ``core_out_result`` from the CRC unit's relative metric (−7.0 to −0.1 ps), and its clock tree grew again. The core's outputs leave registers at the end of that deeper tree and are budgeted against the subsystem's earliest clock. The first layout of ``tk_subsys`` with the core's new insertion delays missed hold at BC by 28.4 ps on ``sched_core_pending`` and ``regs_core_gate_test``, whose driver was held to the core's latest clock, and setup at WC by 2.9 ps from ``core_out_done_valid`` into the result FIFO of ``tk_out`` (9.0 min, 3.7 GB, beside small builds). Those two crossings end at gate enables, which see the core's earliest clock, and the layout above holds them against it.
 
-``pnr/budgets.tcl`` holds the insertion delays that the last layout of each block took: those of the first gated layout of ``tk_core`` and those of the release 1.0 layout of ``tk_subsys``. The second layout of ``tk_core`` and the layout of ``tk_subsys`` above differ from them by up to 85 ps and 63 ps. Balancing the two clock trees, or fewer gate levels above the core's output and input registers, has not been tried.
+These layouts ran on the earlier port budgets, which credited the difference of the two clock trees to both blocks (design review row RE-11). The insertion delays of the table above are those that ``pnr/budgets.tcl`` now holds. Balancing the two clock trees, or fewer gate levels above the core's output and input registers, has not been tried.
+
+Layouts on the corrected port budgets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both blocks were laid out again on the current RTL against the port budgets of section "Port budgets between the blocks", in which each skew is credited once. Neither block meets its budgets: ``tk_core`` misses setup at WC by 55.4 ps at best after two layouts, and ``tk_subsys`` misses hold at BC by 19.8 ps at best after five. Every net is routed and the router leaves no DRC violation in every run, and the clock-gating checks of ``tk_core`` are met. The budgets compose, but the two blocks do not both fit inside them, so the crossings are signed off only by the timing of ``tk_top`` from the routed blocks (section "Timing of tk_top results").
+
+Each run is one ``make pnr PNR_BLOCK=...``, synthesis included. The runs of ``tk_core`` and runs 4 and 5 of ``tk_subsys`` ran alone on the machine, runs 1 to 3 of ``tk_subsys`` beside test runs. The budgets moved between runs as the table says, and the current ``pnr/budgets.tcl`` is that of the last run of each block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 14 14 16 14
+
+   * - Run
+     - Budgets and settings
+     - Setup at WC, WNS (TNS)
+     - Hold at BC, WNS (TNS)
+     - Clock insertion at WC
+     - Run time, peak memory
+   * - ``tk_subsys`` 1
+     - Driver's part 440 ps on the reset, the flush and the writes, least hold part 65 ps in the core
+     - −70.6 ps (−350.6 ps), ``rst_sync_n``
+     - −16.9 ps (−812.9 ps)
+     - 300.1 to 342.8 ps
+     - 4.0 min, 3.4 GB
+   * - ``tk_subsys`` 2
+     - Reset 560 / 947 ps
+     - 49.9 ps met
+     - −29.3 ps (−2,961.6 ps), ``rrec_core_wr_data``
+     - 304.9 to 341.9 ps
+     - 5.4 min, 3.5 GB
+   * - ``tk_subsys`` 3
+     - Least hold part 110 ps on the write data
+     - 17.8 ps met
+     - −19.8 ps (−211.8 ps), write strobes and addresses
+     - 304.4 to 341.5 ps
+     - 4.4 min, 3.5 GB
+   * - ``tk_core`` 1
+     - As ``tk_subsys`` 3, eight router threads
+     - −55.4 ps (−170.0 ps), ``fset_core_wr_data`` into the CRC unit's set tables, ``rst_n``, ``rrec_core_wr_row``
+     - 24.2 ps met
+     - 558.5 to 679.6 ps
+     - 11.2 min, 7.7 GB
+   * - ``tk_subsys`` 4
+     - Current budgets: writes 400 / 1,107 ps, reset 520 / 987 ps, start strobe 570 / 937 ps, least hold parts 110, 90 and 80 ps
+     - 45.9 ps met
+     - −30.6 ps (−663.0 ps), write strobes and addresses
+     - 265.4 to 328.4 ps
+     - 5.8 min, 3.5 GB
+   * - ``tk_core`` 2
+     - Current budgets, eight router threads
+     - −74.9 ps (−926.8 ps), ``fset_core_wr_data`` into the CRC unit's set tables, ``flush``, ``rst_n``, ``sched_core_start_valid``
+     - 27.4 ps met
+     - 485.2 to 578.3 ps
+     - 9.8 min, 7.8 GB
+   * - ``tk_subsys`` 5
+     - Current budgets, utilization 45 % in place of 50 %
+     - 12.8 ps met
+     - −30.0 ps (−1,171.9 ps), write strobes, addresses, a job bit and the flush
+     - 283.9 to 342.1 ps
+     - 4.6 min, 3.7 GB
+
+``tk_core`` 2 and ``tk_subsys`` 5 are the layouts that the timing of ``tk_top``, the proofs of the routed netlists and the table of figures below come from. The core's layout 2 has a die of 122,920 µm² with 75,668 µm² of cells (63.0 %), 586,126 standard cells with 345 clock gates, clock-gating checks with 52.9 ps of setup slack at WC and 157.8 ps of hold slack at BC, and its clock reaches its registers 70 ps earlier than in layout 1, which its input paths lose against budgets counted from the ideal clock. The subsystem's layout 5 has a die of 102,793 µm² with 48,563 µm² of cells (48.5 %) and 228,833 standard cells and 11 macros. In every ``tk_subsys`` run the hold repair stopped 20 to 30 ps short on ports into the core, reporting packed rows where its buffers were wanted, and the lower utilization of run 5 did not change that.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^

@@ -33,17 +33,18 @@ namespace eval budget {
   # crossing into a core has that much more time and a crossing out of a core
   # that much less. The core's outputs leave registers, and their cycle is
   # shared between the two blocks from what remains.
-  # The reset leaves the synchronizer at the root of the subsystem's own reset
-  # tree and reaches its port through that tree, so it gives the subsystem
-  # 120 ps of the core's part.
   # The channel-buffer and set-image writes leave flip-flops in tk_subsys and
-  # fan out to a row decode in tk_core, so the core gets the larger part. The
-  # start strobe is one compare deep in tk_subsys and loads every job register
-  # of tk_core, so it gives the core 50 ps more than the job word.
+  # reach its ports through nothing but hold buffers, while in tk_core they
+  # fan out to a row decode and the set-image data feeds the CRC unit's set
+  # tables, so the core gets the larger part. The reset leaves the
+  # synchronizer at the root of the subsystem's own reset tree and reaches its
+  # port through that tree, so it gives the subsystem 120 ps more than the
+  # writes. The start strobe is one compare deep in tk_subsys and loads every
+  # job register of tk_core, so it gives the core 70 ps more than the job word.
   # The attempt-pending flag and the gate test enable leave flip-flops of their
   # own and end at the enable of a clock gate, which is checked at the gate's
   # clock pin, ahead of the clock at the core's flip-flops. The test enable
-  # also fans out to every gate of the core. Both give the core 100 ps more
+  # also fans out to every gate of the core. Both give the core 60 ps more
   # than the writes.
   #
   # Hold at BC counts from the receiver's clock: its latest register clock
@@ -54,21 +55,22 @@ namespace eval budget {
   # allowance again, as its least input delay, so the top-level wire may be
   # short enough to count as none. The core's clock is the later one at BC
   # too, so the core keeps part of the hold delay that its clock calls for:
-  # 110 ps on the write data, whose setup paths in the core are short, and
-  # 65 ps on every other input.
+  # 110 ps on the channel-buffer data, whose setup paths in the core are
+  # short, 90 ps on the set-image data, 80 ps on the write strobes and
+  # addresses and 65 ps on every other input.
   variable crossings {
-    {rst_n                  rst_sync_n             tk_subsys 560  947 late   65}
+    {rst_n                  rst_sync_n             tk_subsys 520  987 late   65}
     {flush                  regs_all_flush         tk_subsys 440 1067 late   65}
-    {sched_core_start_valid sched_core_start_valid tk_subsys 590  917 late   65}
+    {sched_core_start_valid sched_core_start_valid tk_subsys 570  937 late   65}
     {sched_core_job*        sched_core_job*        tk_subsys 640  867 late   65}
     {{rrec_core_wr_valid* rrec_core_wr_row*}
                             {rrec_core_wr_valid* rrec_core_wr_row*}
-                                                   tk_subsys 440 1067 late   65}
-    {rrec_core_wr_data*     rrec_core_wr_data*     tk_subsys 440 1067 late  110}
+                                                   tk_subsys 400 1107 late   80}
+    {rrec_core_wr_data*     rrec_core_wr_data*     tk_subsys 400 1107 late  110}
     {{fset_core_wr_valid* fset_core_wr_addr*}
                             {fset_core_wr_valid* fset_core_wr_addr*}
-                                                   tk_subsys 440 1067 late   65}
-    {fset_core_wr_data*     fset_core_wr_data*     tk_subsys 440 1067 late  110}
+                                                   tk_subsys 400 1107 late   80}
+    {fset_core_wr_data*     fset_core_wr_data*     tk_subsys 400 1107 late   90}
     {sched_core_pending     sched_core_pending     tk_subsys 340 1167 early  65}
     {regs_core_gate_test    regs_core_gate_test    tk_subsys 340 1167 early  65}
     {core_sched_start_ready core_sched_start_ready tk_core   220  900 late   25}
