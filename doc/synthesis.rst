@@ -759,6 +759,42 @@ The two cores give the same reset figures, and the table gives the lower crossin
 
 The table gives the lower figure of the two cores. The timer left 4,645 drivers without parasitics, the top-level nets between the blocks, which the wire allowance covers. It ran 2,618 s, and the whole target 43.7 min with a peak of 21.1 GB, alone on the machine.
 
+``tk_top`` timed from the layouts of section "Layouts on the corrected port budgets" (``tk_core`` 2 and ``tk_subsys`` 5) misses setup at WC by 18.6 ps (TNS −63.2 ps), on two paths from the set-image write data of ``tk_fset`` into the power index register of each core's CRC unit (``make pnr-top``). Every other check is met. The path runs through the core's set-table logic after the port, so it is the path on which both layouts of ``tk_core`` missed their own budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure, on the corrected port budgets
+     - WC
+     - BC
+   * - Setup, WNS / TNS (worst slack)
+     - −18.6 / −63.2 ps
+     - 0 / 0 ps (629.1 ps)
+   * - Hold, WNS / TNS (worst slack)
+     - 0 / 0 ps (61.5 ps)
+     - 0 / 0 ps (26.5 ps)
+   * - Worst crossing, ``tk_subsys`` to a core, setup / hold
+     - −18.6 ps, set-image write data (``write_word_c2`` of ``tk_fset``) into the CRC unit's power index register
+     - 115.6 ps, channel-buffer write data into the core's write register
+   * - Worst crossing, a core to ``tk_subsys``, setup / hold
+     - 296.2 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
+     - 210.7 ps, the CRC unit's carrier into the result FIFO of ``tk_out``
+   * - Attempt-pending flag into the core and path gates, setup / hold
+     - 510.8 ps
+     - 298.2 ps
+   * - Gate test bit into every gate, setup / hold
+     - 266.4 ps
+     - 178.9 ps
+   * - Clock-gating checks of each core, setup / hold
+     - 105.1 ps
+     - 178.9 ps
+   * - Reset into each core, recovery / removal
+     - 83.8 ps
+     - 267.2 ps
+
+The table gives the lower figure of the two cores. The timer left 4,626 drivers without parasitics, the top-level nets between the blocks, which the wire allowance covers. It ran 1,339 s, and the whole target 22.4 min with a peak of 20.1 GB, alone on the machine.
+
 Two earlier runs of ``make pnr-top`` gave no slack. The first, on the ``tk_subsys`` layout of the RTL before the scheduler's rework, was stopped before its reports. The second, on the earlier layouts of the final RTL, was ended by the kernel at 10.1 GB when the shared machine ran out of memory with the CI checks running beside it.
 
 Equivalence and gate-level simulation
@@ -940,6 +976,8 @@ Registers that the routed netlist no longer holds are ones that drive no output,
 Every link of both chains has passed on the final RTL, so each routed block is tied to its RTL. Both syntheses of each split unit named every register alike, and those of ``tk_crc`` made the same choices at its reads past the end of an array. The links of ``tk_llrpe`` and ``tk_crc`` to the RTL need the most memory of the chain. A run of ``tk_core.tk_crc.rtl`` on one checker thread with a memory budget of 3 GB (a job of ``make eqcheck EQ_TOPS=tk_core``) gave no answer after 73 s, because the part of the search that follows the stages ran out of its share of that memory. Give these two links a memory cap (``EQCHECK_MEM_GB``) well above their peaks in the table, and run them with nothing large beside them.
 
 ``make eqcheck-routed`` without ``ROUTED_AGAINST=synth``, which proves a routed netlist directly against the RTL, was not run on these layouts, because the chain ties them to the RTL.
+
+The layouts of section "Layouts on the corrected port budgets" were proved in the same chains, alone on the machine. ``make eqcheck EQ_TOPS=tk_subsys`` proved the six units and the wiring of the subsystem's synthesis netlist against the RTL with the corrected register unit, 7 passed in 1.5 min, each proof under 1 GB. ``make eqcheck EQ_TOPS=tk_core EQCHECK_MEM_GB=18`` passed ``tk_llrpe`` (122 s and 4.4 GB against a synthesis of the unit alone from the RTL with the split copy lookup, then 67 s and 1.6 GB into the block's netlist), ``tk_psum``, ``tk_sort``, ``tk_crc`` and the core's wiring, and gave no answer on ``tk_walk`` after 102 s: 7 passed, 1 failed in 6.8 min with a peak of 4.0 GB. ``make eqcheck-routed ROUTED_AGAINST=synth`` proved each routed netlist equal to the netlist its layout started from, which is the one that ``make eqcheck`` proves: ``tk_core`` with 76,222 registers paired in 17 s and 1.8 GB, ``tk_subsys`` with 43,003 paired in 9 s and 0.9 GB.
 
 Earlier results
 ^^^^^^^^^^^^^^^
@@ -1124,6 +1162,8 @@ Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` write
 
 These figures are from the RTL of release 1.0. On the current RTL with the clock gates, whose synthesized ``tk_top`` holds 1,117,731 cells, 194,178 registers and 690 gates (``make synth SYNTH_TOP=tk_top``, 2.6 min, 4.6 GB), both runs pass again, alone on the machine, with all 690 gates watched. ``make gls`` ran 1,191 cycles in 672 s with a peak of 17.8 GB, and ``make gls-reset`` checked 305 edges in 75 s with a peak of 15.7 GB and read ``CTRL`` as 0.
 
+On the current RTL, with the split copy lookup of ``tk_llrpe`` and the corrected register unit, the synthesized ``tk_top`` holds 1,120,423 cells, 194,183 registers and 690 gates (``make synth SYNTH_TOP=tk_top``, 1.5 min, 4.4 GB), and both runs pass, alone on the machine, with all 690 gates watched: ``make gls`` ran 1,191 cycles in 349 s with a peak of 17.5 GB, and ``make gls-reset`` checked 305 edges in 41 s with a peak of 15.1 GB and read ``CTRL`` as 0.
+
 The simulator runs the netlist at about 1.3 cycles per second after the reset (``make gls``), and each run needs the memory of the table, so run one simulation at a time with nothing large beside it.
 
 Power
@@ -1199,6 +1239,6 @@ These checks have not been run:
 * ``tk_top`` has not been laid out as one design. It is laid out as its two blocks and timed as one design from them (section "Timing of tk_top results").
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
 * The routed netlists have not been simulated at gate level. ``make gls`` and ``make gls-reset`` run the synthesized ``tk_top``.
-* On the RTL with clock gates, the layout of ``tk_core`` misses its setup budget by 23.6 ps (section "Layouts with the clock gates"), the proof of its synthesis netlist's ``tk_walk`` against the RTL gives no answer, and ``make power`` has not been run on the routed ``tk_core``. The layout of ``tk_subsys``, the timing of ``tk_top``, the gate-level runs and the other proofs of the chains pass.
+* On the current RTL with the clock gates and the corrected port budgets, neither block meets its budgets (``tk_core`` misses setup at WC by 55.4 ps at best after two layouts, ``tk_subsys`` hold at BC by 19.8 ps at best after five), ``tk_top`` timed from the routed blocks misses setup at WC by 18.6 ps (section "Layouts on the corrected port budgets"), the proof of the synthesis netlist's ``tk_walk`` against the RTL gives no answer, and ``make power`` has not been run on the routed ``tk_core``. The gate-level runs and the other proofs of the chains pass.
 * The proof of the whole ``tk_core`` with its gates forced open (``tk_core.gates``) gave no answer: on the final RTL it ended undecided after 29 s, and on an intermediate state it ran out its budget after up to 1,606 s, so the core and path gates are not proved by equivalence. On the netlist of the final RTL the write-group gates of ``tk_walk`` (32 s), ``tk_llrpe`` (566 s, 3.8 GB), ``tk_psum`` (31 s) and ``tk_crc`` (121 s) were proved (``make eqcheck-gates GATES_NETLIST=...``, 13.3 min in all). ``tk_sort`` holds no gate of its own.
 * ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside ``tk_top`` are covered by the gate-level runs only.
