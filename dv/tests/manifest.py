@@ -23,6 +23,7 @@ scheduler testbench and tk_top, with the file lists and module from the name.
 
 SIM = "rtl/tk_sim.f"
 SCHED_TB = "dv/tests/tk_sched_tb.f"
+CORE_REG_TB = "dv/tests/tk_core_reg_tb.f"
 
 
 def unit(name, toplevel, seed, timeout, module=None, **keys):
@@ -135,6 +136,10 @@ COCOTB_TESTS = [
     top("top_winner", 102),
     # Noisy blocks whose REP right child hands its pointers to a COMBINE, at L = 8 and L = 4.
     top("top_path_copy", 103),
+    # The same decodes on one core between registers. Verilator then evaluates the core only at the
+    # clock edge, so a block that reads lookups left from its evaluation before is seen.
+    dict(name="core_path_copy", toplevel="tk_core_reg_tb", filelist=[SIM, CORE_REG_TB],
+         module="test_tk_core_path_copy", seed=26, timeout=600),
     # Scheduler with behavioural neighbours against the planning model.
     sched("sched", 23, 1800),
     # Scheduler window rules under random triggers, on fixed seeds.

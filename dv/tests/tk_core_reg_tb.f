@@ -1,0 +1,1 @@
+dv/tests/tk_core_reg_tb.sv
