@@ -296,7 +296,7 @@ A read-through of the input, register and output units before release, with a sh
      - In the block that looks up each path's LLR copy, slot ``l`` wrote its own lookup and read the lookups of the other slots, which the other instances of the block write. An ``always_comb`` is not woken by a variable that it writes, so a simulator that evaluates the eight instances once each in slot order gives a slot a higher slot's lookup from the evaluation before. After the selection of a REP right child at stage 1, the copy select of the following ``COMBINE`` then lagged the pointers and ``a_path_copy`` fired in Verilator at ``L`` = 4 and 8. No record changed.
      - Low
      - The lookup and the parents' OR are two ``always_comb`` blocks, with no change of logic. No other block of the RTL or of the bound checkers reads an element that it, or another instance of it, writes without assigning it first.
-     - ``top_path_copy`` (noisy decodes at ``L`` = 8 and 4, on the simulator and on the Verilator build with assertions). It passes with the mend, but the firing before the mend was not reproduced (README, known issues).
+     - ``core_path_copy`` (the core between registers, noisy decodes at ``L`` = 8 and 4 on the Verilator build with assertions, where ``a_path_copy`` fires before the mend) and ``top_path_copy`` (the same decodes on ``tk_top``, whose records it checks).
    * - RE-10
      - A carrier's region is cut off without ``llr_tlast``, and firmware commits settings that disable the carrier. The open region held the swap that would disable the carrier for ever, so ``COMMIT`` stayed set, every shadow write of the carrier got ``SLVERR``, its bank stayed in WRITE and its quarter could not be given to another carrier, until another ``llr_tlast`` beat of the carrier or a soft reset.
      - Medium
