@@ -104,6 +104,30 @@ def message_length(payload_size, bcast):
     return payload_size + 24 if bcast else max(payload_size, 12) + 24
 
 
+def result_problems(expect, job, result, elapsed):
+    """Differences of a core result, done elapsed cycles after its start, from the model."""
+    problems = []
+    if elapsed != expect["cycles"]:
+        problems.append(f"done {elapsed} cycles after start, model C = {expect['cycles']}")
+    if result["measured"] != expect["cycles"]:
+        problems.append(f"measured {result['measured']}, model C = {expect['cycles']}")
+    for name in ("carrier", "attempt"):
+        if result[name] != job[name]:
+            problems.append(f"{name} {result[name]}, job gave {job[name]}")
+    if result["found"] != expect["found"]:
+        problems.append(f"found {result['found']}, model {expect['found']}")
+    elif expect["found"]:
+        if result["rnti_index"] != expect["rnti_index"]:
+            problems.append(f"rnti_index {result['rnti_index']}, model {expect['rnti_index']}")
+        if result["metric"] != expect["metric"]:
+            problems.append(f"metric {result['metric']}, model {expect['metric']}")
+        bits = [result["bits"] >> i & 1 for i in range(len(expect["bits"]))]
+        wrong = [i for i, (a, b) in enumerate(zip(bits, expect["bits"])) if a != b]
+        if wrong:
+            problems.append(f"{len(wrong)} message bits differ, first c_{wrong[0]}")
+    return problems
+
+
 def make_attempt(rng, label, payload_size, e, *, bcast=False, list_log=3, mode=None,
                  early_term=0, snr_db=None, scale=4.0, wrong_rnti=False, rnti_mask=None,
                  carrier=None, attempt=None, channel=None, rntis=None):
@@ -360,24 +384,7 @@ class CoreBench:
         problems = list(self.errors)
         self.errors.clear()
         elapsed = cycle - attempt.start_cycle
-        if elapsed != expect["cycles"]:
-            problems.append(f"done {elapsed} cycles after start, model C = {expect['cycles']}")
-        if result["measured"] != expect["cycles"]:
-            problems.append(f"measured {result['measured']}, model C = {expect['cycles']}")
-        for name in ("carrier", "attempt"):
-            if result[name] != job[name]:
-                problems.append(f"{name} {result[name]}, job gave {job[name]}")
-        if result["found"] != expect["found"]:
-            problems.append(f"found {result['found']}, model {expect['found']}")
-        elif expect["found"]:
-            if result["rnti_index"] != expect["rnti_index"]:
-                problems.append(f"rnti_index {result['rnti_index']}, model {expect['rnti_index']}")
-            if result["metric"] != expect["metric"]:
-                problems.append(f"metric {result['metric']}, model {expect['metric']}")
-            bits = [result["bits"] >> i & 1 for i in range(len(expect["bits"]))]
-            wrong = [i for i, (a, b) in enumerate(zip(bits, expect["bits"])) if a != b]
-            if wrong:
-                problems.append(f"{len(wrong)} message bits differ, first c_{wrong[0]}")
+        problems += result_problems(expect, job, result, elapsed)
         self.log_result(attempt, cycle, result)
         status = "ok" if not problems else "FAIL"
         self.dut._log.info("%s %s: found=%d metric=%d cycles=%d", status, label,

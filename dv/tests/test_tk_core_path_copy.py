@@ -9,7 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from test_tk_core import (CLOCK_NS, DONE_SLACK, GATE_WAKE_LEAD, JOB_FIELDS, MODE_BLIND,
-                          RESULT_FIELDS, make_attempt, message_length, pack, report, unpack)
+                          RESULT_FIELDS, make_attempt, message_length, pack, report,
+                          result_problems, unpack)
 from tk_env import CCE_LLRS, LLR_SAT
 from tkmodel.construction import construct
 from tkmodel.encoder import build_dci
@@ -118,25 +119,7 @@ class RegisteredBench:
         await self.step()
 
         # Compare with the model
-        problems = []
-        if elapsed != expect["cycles"]:
-            problems.append(f"done {elapsed} cycles after start, model C = {expect['cycles']}")
-        if result["measured"] != expect["cycles"]:
-            problems.append(f"measured {result['measured']}, model C = {expect['cycles']}")
-        for name in ("carrier", "attempt"):
-            if result[name] != job[name]:
-                problems.append(f"{name} {result[name]}, job gave {job[name]}")
-        if result["found"] != expect["found"]:
-            problems.append(f"found {result['found']}, model {expect['found']}")
-        elif expect["found"]:
-            if result["rnti_index"] != expect["rnti_index"]:
-                problems.append(f"rnti_index {result['rnti_index']}, model {expect['rnti_index']}")
-            if result["metric"] != expect["metric"]:
-                problems.append(f"metric {result['metric']}, model {expect['metric']}")
-            bits = [result["bits"] >> i & 1 for i in range(len(expect["bits"]))]
-            wrong = [i for i, (a, b) in enumerate(zip(bits, expect["bits"])) if a != b]
-            if wrong:
-                problems.append(f"{len(wrong)} message bits differ, first c_{wrong[0]}")
+        problems = result_problems(expect, job, result, elapsed)
         self.dut._log.info("%s %s: found=%d metric=%d cycles=%d", "FAIL" if problems else "ok",
                            label, result["found"], result["metric"], elapsed)
         return [f"{label}: {p}" for p in problems]
