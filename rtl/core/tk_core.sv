@@ -34,6 +34,8 @@ module tk_core
   logic path_job_en;
 
   tk_op_t walk_core_op_s0;
+  tk_op_t walk_core_step_op_s0;
+  tk_op_t walk_core_start_op_s0;
   logic [CODE_LOG_MAX:0] walk_core_step_hot_s0;
   tk_op_t walk_core_op_s1;
   logic [3:0] walk_core_code_log;
@@ -139,6 +141,8 @@ module tk_core
       .fset_core_wr_addr    (fset_core_wr_addr),
       .fset_core_wr_data    (fset_core_wr_data),
       .walk_core_op_s0      (walk_core_op_s0),
+      .walk_core_step_op_s0 (walk_core_step_op_s0),
+      .walk_core_start_op_s0(walk_core_start_op_s0),
       .walk_core_step_hot_s0(walk_core_step_hot_s0),
       .walk_core_op_s1      (walk_core_op_s1),
       .walk_core_code_log   (walk_core_code_log),
@@ -158,6 +162,8 @@ module tk_core
       .flush                 (flush),
       .core_llrpe_start      (core_start),
       .walk_llrpe_op_s0      (walk_core_op_s0),
+      .walk_llrpe_step_op_s0 (walk_core_step_op_s0),
+      .walk_llrpe_start_op_s0(walk_core_start_op_s0),
       .walk_llrpe_step_hot_s0(walk_core_step_hot_s0),
       .walk_llrpe_code_log   (walk_core_code_log),
       .crc_llrpe_halt        (crc_core_halt),

@@ -14,6 +14,8 @@ module tk_llrpe
   input  logic                                   flush,
   input  logic                                   core_llrpe_start,
   input  tk_op_t                                 walk_llrpe_op_s0,
+  input  tk_op_t                                 walk_llrpe_step_op_s0,
+  input  tk_op_t                                 walk_llrpe_start_op_s0,
   input  logic [CODE_LOG_MAX:0]                  walk_llrpe_step_hot_s0,
   input  logic [3:0]                             walk_llrpe_code_log,
   input  logic                                   crc_llrpe_halt,
@@ -112,6 +114,7 @@ module tk_llrpe
   logic  buf_run_q;
   logic [CODE_MAX-1:0][LLR_W-1:0] chan_q [BUFFERS];
   logic [LANES-1:0][LLR_W-1:0] chan_wr_data_q;
+  logic [BUFFERS-1:0][ROWS-1:0] chan_row_d;
   logic [BUFFERS-1:0][ROWS-1:0] chan_row_wr;
 
   // Path memories, stage s of copy c at index 2^s + i
@@ -146,6 +149,15 @@ module tk_llrpe
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_q;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
+  logic [1:0][BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_n;
+  logic [1:0][BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_n;
+  logic [1:0][BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_n;
+  logic [1:0][PE-1:0] forward_a_n;
+  logic [1:0][PE-1:0] forward_b_n;
+  logic [PE-1:0] forward_a_d;
+  logic [PE-1:0] forward_b_d;
+  logic [PE-1:0] forward_a_q;
+  logic [PE-1:0] forward_b_q;
   logic [LIST_MAX-1:0][LIST_MAX-1:0] path_hot_q;
   logic  wr_en;
   logic [LIST_MAX-1:0] copy_wr;
@@ -173,7 +185,8 @@ module tk_llrpe
                            walk_llrpe_op_s0.info, walk_llrpe_op_s0.crc, walk_llrpe_op_s0.step,
                            walk_llrpe_step_hot_s0[0], sort_core_select.valid,
                            sort_core_select.live, sort_core_select.parent,
-                           sort_core_select.bit_value, sort_core_select.erase};
+                           sort_core_select.bit_value, sort_core_select.erase,
+                           walk_llrpe_step_op_s0, walk_llrpe_start_op_s0};
 
   // Read the channel in the first operation and at the code length that the walk loads with it
   always_comb begin
@@ -276,16 +289,20 @@ module tk_llrpe
   // Register the channel write with the fill select of its send cycle. A start in the send
   // cycle toggles the select, and the row must still land in the buffer it was sent to.
   // The row is decoded before the register, which keeps the compare off the operand reads.
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        chan_row_d[b][r] = rrec_core_wr_valid && (buf_fill_q == 1'(b))
+                           && (rrec_core_wr_row == 5'(r));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_row_wr <= '0;
     end else if (rrec_core_wr_valid || (|chan_row_wr)) begin
-      for (int b = 0; b < BUFFERS; b++) begin
-        for (int r = 0; r < ROWS; r++) begin
-          chan_row_wr[b][r] <= rrec_core_wr_valid && (buf_fill_q == 1'(b)) &&
-              (rrec_core_wr_row == 5'(r));
-        end
-      end
+      chan_row_wr <= chan_row_d;
     end
   end
 
@@ -316,26 +333,113 @@ module tk_llrpe
     end
   end
 
-  // Read channel operands. Stage n is the whole buffer, which puts the second operand at 2^(n-1) + i.
+  // Form the channel selects that the decode registers hold after the next core edge, once
+  // for the stepped operation and once for the one that a start in this cycle issues (index 1)
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [3:0] stage;
+      logic [CHUNK_W-1:0] chunk;
+      logic load;
+      logic from_chan;
+      logic buffer;
+      logic upper;
+      stage = (k == 1) ? walk_llrpe_start_op_s0.stage : walk_llrpe_step_op_s0.stage;
+      chunk = (k == 1) ? walk_llrpe_start_op_s0.chunk : walk_llrpe_step_op_s0.chunk;
+      load = ((k == 1) ? walk_llrpe_start_op_s0.valid : walk_llrpe_step_op_s0.valid) || op_valid_q;
+      from_chan = (k == 1) || step_chan;
+      buffer = (k == 1) ? buf_fill_q : buf_run_q;
+      upper = (stage > 4'(CODE_LOG_MIN));
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int c = 0; c < CHUNKS_MAX; c++) begin
+          if (flush) begin
+            chan_chunk_hot_n[k][b][c] = 1'b0;
+            chan_upper_hot_n[k][b][c] = 1'b0;
+          end else if (load) begin
+            chan_chunk_hot_n[k][b][c] = from_chan && (buffer == 1'(b)) && (chunk == CHUNK_W'(c));
+            chan_upper_hot_n[k][b][c] = chan_chunk_hot_n[k][b][c] && upper;
+          end else begin
+            chan_chunk_hot_n[k][b][c] = chan_chunk_hot_q[b][c];
+            chan_upper_hot_n[k][b][c] = chan_upper_hot_q[b][c];
+          end
+        end
+        for (int n = CODE_LOG_MIN; n <= STAGES; n++) begin
+          for (int c = 0; c < fg_chunks(n); c++) begin
+            if (flush) begin
+              chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c] = 1'b0;
+            end else if (load) begin
+              chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c] =
+                  from_chan && (buffer == 1'(b)) && (stage == 4'(n)) && (chunk == CHUNK_W'(c));
+            end else begin
+              chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c] =
+                  chan_part_hot_q[b][part_base(n) - CHAN_BASE + c];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A row sent in the start cycle is still in the write register when the first F reads it, so
+  // a read of the row being written takes the write data instead of the stored row. The test
+  // of each lane is made a cycle ahead, from the selects and the row that the registers load at
+  // the next edge, so that the row and part selects feed only the operand muxes. An operation
+  // runs only after a core edge, and then the flags match the selects and the write register.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < PE; j++) begin
+        forward_a_n[k][j] = 1'b0;
+        forward_b_n[k][j] = 1'b0;
+        for (int b = 0; b < BUFFERS; b++) begin
+          for (int c = 0; c < CHUNKS_MAX; c++) begin
+            if (PE * c + j < CODE_MAX / 2) begin
+              if ((j < PE / 2) ? chan_chunk_hot_n[k][b][c] : chan_upper_hot_n[k][b][c]) begin
+                forward_a_n[k][j] |= chan_row_d[b][(PE * c + j) / LANES];
+              end
+            end
+          end
+          for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
+            for (int c = 0; c < fg_chunks(n); c++) begin
+              if (PE * c + j < (1 << (n - 1))) begin
+                if (chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c]) begin
+                  forward_b_n[k][j] |= chan_row_d[b][((1 << (n - 1)) + PE * c + j) / LANES];
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Let the start strobe, which comes late from the scheduler, only pick the flags
+  assign forward_a_d = core_llrpe_start ? forward_a_n[1] : forward_a_n[0];
+  assign forward_b_d = core_llrpe_start ? forward_b_n[1] : forward_b_n[0];
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_a_q <= '0;
+      forward_b_q <= '0;
+    end else begin
+      forward_a_q <= forward_a_d;
+      forward_b_q <= forward_b_d;
+    end
+  end
+
+  // Read channel operands. Stage n is the whole buffer, which puts the second operand at
+  // 2^(n-1) + i.
   // Only an operation at the channel stage enables a buffer, and it reads no copy. The upper
   // lanes stay 0 for the shortest code, like every lane above a stage's size, so that the
-  // outputs there are 0.
-  // A row sent in the start cycle is still in the write register when the first F reads it, so
-  // a read of the row being written takes the write data instead of the stored row.
+  // outputs there are 0. At most one select of a lane is set, so a forwarded lane takes the write
+  // data in place of the stored row.
   always_comb begin
     for (int j = 0; j < PE; j++) begin
-      logic forward_a;
-      logic forward_b;
-      forward_a = 1'b0;
-      forward_b = 1'b0;
       chan_a[j] = '0;
       chan_b[j] = '0;
       for (int b = 0; b < BUFFERS; b++) begin
         for (int c = 0; c < CHUNKS_MAX; c++) begin
           if (PE * c + j < CODE_MAX / 2) begin
             if ((j < PE / 2) ? chan_chunk_hot_q[b][c] : chan_upper_hot_q[b][c]) begin
-              if (chan_row_wr[b][(PE * c + j) / LANES]) forward_a = 1'b1;
-              else chan_a[j] |= chan_q[b][PE * c + j];
+              chan_a[j] |= chan_q[b][PE * c + j];
             end
           end
         end
@@ -343,15 +447,14 @@ module tk_llrpe
           for (int c = 0; c < fg_chunks(n); c++) begin
             if (PE * c + j < (1 << (n - 1))) begin
               if (chan_part_hot_q[b][part_base(n) - CHAN_BASE + c]) begin
-                if (chan_row_wr[b][((1 << (n - 1)) + PE * c + j) / LANES]) forward_b = 1'b1;
-                else chan_b[j] |= chan_q[b][(1 << (n - 1)) + PE * c + j];
+                chan_b[j] |= chan_q[b][(1 << (n - 1)) + PE * c + j];
               end
             end
           end
         end
       end
-      if (forward_a) chan_a[j] |= chan_wr_data_q[j % LANES];
-      if (forward_b) chan_b[j] |= chan_wr_data_q[j % LANES];
+      if (forward_a_q[j]) chan_a[j] = chan_wr_data_q[j % LANES];
+      if (forward_b_q[j]) chan_b[j] = chan_wr_data_q[j % LANES];
     end
   end
 

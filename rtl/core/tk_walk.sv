@@ -15,6 +15,8 @@ module tk_walk
     input  logic   [SET_ADDR_W-1:0] fset_core_wr_addr,
     input  logic   [  RECORD_W-1:0] fset_core_wr_data,
     output tk_op_t                  walk_core_op_s0,
+    output tk_op_t                  walk_core_step_op_s0,
+    output tk_op_t                  walk_core_start_op_s0,
     output logic   [CODE_LOG_MAX:0] walk_core_step_hot_s0,
     output tk_op_t                  walk_core_op_s1,
     output logic   [           3:0] walk_core_code_log,
@@ -95,6 +97,7 @@ module tk_walk
   tk_op_t                                     op_q;
   tk_op_t                                     op_d;
   tk_op_t                                     op_step;
+  tk_op_t                                     op_start;
   logic                                       step_done;
   logic           [             3:0]          code_log_q;
   logic           [             1:0]          list_log_q;
@@ -526,7 +529,8 @@ module tk_walk
   end
 
   // Start a walk
-  assign op_d = core_walk_start ? new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0) : op_step;
+  assign op_start = new_op(OP_F, start_code_log, 1'b0, 1'b0, '0, '0);
+  assign op_d = core_walk_start ? op_start : op_step;
   assign walk_done = step_done && !core_walk_start;
 
   // Take a node whole as the F or G above it ends
@@ -660,6 +664,8 @@ module tk_walk
   end
 
   assign walk_core_op_s0 = op_d;
+  assign walk_core_step_op_s0 = op_step;
+  assign walk_core_start_op_s0 = op_start;
   assign walk_core_step_hot_s0 = step_hot;
   assign walk_core_op_s1 = op_q;
   assign walk_core_code_log = code_log_q;
