@@ -312,6 +312,11 @@ A read-through of the input, register and output units before release, with a sh
      - Medium
      - The mark register holds the set-image word as it was sent, with the slot of its send cycle. The table index, the column lookup and the below-``K`` flag are formed from that register in the next cycle, and no cycle count changes.
      - ``make pnr-top``, in which every crossing into the cores meets, and ``core_start`` (``last_writes_at_start``, the last set word in the start cycle, and ``marks_last_at_start``, a mark word in the start cycle).
+   * - RE-13
+     - ``tk_core`` and ``tk_top`` missed setup at WC inside ``tk_llrpe``, on the paths from the one-hot channel row select (``chan_row_wr``) and part select (``chan_part_hot_q``) through the forwarding test of every PE lane and the channel operand mux into the PEs. Each select fed the test of every lane, which gives a lane the write data while its row is still in the write register.
+     - Medium
+     - The forwarding flags of each lane are registered a cycle ahead, from the row decode at the input of the write register and from the selects that the decode registers load. They are formed once for the stepped operation and once for the operation that a start would issue, and the start strobe only chooses between the two. The row select drives only the row gates, and no cycle count changes.
+     - ``core_start`` (``last_writes_at_start``, the last set word and row in the start cycle, and ``row_at_start_each_length``, the last row, row 0 or another row that the first ``F`` reads in the start cycle at ``N`` = 32 to 512), and the layouts of ``make pnr PNR_BLOCK=tk_core`` and ``make pnr-top`` (see Turku-SCL synthesis, section "Layout results").
 
 Review of clock gating
 ----------------------
