@@ -186,7 +186,15 @@ module tk_llrpe
                            walk_llrpe_step_hot_s0[0], sort_core_select.valid,
                            sort_core_select.live, sort_core_select.parent,
                            sort_core_select.bit_value, sort_core_select.erase,
-                           walk_llrpe_step_op_s0, walk_llrpe_start_op_s0};
+                           walk_llrpe_step_op_s0.op, walk_llrpe_step_op_s0.phase,
+                           walk_llrpe_step_op_s0.step, walk_llrpe_step_op_s0.first,
+                           walk_llrpe_step_op_s0.last, walk_llrpe_step_op_s0.right,
+                           walk_llrpe_step_op_s0.crc, walk_llrpe_step_op_s0.leaf,
+                           walk_llrpe_step_op_s0.info, walk_llrpe_start_op_s0.op,
+                           walk_llrpe_start_op_s0.phase, walk_llrpe_start_op_s0.step,
+                           walk_llrpe_start_op_s0.first, walk_llrpe_start_op_s0.last,
+                           walk_llrpe_start_op_s0.right, walk_llrpe_start_op_s0.crc,
+                           walk_llrpe_start_op_s0.leaf, walk_llrpe_start_op_s0.info};
 
   // Read the channel in the first operation and at the code length that the walk loads with it
   always_comb begin
