@@ -65,6 +65,8 @@ module tk_ptr_props
     .flush(flush),
     .core_llrpe_start(start),
     .walk_llrpe_op_s0(next_op),
+    .walk_llrpe_step_op_s0(next_step),
+    .walk_llrpe_start_op_s0(next_op),
     .walk_llrpe_step_hot_s0(step_hot),
     .walk_llrpe_code_log(code_log),
     .crc_llrpe_halt(halt),
