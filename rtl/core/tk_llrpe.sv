@@ -149,11 +149,11 @@ module tk_llrpe
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_q;
   logic [BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_q;
   logic [BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_q;
-  logic [1:0][BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_n;
-  logic [1:0][BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_n;
-  logic [1:0][BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_n;
-  logic [1:0][PE-1:0] forward_a_n;
-  logic [1:0][PE-1:0] forward_b_n;
+  logic [1:0][BUFFERS-1:0][CHUNKS_MAX-1:0] chan_chunk_hot_next;
+  logic [1:0][BUFFERS-1:0][CHUNKS_MAX-1:0] chan_upper_hot_next;
+  logic [1:0][BUFFERS-1:0][CHAN_PARTS-1:0] chan_part_hot_next;
+  logic [1:0][PE-1:0] forward_a_next;
+  logic [1:0][PE-1:0] forward_b_next;
   logic [PE-1:0] forward_a_d;
   logic [PE-1:0] forward_b_d;
   logic [PE-1:0] forward_a_q;
@@ -360,25 +360,25 @@ module tk_llrpe
       for (int b = 0; b < BUFFERS; b++) begin
         for (int c = 0; c < CHUNKS_MAX; c++) begin
           if (flush) begin
-            chan_chunk_hot_n[k][b][c] = 1'b0;
-            chan_upper_hot_n[k][b][c] = 1'b0;
+            chan_chunk_hot_next[k][b][c] = 1'b0;
+            chan_upper_hot_next[k][b][c] = 1'b0;
           end else if (load) begin
-            chan_chunk_hot_n[k][b][c] = from_chan && (buffer == 1'(b)) && (chunk == CHUNK_W'(c));
-            chan_upper_hot_n[k][b][c] = chan_chunk_hot_n[k][b][c] && upper;
+            chan_chunk_hot_next[k][b][c] = from_chan && (buffer == 1'(b)) && (chunk == CHUNK_W'(c));
+            chan_upper_hot_next[k][b][c] = chan_chunk_hot_next[k][b][c] && upper;
           end else begin
-            chan_chunk_hot_n[k][b][c] = chan_chunk_hot_q[b][c];
-            chan_upper_hot_n[k][b][c] = chan_upper_hot_q[b][c];
+            chan_chunk_hot_next[k][b][c] = chan_chunk_hot_q[b][c];
+            chan_upper_hot_next[k][b][c] = chan_upper_hot_q[b][c];
           end
         end
         for (int n = CODE_LOG_MIN; n <= STAGES; n++) begin
           for (int c = 0; c < fg_chunks(n); c++) begin
             if (flush) begin
-              chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c] = 1'b0;
+              chan_part_hot_next[k][b][part_base(n) - CHAN_BASE + c] = 1'b0;
             end else if (load) begin
-              chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c] =
+              chan_part_hot_next[k][b][part_base(n) - CHAN_BASE + c] =
                   from_chan && (buffer == 1'(b)) && (stage == 4'(n)) && (chunk == CHUNK_W'(c));
             end else begin
-              chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c] =
+              chan_part_hot_next[k][b][part_base(n) - CHAN_BASE + c] =
                   chan_part_hot_q[b][part_base(n) - CHAN_BASE + c];
             end
           end
@@ -395,21 +395,21 @@ module tk_llrpe
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int j = 0; j < PE; j++) begin
-        forward_a_n[k][j] = 1'b0;
-        forward_b_n[k][j] = 1'b0;
+        forward_a_next[k][j] = 1'b0;
+        forward_b_next[k][j] = 1'b0;
         for (int b = 0; b < BUFFERS; b++) begin
           for (int c = 0; c < CHUNKS_MAX; c++) begin
             if (PE * c + j < CODE_MAX / 2) begin
-              if ((j < PE / 2) ? chan_chunk_hot_n[k][b][c] : chan_upper_hot_n[k][b][c]) begin
-                forward_a_n[k][j] |= chan_row_d[b][(PE * c + j) / LANES];
+              if ((j < PE / 2) ? chan_chunk_hot_next[k][b][c] : chan_upper_hot_next[k][b][c]) begin
+                forward_a_next[k][j] |= chan_row_d[b][(PE * c + j) / LANES];
               end
             end
           end
           for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
             for (int c = 0; c < fg_chunks(n); c++) begin
               if (PE * c + j < (1 << (n - 1))) begin
-                if (chan_part_hot_n[k][b][part_base(n) - CHAN_BASE + c]) begin
-                  forward_b_n[k][j] |= chan_row_d[b][((1 << (n - 1)) + PE * c + j) / LANES];
+                if (chan_part_hot_next[k][b][part_base(n) - CHAN_BASE + c]) begin
+                  forward_b_next[k][j] |= chan_row_d[b][((1 << (n - 1)) + PE * c + j) / LANES];
                 end
               end
             end
@@ -420,8 +420,8 @@ module tk_llrpe
   end
 
   // Let the start strobe, which comes late from the scheduler, only pick the flags
-  assign forward_a_d = core_llrpe_start ? forward_a_n[1] : forward_a_n[0];
-  assign forward_b_d = core_llrpe_start ? forward_b_n[1] : forward_b_n[0];
+  assign forward_a_d = core_llrpe_start ? forward_a_next[1] : forward_a_next[0];
+  assign forward_b_d = core_llrpe_start ? forward_b_next[1] : forward_b_next[0];
 
   always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
