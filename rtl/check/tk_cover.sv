@@ -1,6 +1,6 @@
 // Turku-SCL cover points
 
-// The cover modules of four units share this file, and each reads a few
+// The cover modules of five units share this file, and each reads a few
 // fields of the structures it takes.
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNUSEDSIGNAL */
@@ -545,6 +545,35 @@ module tk_llrbuf_cover
 
 endmodule : tk_llrbuf_cover
 
+module tk_llrpe_cover
+  import tk_pkg::*;
+(
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   wr_en,
+  input logic [PE_PER_PATH-1:0] forward_a_q,
+  input logic [PE_PER_PATH-1:0] forward_b_q
+);
+
+  // Gate the covers with a flopped reset to keep rst_n out of synchronous logic
+  logic covers_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      covers_on <= 1'b0;
+    end else begin
+      covers_on <= 1'b1;
+    end
+  end
+
+  // Channel rows taken from the write register
+  chan_forward_a_c :
+  cover property (@(posedge clk) disable iff (!covers_on) wr_en && forward_a_q != '0);
+  chan_forward_b_c :
+  cover property (@(posedge clk) disable iff (!covers_on) wr_en && forward_b_q != '0);
+
+endmodule : tk_llrpe_cover
+
 bind tk_subsys tk_cover u_subsys_cover (
   .clk                       (clk),
   .rst_n                     (rst_sync_n),
@@ -640,4 +669,12 @@ bind tk_llrbuf tk_llrbuf_cover u_llrbuf_cover (
   .target_count    (target_count),
   .window_base_q   (window_base_q),
   .window_count_q  (window_count_q)
+);
+
+bind tk_llrpe tk_llrpe_cover u_llrpe_cover (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .wr_en       (wr_en),
+  .forward_a_q (forward_a_q),
+  .forward_b_q (forward_b_q)
 );

@@ -7,7 +7,8 @@ module tk_llrpe_check
   localparam int ROWS = CODE_MAX / LANES,
   localparam int PE_LOG = $clog2(PE_PER_PATH),
   localparam int PARTS = (CODE_LOG_MAX <= PE_LOG + 1) ? CODE_LOG_MAX
-                                                       : PE_LOG + (1 << (CODE_LOG_MAX - PE_LOG)) - 1
+                                                       : PE_LOG + (1 << (CODE_LOG_MAX - PE_LOG)) - 1,
+  localparam int CHAN_PARTS = PARTS - CODE_LOG_MIN + 1
 ) (
   input logic                                 clk,
   input logic                                 rst_n,
@@ -38,6 +39,8 @@ module tk_llrpe_check
   input logic                                 fg_q,
   input logic                                 g_q,
   input logic [1:0][CHUNKS-1:0]               chan_chunk_hot_q,
+  input logic [1:0][CHUNKS-1:0]               chan_upper_hot_q,
+  input logic [1:0][CHAN_PARTS-1:0]           chan_part_hot_q,
   input logic                                 select_q,
   input logic [CODE_LOG_MAX-1:0]              stage_hot_q,
   input logic [LIST_MAX-1:0][LIST_MAX-1:0]    path_hot_q,
@@ -49,6 +52,8 @@ module tk_llrpe_check
   input logic                                 buf_fill_q,
   input logic                                 buf_run_q,
   input logic [1:0][ROWS-1:0]                 chan_row_wr,
+  input logic [PE_PER_PATH-1:0]               forward_a_q,
+  input logic [PE_PER_PATH-1:0]               forward_b_q,
   input logic [LLR_W-1:0]                     chan_a [PE_PER_PATH],
   input logic [LLR_W-1:0]                     chan_b [PE_PER_PATH],
   input logic [LIST_MAX-1:0]                  copy_wr,
@@ -358,6 +363,60 @@ module tk_llrpe_check
   a_chan_idle: assert property (@(posedge clk) disable iff (!armed_q)
     !rrec_core_wr_valid |=> (chan_row_wr == '0));
 
+  // Number the chunks and parts of each stage as the unit does
+  localparam int CHAN_BASE = PARTS - CHAN_PARTS;
+
+  function automatic int fg_chunks(input int stage);
+    return (stage <= PE_LOG + 1) ? 1 : (1 << (stage - PE_LOG - 1));
+  endfunction
+
+  function automatic int part_base(input int stage);
+    int base;
+    base = 0;
+    for (int t = 1; t < stage; t++) base += fg_chunks(t);
+    return base;
+  endfunction
+
+  // Decide for each lane whether its selected channel row is the one in the write register
+  logic [PE_PER_PATH-1:0] forward_a;
+  logic [PE_PER_PATH-1:0] forward_b;
+
+  always_comb begin
+    for (int j = 0; j < PE_PER_PATH; j++) begin
+      forward_a[j] = 1'b0;
+      forward_b[j] = 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        for (int c = 0; c < CHUNKS; c++) begin
+          if (PE_PER_PATH * c + j < CODE_MAX / 2) begin
+            if ((j < PE_PER_PATH / 2) ? chan_chunk_hot_q[b][c] : chan_upper_hot_q[b][c]) begin
+              forward_a[j] |= chan_row_wr[b][(PE_PER_PATH * c + j) / LANES];
+            end
+          end
+        end
+        for (int n = CODE_LOG_MIN; n <= CODE_LOG_MAX; n++) begin
+          for (int c = 0; c < fg_chunks(n); c++) begin
+            if (PE_PER_PATH * c + j < (1 << (n - 1))) begin
+              if (chan_part_hot_q[b][part_base(n) - CHAN_BASE + c]) begin
+                forward_b[j] |= chan_row_wr[b][((1 << (n - 1)) + PE_PER_PATH * c + j) / LANES];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Check the forwarding flags, which are loaded a cycle ahead of the selects they follow
+  for (genvar j = 0; j < PE_PER_PATH; j++) begin : g_chan_forward
+    a_chan_forward: assert property (@(posedge clk) disable iff (!armed_q)
+      (op_fg && (op.stage == walk_llrpe_code_log))
+      |-> ((forward_a_q[j] == forward_a[j]) && (forward_b_q[j] == forward_b[j])));
+  end
+
+  // A set flag replaces the operand whatever the selects, so it must be clear at any other stage
+  a_chan_forward_off: assert property (@(posedge clk) disable iff (!armed_q)
+    (op_fg && (op.stage != walk_llrpe_code_log)) |-> ((forward_a_q == '0) && (forward_b_q == '0)));
+
 `ifndef FORMAL
   // Keep the channel buffers as written at the send cycle, and check that the F and G at the
   // channel stage read them, a row sent in the start cycle included
@@ -424,6 +483,8 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .fg_q(fg_q),
   .g_q(g_q),
   .chan_chunk_hot_q(chan_chunk_hot_q),
+  .chan_upper_hot_q(chan_upper_hot_q),
+  .chan_part_hot_q(chan_part_hot_q),
   .select_q(select_q),
   .stage_hot_q(stage_hot_q),
   .path_hot_q(path_hot_q),
@@ -435,6 +496,8 @@ bind tk_llrpe tk_llrpe_check u_llrpe_check (
   .buf_fill_q(buf_fill_q),
   .buf_run_q(buf_run_q),
   .chan_row_wr(chan_row_wr),
+  .forward_a_q(forward_a_q),
+  .forward_b_q(forward_b_q),
   .chan_a(chan_a),
   .chan_b(chan_b),
   .copy_wr(copy_wr),
