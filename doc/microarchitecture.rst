@@ -81,6 +81,8 @@ External ports of tk_core
      - in
      - Forces every clock gate of the core open (``CTRL.GATES_OPEN``).
 
+Each core passes ``rst_n`` through one retiming flip-flop (``u_rst_retime``, a one-stage ``tk_rst_sync``) and clears every flop of its units from that register, so that its reset tree starts at a flip-flop with a whole cycle to reach the clear pins. A core therefore leaves reset one cycle after the subsystem, which sends it no start and no write in that cycle.
+
 Each core has two channel buffers and two set slots. The fill select starts at 0 and toggles at every start handshake. Fill writes go to the buffer and slot that the fill select names, and a started attempt uses the other pair. The scheduler starts no fill for a core's next attempt before its current attempt has started.
 
 Job and result

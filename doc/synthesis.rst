@@ -207,7 +207,7 @@ Constraints and resets
 
 Each block has its own constraints, ``pnr/<block>/<block>.sdc``. They read ``syn/tk_top.sdc`` first, so the clock, the setup uncertainty of 50 ps (kept after the clock tree is built), the drive and load of the ports and the reset cuts are those of synthesis. The ports of ``tk_top`` (LLR stream, AXI4-Lite, timebase, results stream, ``irq``) are all on ``tk_subsys`` and keep their 500 ps and 30 ps, taken from the ideal clock at the port. The ports between a core and the subsystem are then given the budgets of ``pnr/budgets.tcl``, described in the next section. Until the clock tree is built, each block expects its own measured insertion delay at WC as the clock's latency, so that its port paths are repaired against the clock that they will see.
 
-Until the clock tree stage, every path into an asynchronous set or reset pin is cut, and so are the paths from ``rst_n``. At the start of the clock tree stage, ``pnr/reset_timing.tcl`` takes back the cut on the asynchronous pins, and the one on ``rst_n`` where the block holds no reset synchronizer (``tk_core``). By then the design repair of placement has buffered the reset net, and the clock tree is built in the same stage, so recovery and removal are timed and repaired from then on and count in every figure below. In ``tk_subsys`` the paths from ``rst_n`` stay cut, because only the synchronizer takes it, and the synchronized reset ``rst_sync_n`` is timed from the synchronizer's flip-flop to the cores' clear pins like any other crossing.
+Until the clock tree stage, every path into an asynchronous set or reset pin is cut, and so are the paths from ``rst_n``. At the start of the clock tree stage, ``pnr/reset_timing.tcl`` takes back the cut on the asynchronous pins, and the one on ``rst_n`` where the block takes the synchronized reset (``tk_core``, whose ``rst_n`` ends at the clear pin of its retiming flip-flop). By then the design repair of placement has buffered the reset net, and the clock tree is built in the same stage, so recovery and removal are timed and repaired from then on and count in every figure below. In ``tk_subsys`` the paths from ``rst_n`` stay cut, because only the synchronizer takes it, and the synchronized reset ``rst_sync_n`` is timed from the synchronizer's flip-flop to the clear pin of each core's retiming flip-flop like any other crossing.
 
 Port budgets between the blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -352,7 +352,7 @@ The ports of ``tk_top`` keep the constraints of ``syn/tk_top.sdc``. The clock of
 
 An annotated delay on the crossing nets would replace the routed wires of both blocks on those nets, and a latency on one block's clock would help the paths in one direction by as much as it hurts the other, so neither is used. The top-level nets have no parasitics of their own, because the wire allowance stands for them.
 
-The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pins of each core, recovery at WC and removal at BC, like any other crossing. The raw ``rst_n`` keeps its cut.
+The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pin of each core's retiming flip-flop, recovery at WC and removal at BC, like any other crossing. The raw ``rst_n`` keeps its cut.
 
 ``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction at each judged corner, setup at WC and hold at BC. The directions are core 0 to the subsystem, the subsystem to core 0, the reset into core 0 (every path through the core's ``rst_n`` pin, so recovery and removal), the attempt-pending flag into core 0 (``sched_core_pending``), the gate test bit into core 0 (``regs_core_gate_test``), and the same five for core 1. The two gating inputs are listed apart for the same reason as the reset. The worst clock-gating check of each core is written as well, setup at WC and hold at BC, and counts in the judgement. With the timing models these checks are inside the models, so they are judged in each block's layout only. The reset is listed apart, because the data crossings would crowd it out of the five worst paths into the core. The script also prints the run time and the peak memory of the timer. It fails on a missing report, a report without a slack line, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
 

@@ -65,15 +65,29 @@ module tk_core
   tk_core_result_t crc_core_result;
 
   logic unused_walk;
+  logic rst_core_n;
 
   assign unused_walk = walk_core_busy;
+
+  // Retime the reset for the core's own reset tree
+  // The subsystem's reset is already synchronous to clk, so one stage lets the
+  // tree start at a flip-flop, with a whole cycle to reach every clear pin. The
+  // core leaves reset a cycle after the subsystem, which offers no start and no
+  // write in that cycle.
+  tk_rst_sync #(
+      .STAGES(1)
+  ) u_rst_retime (
+      .clk   (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_core_n)
+  );
 
   // Track the start handshake and busy window
   assign core_sched_start_ready = !busy_q;
   assign core_start = sched_core_start_valid && core_sched_start_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
       busy_q <= 1'b0;
     end else if (flush) begin
       busy_q <= 1'b0;
@@ -116,8 +130,8 @@ module tk_core
   end
 
   // Note the paths of the job at the start handshake
-  always_ff @(posedge clk_core or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
       core_path_used <= '0;
     end else if (flush) begin
       core_path_used <= '0;
@@ -133,7 +147,7 @@ module tk_core
       .clk_core             (clk_core),
       .core_gate_en         (core_gate_en),
       .core_gate_test       (core_gate_test),
-      .rst_n                (rst_n),
+      .rst_n                (rst_core_n),
       .flush                (flush),
       .core_walk_start      (core_start),
       .core_walk_list_log   (sched_core_job.list_log),
@@ -158,7 +172,7 @@ module tk_core
       .core_path_gate_en     (core_path_gate_en),
       .core_path_used        (core_path_used),
       .core_gate_test        (core_gate_test),
-      .rst_n                 (rst_n),
+      .rst_n                 (rst_core_n),
       .flush                 (flush),
       .core_llrpe_start      (core_start),
       .walk_llrpe_op_s0      (walk_core_op_s0),
@@ -191,7 +205,7 @@ module tk_core
       .core_path_gate_en    (core_path_gate_en),
       .core_path_used       (core_path_used),
       .core_gate_test       (core_gate_test),
-      .rst_n                (rst_n),
+      .rst_n                (rst_core_n),
       .flush                (flush),
       .core_psum_start      (core_start),
       .walk_psum_op_s0      (walk_core_op_s0),
@@ -211,7 +225,7 @@ module tk_core
       .core_path_gate_en   (core_path_gate_en),
       .core_path_used      (core_path_used),
       .core_gate_test      (core_gate_test),
-      .rst_n               (rst_n),
+      .rst_n               (rst_core_n),
       .flush               (flush),
       .core_sort_start     (core_start),
       .core_sort_list_log  (sched_core_job.list_log),
@@ -243,7 +257,7 @@ module tk_core
       .core_path_gate_en (core_path_gate_en),
       .core_path_used    (core_path_used),
       .core_gate_test    (core_gate_test),
-      .rst_n             (rst_n),
+      .rst_n             (rst_core_n),
       .flush             (flush),
       .core_crc_start    (core_start),
       .core_crc_job      (sched_core_job),
