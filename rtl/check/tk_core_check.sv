@@ -12,8 +12,11 @@ module tk_core_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_core_n,
     input logic flush,
     input logic sched_core_start_valid,
+    input logic rrec_core_wr_valid,
+    input logic fset_core_wr_valid,
     input logic core_sched_start_ready,
     input logic [1:0] job_list_log,
     input logic job_early_term,
@@ -213,6 +216,11 @@ module tk_core_check
   a_result_held :
   assert property (@(posedge clk) disable iff (in_reset)
     gate_closed_q |-> (core_out_result == result_q));
+
+  // Check that nothing reaches the core in its retimed reset cycle
+  a_quiet_in_retimed_reset :
+  assert property (@(posedge clk) disable iff (in_reset)
+    !rst_core_n |-> !(sched_core_start_valid || rrec_core_wr_valid || fset_core_wr_valid));
 
   // Start handshake
   a_ready_when_idle :
@@ -489,8 +497,11 @@ endmodule : tk_core_check
 bind tk_core tk_core_check u_core_check (
     .clk(clk),
     .rst_n(rst_n),
+    .rst_core_n(rst_core_n),
     .flush(flush),
     .sched_core_start_valid(sched_core_start_valid),
+    .rrec_core_wr_valid(rrec_core_wr_valid),
+    .fset_core_wr_valid(fset_core_wr_valid),
     .core_sched_start_ready(core_sched_start_ready),
     .job_list_log(sched_core_job.list_log),
     .job_early_term(sched_core_job.early_term),
