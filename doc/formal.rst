@@ -170,6 +170,7 @@ The inputs are free except for these assumptions:
 * Every job has ``L`` = 1, 2 or 4, so the proof covers jobs of each size one after the other, an ``L`` = 4 job followed by a smaller one among them.
 * A set header written has the code length of the build (``N`` = 32), channel rows are below ``N / 16`` and set words below ``SET_WORDS``.
 * A start handshake comes only while its attempt is pending. The 19 cycles of lead are not assumed, because a gate only needs the flag in the start cycle.
+* No start and no write comes in the cycle in which the core's retimed reset is still low, the first cycle after ``rst_n`` rises.
 
 The LLR, partial-sum and node data that the units pass to each other (``llrpe_sort_alpha``, the node operands, ``psum_llrpe_beta`` and ``sort_core_node_x``) are cut to free values after the rules are added. Every enable keeps its logic, and the metrics, decisions and partial sums may take any value, which covers every channel input. The task ``rules`` is proved unbounded with ``abc pdr``. The task ``reach`` covers a start, a select at each ``L`` and a done within 16 cycles. Fast nodes make a walk at ``N`` = 32 short, so the first done comes at cycle 11. The earliest select of a smaller job after an ``L`` = 4 job has ended, the case of stale slots, comes at cycle 18.
 

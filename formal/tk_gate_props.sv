@@ -64,8 +64,8 @@ module tk_gate_props
   end
 
   // Drive the core as the subsystem does: jobs of 1, 2 or 4 paths, the code
-  // length of the build, writes inside the buffers, and a start only while
-  // its attempt is pending
+  // length of the build, writes inside the buffers, a start only while its
+  // attempt is pending, and no start or write in the core's retimed reset cycle
   always_comb begin
     assume (job.list_log <= 2'd2);
     assume (rrec_core_wr_row < 5'(ROWS));
@@ -74,6 +74,7 @@ module tk_gate_props
       assume (header.code_log == 4'(CODE_LOG_MAX));
     end
     if (start) assume (pending);
+    if (!u_core.rst_core_n) assume (!start_valid && !rrec_core_wr_valid && !fset_core_wr_valid);
   end
 
   // Note the job's list size at the start handshake

@@ -390,8 +390,8 @@ module tk_llrpe
   // A row sent in the start cycle is still in the write register when the first F reads it, so
   // a read of the row being written takes the write data instead of the stored row. The test
   // of each lane is made a cycle ahead, from the selects and the row that the registers load at
-  // the next edge, so that the row and part selects feed only the operand muxes. An operation
-  // runs only after a core edge, and then the flags match the selects and the write register.
+  // the next edge, so that the row and part selects feed only the operand muxes. The flags load
+  // with the decode, so they match the selects and the write register in every F or G.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int j = 0; j < PE; j++) begin
@@ -427,7 +427,7 @@ module tk_llrpe
     if (!rst_n) begin
       forward_a_q <= '0;
       forward_b_q <= '0;
-    end else begin
+    end else if (decode_load || flush) begin
       forward_a_q <= forward_a_d;
       forward_b_q <= forward_b_d;
     end
