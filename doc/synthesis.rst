@@ -76,7 +76,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Synthesis results
 -----------------
 
-``tk_top`` is the whole block, the subsystem and two cores (Turku-SCL microarchitecture, section "Block structure"), and ``tk_core`` is one decoder core. Both were synthesized flat from the current RTL, each alone on the machine. The clock is 1,667 ps (600 MHz) in both rows, and the area of ``tk_top`` includes its memory macros.
+``tk_top`` is the whole block, the subsystem and two cores (Turku-SCL microarchitecture, section "Block structure"), and ``tk_core`` is one decoder core. Both were synthesized flat from the RTL of commit 1016c27, each alone on the machine. That RTL lacks the lane forwarding flags of ``tk_llrpe`` and the reset retiming flip-flop of the core, and neither synthesis has been run again since. The clock is 1,667 ps (600 MHz) in both rows, and the area of ``tk_top`` includes its memory macros.
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +395,7 @@ Layout results
 
 Both blocks were laid out on the current RTL, each from its netlist with the units kept and against the budgets of ``pnr/budgets.tcl``, alone on the machine on eight router threads (``NUM_CORES=8 make pnr PNR_BLOCK=...``). The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it. The peak memory is the most memory in use on the machine while the target ran.
 
-Neither block meets its budgets. ``tk_core`` misses setup at WC inside ``tk_llrpe``, on the paths from the one-hot selects of the channel-buffer row and part (``chan_row_wr``, ``chan_part_hot_q``) through the channel operands of the PEs into the shadow and part registers. Each of those selects drives the forwarding test of every PE lane, and the layout reaches its loads through a chain of a dozen inverters. The core was laid out twice. With the repair settings of the flow the layout missed by 79.5 ps (TNS −38,396.0 ps, clock-gating setup missed by 0.6 ps, 14.7 min, 8.8 GB). With the repair told to spend more area on speed and to close the ends within reach, as the flow now does for the core, it misses by 90.5 ps with a TNS of −24,267.0 ps, and that layout is the one in the table. ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
+Neither block meets its budgets, and each misses only on its ports into or out of the other block. ``tk_core`` misses setup at WC by 22.7 ps (TNS −136.1 ps) on paths from its input ports: from the start strobe ``sched_core_start_valid`` into the job registers of the CRC unit (``rnti_q``), and from the channel write strobe ``rrec_core_wr_valid`` into the enables of the channel write register (``chan_wr_data_q``) and into the lane forwarding flags of ``tk_llrpe`` (``forward_a_q``, ``forward_b_q``). The ten worst endpoints all start at these two ports. The reset tree of the core starts at its retiming flip-flop, with 278.8 ps of recovery slack at WC and 85.9 ps of removal slack at BC. The layout in the table is the second of the current RTL. The first, one commit earlier without the retiming flip-flop and with the forwarding flags loaded at every core edge, met every path but one, the recovery check from ``rst_n`` into ``chan_part_hot_q`` of ``tk_llrpe`` (−35.6 ps, TNS −35.6 ps, 9.5 min, 8.5 GB). ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
 
 .. list-table::
    :header-rows: 1
@@ -405,49 +405,49 @@ Neither block meets its budgets. ``tk_core`` misses setup at WC inside ``tk_llrp
      - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
      - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
    * - Synthesis with the units kept, WNS / estimated slack
-     - −282.1 ps / 3 ps
+     - −353.6 ps / 7 ps
      - −402.9 ps / −65 ps
    * - Die area, cell area with macros, utilization
-     - 122,860 µm², 80,794 µm², 67.4 %
+     - 122,741 µm², 77,272 µm², 64.5 %
      - 102,793 µm², 48,563 µm², 48.5 %
    * - Standard cells (taps included, fillers not)
-     - 628,445, with 345 clock gates, no macro
+     - 602,794, with 345 clock gates, no macro
      - 228,833 and 11 macros, no clock gate
    * - Setup at WC, WNS / TNS (worst slack)
-     - −90.5 / −24,267.0 ps
+     - −22.7 / −136.1 ps
      - 0 / 0 ps (12.8 ps)
    * - Hold at BC, WNS / TNS (worst slack)
-     - 0 / 0 ps (9.8 ps)
+     - 0 / 0 ps (24.7 ps)
      - −30.0 / −1,171.9 ps
    * - Setup at BC and hold at WC, worst slack
-     - 311.4 ps and 45.1 ps
+     - 291.3 ps and 67.7 ps
      - 365.2 ps and 77.9 ps
    * - Clock-gating checks, setup at WC and hold at BC, worst slack
-     - 49.8 ps and 146.2 ps
+     - 49.9 ps and 167.3 ps
      - no gate
    * - Clock insertion delay, first to last register
-     - 581.5 to 710.5 ps at WC, 314.0 to 392.1 ps at BC
+     - 505.3 to 611.4 ps at WC, 282.8 to 357.9 ps at BC
      - 283.9 to 342.1 ps at WC, 170.8 to 209.0 ps at BC
    * - Unrouted nets, router DRC violations
      - 0, 0
      - 0, 0
    * - Run time of the flow (clock tree)
-     - 32.9 min (clock tree 20.0 min)
-     - 5.4 min (clock tree 1.8 min)
+     - 6.7 min (clock tree 2.1 min)
+     - 2.7 min (clock tree 0.8 min)
    * - Run time and peak memory of the target, synthesis included
-     - 35.2 min, 11.2 GB
-     - 7.3 min, 4.4 GB
+     - 8.0 min, 8.5 GB
+     - 3.2 min, 4.9 GB
    * - Failing paths
-     - Inside ``tk_llrpe``, from the channel-buffer row and part selects (``chan_row_wr``, ``chan_part_hot_q``, −90.5 ps) through the channel operands into the shadow and part registers, and from ``rst_n`` into the recovery check of ``chan_part_hot_q`` (−27.9 ps)
+     - Setup at WC from the input ports: the start strobe into the CRC unit's job registers (−22.7 ps), and the channel write strobe into the write register's enables (−22.1 ps) and the lane forwarding flags (−8.0 ps)
      - Hold at BC on the ports into the cores: the write strobes and addresses of rate recovery and the set loader (−30.0 ps), a job bit and the flush
    * - Result
-     - Fail, setup at WC
-     - Fail, hold at BC
+     - Fail, setup at WC on port paths
+     - Fail, hold at BC on port paths
 
 Timing of ``tk_top`` results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tk_top`` was timed from the two layouts of section "Layout results" (``make pnr-top``), alone on the machine. The table gives the lower figure of the two cores. It misses setup at WC by 88.8 ps on the paths inside each core on which the core's layout misses, and every other check is met. Every crossing between the blocks meets.
+``tk_top`` was timed from the two layouts of section "Layout results" (``make pnr-top``), alone on the machine. The table gives the lower figure of the two cores. Every check is met, so ``tk_top`` meets 600 MHz, and the port paths on which ``tk_core`` misses its own budgets meet with the real delays of ``tk_subsys``.
 
 .. list-table::
    :header-rows: 1
@@ -457,31 +457,31 @@ Timing of ``tk_top`` results
      - WC
      - BC
    * - Setup, WNS / TNS (worst slack)
-     - −88.8 / −43,001.5 ps
+     - 0 / 0 ps (11.6 ps)
      - 0 / 0 ps (629.1 ps)
    * - Hold, WNS / TNS (worst slack)
-     - 0 / 0 ps (45.1 ps)
-     - 0 / 0 ps (10.7 ps)
+     - 0 / 0 ps (67.7 ps)
+     - 0 / 0 ps (25.1 ps)
    * - Worst crossing, ``tk_subsys`` to a core, setup / hold
-     - 34.4 ps, set-image write address (``write_index_c2`` of ``tk_fset``) through the walk's first-column lookup into its CRC-leaf register
-     - 106.1 ps, channel-buffer write data into the core's write register
+     - 44.9 ps, the scheduler's time base into the CRC unit's job registers (``rnti_q``)
+     - 124.5 ps, channel-buffer write data into the core's write register
    * - Worst crossing, a core to ``tk_subsys``, setup / hold
-     - 147.1 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
-     - 260.9 ps, the CRC unit's carrier into the result FIFO of ``tk_out``
+     - 292.3 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
+     - 213.2 ps, the CRC unit's attempt into the result FIFO of ``tk_out``
    * - Attempt-pending flag into the core and path gates, setup / hold
-     - 710.1 ps
-     - 221.0 ps
+     - 615.1 ps
+     - 246.8 ps
    * - Gate test bit into every gate, setup / hold
-     - 237.1 ps
-     - 146.5 ps
+     - 170.0 ps
+     - 180.7 ps
    * - Clock-gating checks of each core, setup / hold
-     - 50.1 ps
-     - 146.5 ps
-   * - Reset into each core, recovery / removal
-     - 99.7 ps
-     - 218.3 ps
+     - 120.2 ps
+     - 174.2 ps
+   * - Reset into each core's retiming flip-flop, recovery / removal
+     - 780.8 ps
+     - 232.1 ps
 
-The timer left 4,474 drivers without parasitics (``annotation.rpt``). It ran 2,238 s, and the whole target 37.3 min with a peak of 20.1 GB. The verdict of ``pnr/top_figures.py`` is a fail, setup at WC missed by 88.8 ps, on the paths of ``tk_llrpe`` inside each core on which the core's layout misses.
+The timer left 4,880 drivers without parasitics (``annotation.rpt``), the top-level nets that the wire allowance stands for. It ran 1,352 s, and the whole target 22.6 min with a peak of 22.0 GB. The verdict of ``pnr/top_figures.py`` is a pass.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -550,7 +550,7 @@ The checker reads each gate as the enable of its flip-flops. Both designs start 
 
 The block is proved as its two parts. ``tk_top`` is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and it is not proved as one netlist. The wires between the parts inside ``tk_top`` are covered by the gate-level runs only.
 
-The links of both chains on the current RTL and its layouts are listed below, each run alone on the machine. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure. ``make eqcheck EQ_TOPS=tk_core`` ended with 7 passed, 1 failed, in 11.0 min, ``make eqcheck EQ_TOPS=tk_subsys`` with 7 passed, 0 failed, in 2.2 min, and ``make eqcheck-routed ROUTED_AGAINST=synth``, with both routed netlists named, with 2 passed, 0 failed, 0 skipped.
+The links of ``tk_core`` below were run on the RTL of commit 1016c27 and the layout of that RTL, and have not been run on the current RTL and its layout. The links of ``tk_subsys`` were run on its current layout: ``make eqcheck EQ_TOPS=tk_subsys`` passed 7 of 7 in 1.6 min with a peak of 0.9 GB, against the RTL before the reset synchronizer took its stage count (the same logic at its default of two stages), and ``make eqcheck-routed ROUTED_AGAINST=synth`` proved the routed ``tk_subsys`` equal to its synthesis netlist, registers paired, in 8 s with a peak of 0.9 GB. The rest of the table gives the earlier figures, each run alone on the machine. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure. ``make eqcheck EQ_TOPS=tk_core`` ended with 7 passed, 1 failed, in 11.0 min, ``make eqcheck EQ_TOPS=tk_subsys`` with 7 passed, 0 failed, in 2.2 min, and ``make eqcheck-routed ROUTED_AGAINST=synth``, with both routed netlists named, with 2 passed, 0 failed, 0 skipped.
 
 .. list-table::
    :header-rows: 1
@@ -679,7 +679,7 @@ Both runs watch every clock gate. From the fourth rising edge of ``clk`` after `
 
 ``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
 
-Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` writes from the current RTL (section "Synthesis results"), one after the other, alone on the machine. The run time is that of the whole target, the build included, and the peak memory is the most memory in use on the machine while it ran. Run one simulation at a time with nothing large beside it, because each needs the memory of the table.
+Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` wrote from the RTL of commit 1016c27 (section "Synthesis results"), one after the other, alone on the machine. They have not been run on the current RTL. The run time is that of the whole target, the build included, and the peak memory is the most memory in use on the machine while it ran. Run one simulation at a time with nothing large beside it, because each needs the memory of the table.
 
 .. list-table::
    :header-rows: 1
@@ -773,6 +773,8 @@ What has not been run
 ---------------------
 
 These checks have not been run on the current RTL:
+
+* ``make synth`` of ``tk_top`` and of a flat ``tk_core``, the proof chain of ``tk_core`` (``make eqcheck EQ_TOPS=tk_core``, ``make eqcheck-routed ROUTED_AGAINST=synth`` on the routed core), ``make gls`` and ``make gls-reset``. Their figures in this document are of the RTL of commit 1016c27.
 
 * ``tk_top`` has not been laid out as one design. It is laid out as its two blocks and timed as one design from them (section "Timing of tk_top results"), and ``make pnr-top-models`` has not been run on these layouts.
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
