@@ -395,7 +395,7 @@ Layout results
 
 Both blocks were laid out on the current RTL, each from its netlist with the units kept and against the budgets of ``pnr/budgets.tcl``, alone on the machine on eight router threads (``NUM_CORES=8 make pnr PNR_BLOCK=...``). The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it. The peak memory is the most memory in use on the machine while the target ran.
 
-Neither block meets its budgets, and each misses only on its ports into or out of the other block. ``tk_core`` misses setup at WC by 22.7 ps (TNS −136.1 ps) on paths from its input ports: from the start strobe ``sched_core_start_valid`` into the job registers of the CRC unit (``rnti_q``), and from the channel write strobe ``rrec_core_wr_valid`` into the enables of the channel write register (``chan_wr_data_q``) and into the lane forwarding flags of ``tk_llrpe`` (``forward_a_q``, ``forward_b_q``). The ten worst endpoints all start at these two ports. The reset tree of the core starts at its retiming flip-flop, with 278.8 ps of recovery slack at WC and 85.9 ps of removal slack at BC. The layout in the table is the second of the current RTL. The first, one commit earlier without the retiming flip-flop and with the forwarding flags loaded at every core edge, met every path but one, the recovery check from ``rst_n`` into ``chan_part_hot_q`` of ``tk_llrpe`` (−35.6 ps, TNS −35.6 ps, 9.5 min, 8.5 GB). ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
+Neither block meets its budgets, and each misses only on its ports into or out of the other block. ``tk_core`` misses setup at WC by 22.7 ps (TNS −136.1 ps) on paths from its input ports: from the start strobe ``sched_core_start_valid`` into the job registers of the CRC unit (``rnti_q``), and from the channel write strobe ``rrec_core_wr_valid`` into the enables of the channel write register (``chan_wr_data_q``) and into the lane forwarding flags of ``tk_llrpe`` (``forward_a_q``, ``forward_b_q``). The ten worst endpoints all start at these two ports. The reset tree of the core starts at its retiming flip-flop, with 278.8 ps of recovery slack at WC and 85.9 ps of removal slack at BC. The layout in the table is the second of the current RTL. The first, at commit ccf78cc, before the retiming flip-flop and with the forwarding flags loaded at every core edge, met every path but one, the recovery check from ``rst_n`` into ``chan_part_hot_q`` of ``tk_llrpe`` (−35.6 ps, TNS −35.6 ps, 9.5 min, 8.5 GB). ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
 
 .. list-table::
    :header-rows: 1
