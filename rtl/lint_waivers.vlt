@@ -12,7 +12,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 // it; that double use is the purpose of the cell.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/tk_rst_sync.sv"
 
-// Reason: this simulation-only checker starts one flag from a declared value
+// Reason: these simulation-only checkers start one flag from a declared value
 // so that runs from a random initial state skip the first clock edge, before
 // which the reset cannot have reached every register.
 lint_off -rule PROCASSINIT -file "*rtl/check/tk_regs_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_llrpe_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_llrpe_node_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_psum_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_sort_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_crc_check.sv"

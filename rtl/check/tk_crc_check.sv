@@ -39,11 +39,14 @@ module tk_crc_check
     input logic            [    SET_SLOTS-1:0]                     inverse_en
 );
 
-  logic armed_q;
+  logic armed_q = 1'b0;
   logic core_en;
   logic gate_closed_q;
 
-  // Arm the checks after reset
+  // Arm the checks after reset.
+  // The flag starts at 0, because a run from a random state whose reset input is already
+  // low gives no falling edge, and its flip-flops take their reset values only at the
+  // first clock edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) armed_q <= 1'b0;
     else armed_q <= 1'b1;

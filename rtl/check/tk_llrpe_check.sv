@@ -66,7 +66,7 @@ module tk_llrpe_check
   localparam logic [LLR_W-1:0] LLR_MIN_CODE = LLR_W'(1 << (LLR_W - 1));
 
   tk_op_t op;
-  logic   armed_q;
+  logic   armed_q = 1'b0;
   logic   fg_write_q;
   logic [CODE_LOG_MAX-1:0] fg_stage_q;
   logic   op_fg;
@@ -81,6 +81,9 @@ module tk_llrpe_check
   logic unused_op;
 
   // Arm the checks after reset. The flag keeps rst_n off the synchronous side.
+  // The flag starts at 0, because a run from a random state whose reset input is already
+  // low gives no falling edge, and its flip-flops take their reset values only at the
+  // first clock edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) armed_q <= 1'b0;
     else armed_q <= 1'b1;

@@ -26,10 +26,13 @@ module tk_llrpe_node_check
   input logic [LIST_MAX-1:0] slot_select
 );
 
-  logic armed_q;
+  logic armed_q = 1'b0;
   logic [LIST_MAX-1:0] slot_write;
 
-  // Arm the checks after reset
+  // Arm the checks after reset.
+  // The flag starts at 0, because a run from a random state whose reset input is already
+  // low gives no falling edge, and its flip-flops take their reset values only at the
+  // first clock edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) armed_q <= 1'b0;
     else armed_q <= 1'b1;

@@ -39,7 +39,7 @@ module tk_psum_check
 );
 
   tk_op_t op;
-  logic armed_q;
+  logic armed_q = 1'b0;
   logic write_q;
   logic [CODE_LOG_MAX-1:0] target_q;
   logic op_leaf;
@@ -54,6 +54,9 @@ module tk_psum_check
   logic unused_op;
 
   // Arm the checks after reset. The flag keeps rst_n off the synchronous side.
+  // The flag starts at 0, because a run from a random state whose reset input is already
+  // low gives no falling edge, and its flip-flops take their reset values only at the
+  // first clock edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) armed_q <= 1'b0;
     else armed_q <= 1'b1;

@@ -30,13 +30,16 @@ module tk_sort_check
     input logic                                    fold_normalize
 );
 
-  logic armed_q;
+  logic armed_q = 1'b0;
   logic unused_select;
 
   assign unused_select = ^{sort_core_select.parent, sort_core_select.bit_value,
                            sort_core_select.erase};
 
-  // Arm the checks after reset
+  // Arm the checks after reset.
+  // The flag starts at 0, because a run from a random state whose reset input is already
+  // low gives no falling edge, and its flip-flops take their reset values only at the
+  // first clock edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) armed_q <= 1'b0;
     else armed_q <= 1'b1;
