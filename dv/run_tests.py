@@ -49,26 +49,39 @@ ENTRY_KEYS = {"name", "toplevel", "filelist", "module", "parameters", "defines",
 TRACE = "res_trace.txt"
 REQUIRED_KEYS = {"name", "toplevel", "filelist", "module"}
 
-# Last known run time of each entry in seconds, from make test beside the other
-# CI steps on a loaded machine. The longest start first, so that none of them
-# is left to run alone at the end. An entry not listed is taken as the longest.
+# Run time of each entry in whole seconds, as printed by make test on three
+# jobs while other work ran on the machine. The longest start first, so that
+# none of them is left to run alone at the end. An entry not listed is taken
+# as the longest.
 LAST_SECONDS = {
-    "core": 469, "top": 321, "top_idle": 320, "top_margin": 306, "top_errors": 290,
-    "top_reset": 265, "top_banks": 261, "top_window_move": 237, "top_review_dup": 194,
-    "top_random_state": 164, "fset": 158, "top_review_reject": 138, "top_slot_edge": 136,
-    "top_lost_cce": 127, "top_review_swap": 127, "top_modes": 114, "top_review_carriers": 110,
-    "top_held_swap": 94, "top_review": 88, "test_accuracy_smoke": 62, "test_model_scl": 52,
-    "test_model_construction": 14, "test_model_list_cases": 7, "ram_sp_256x128": 6,
-    "ram_sp_256x256": 5, "test_model_encoder": 5, "ram_sp_256x64": 5, "ram_1r1w": 4,
-    "rst_sync": 4, "test_tables": 3, "test_model_timing": 3, "ram_sp_flops": 3,
-    "test_regs_header": 2, "test_model_records": 2, "top_wrap": 95, "sched_wrap": 60,
-    "top_reject_count": 120, "sched_limits": 30, "top_attempt_count": 27, "sched_window": 10,
-    "out_wrap": 3, "top_region_edge": 133, "top_irq": 69, "top_counters": 53,
-    "sched_dispatch": 10,
-    "top_latency_gates_open": 350, "top_list_sizes_gates_open": 120,
-    "top_reset_gates_open": 110, "top_gating_in_traffic": 110, "top_blind_gates_open": 70,
-    "top_early_term_gates_open": 60, "top_modes_gates_open": 50, "top_blind": 45,
-    "top_gating_idle": 40, "top_gating_path_gates": 35, "top_gating_registers": 20,
+    "sched": 181, "sched_random": 154, "top_latency_gates_open": 106,
+    "top_gating_soft_reset_gates_open": 104, "top_gating_rst_n_gates_open": 98,
+    "core_gates_open": 73, "core": 59, "top_latency": 55, "core_gating_gates_open": 48,
+    "top_gating_soft_reset": 43, "top_gating_rst_n": 42, "core_gating_random_gates_open": 40,
+    "fset": 39, "top_list_sizes_gates_open": 35, "top_reset_gates_open": 34, "core_gating": 33,
+    "sched_wrap": 28, "top_full_lists": 23, "top_path_copy": 23, "core_gating_random": 23,
+    "top_gating_in_traffic": 21, "core_start_gates_open": 20, "top": 17, "top_banks": 17,
+    "top_blind_gates_open": 16, "top_corner": 16, "top_errors": 16, "top_cover": 15,
+    "top_list_sizes": 15, "core_start": 14, "top_window_move": 14, "top_modes_gates_open": 14,
+    "top_region_edge": 14, "core_path_copy": 13, "test_accuracy_smoke": 12,
+    "top_review_dup": 12, "top_wrap": 12, "top_review_reject": 12,
+    "top_early_term_gates_open": 11, "top_reset": 11, "top_reject_count": 10,
+    "test_model_scl": 10, "top_lost_cce": 10, "top_random_state": 9,
+    "top_window_own_packed_deadlines": 9, "top_gating_idle": 9, "top_review": 9,
+    "sched_limits": 9, "top_idle": 9, "top_admission": 9, "top_window_own_stray_in_flight": 9,
+    "top_gating_toggled_slots": 8, "top_slot_edge": 8, "top_blind": 8, "top_review_swap": 8,
+    "top_margin": 8, "top_modes": 8, "top_bank_overlap": 7, "top_gating_path_gates": 7,
+    "top_irq": 7, "top_window_own_checks_at_the_lead": 7, "top_early_term": 6,
+    "top_review_carriers": 6, "top_cut_region": 5, "top_counters": 5, "top_held_swap": 5,
+    "top_winner": 5, "top_attempt_count": 5, "top_window_own_result_latency": 5,
+    "core_small_start_gates_open": 5, "top_window_own_rejected_after_check": 5,
+    "top_window_own_meeting_cases": 4, "top_window_cover": 4,
+    "top_window_own_consecutive_checks": 4, "core_small_start": 4, "sched_dispatch": 4,
+    "top_gating_registers": 4, "top_window_own_rejections_in_one_cycle": 3, "sched_window": 3,
+    "test_model_construction": 2, "ram_sp_256x128": 1, "ram_sp_256x256": 1,
+    "test_model_list_cases": 1, "out_wrap": 1, "ram_1r1w": 1, "ram_sp_256x64": 1,
+    "test_model_encoder": 1, "ram_sp_flops": 1, "rst_sync": 1, "test_tables": 1,
+    "test_model_timing": 1, "test_regs_header": 1, "test_model_records": 1,
 }
 
 
