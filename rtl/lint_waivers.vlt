@@ -21,3 +21,5 @@ lint_off -rule PROCASSINIT -file "*rtl/check/tk_llrpe_node_check.sv"
 lint_off -rule PROCASSINIT -file "*rtl/check/tk_psum_check.sv"
 lint_off -rule PROCASSINIT -file "*rtl/check/tk_sort_check.sv"
 lint_off -rule PROCASSINIT -file "*rtl/check/tk_crc_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_formal_mirror_check.sv"
+lint_off -rule PROCASSINIT -file "*rtl/check/tk_walk_check.sv"

@@ -24,7 +24,7 @@ module tk_llrpe_mirror_check
   localparam int PE_LOG = $clog2(PE_PER_PATH);
 
   tk_op_t op;
-  logic armed_q;
+  logic armed_q = 1'b0;
   logic reset_active;
   logic fg;
   logic select_now;
@@ -126,7 +126,7 @@ module tk_psum_mirror_check
   typedef logic [LIST_W-1:0] slot_t;
 
   tk_op_t op;
-  logic armed_q;
+  logic armed_q = 1'b0;
   logic reset_active;
   logic leaf;
   logic select_now;

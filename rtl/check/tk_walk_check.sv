@@ -79,7 +79,17 @@ module tk_walk_check
     return stored_section(index) * CODE_MAX + stored_word(index) * WORD_BITS;
   endfunction
 
-  assign in_reset = !rst_n;
+  // Skip the first clock edge of a run
+  // A run from a random state whose reset input is already low gives no
+  // falling edge, and the walk's flip-flops take their reset values only at
+  // that edge.
+  bit clock_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    clock_seen <= 1'b1;
+  end
+
+  assign in_reset = !rst_n || !clock_seen;
 
   // Walk state and job registers run on the core clock
   assign walk_group_en = flush || core_walk_start || walk_en || column_en || taken_d ||
