@@ -7,7 +7,7 @@
 # project's macro models and no specify blocks, so every cell is a zero-delay
 # four-state model and every flop and clock-gate latch starts at x. Work
 # folder: GLS_BUILD/NAME (build/gls). Every clock gate of the netlist is
-# watched from the fourth clock edge after TOP's rst_n rises: a latch or gated
+# watched from the fifth clock edge after TOP's rst_n rises: a latch or gated
 # clock at x on an edge of TOP's clk is a simulator error. Passes only when
 # every test case of results.xml passed, the simulator reported no error and
 # every gate instance was watched. GLS_THREADS (2) caps the simulator's threads.
