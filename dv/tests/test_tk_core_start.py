@@ -4,7 +4,9 @@ import random
 
 import cocotb
 
-from test_tk_core import JOB_FIELDS, make_attempt, pack, report, setup
+from test_tk_core import (GATE_WAKE_LEAD, JOB_FIELDS, ROWS_LANES, as_bits, make_attempt, pack,
+                          report, setup)
+from tkmodel.scl import scl_decode
 
 
 async def start_with_last_writes(bench, attempt, last_row=False, held=-1, held_row=None):
@@ -105,3 +107,158 @@ async def marks_last_at_start(dut):
                       code.N, code.K, 1 << list_log, held, 9 + last)
         problems += await start_with_last_writes(bench, attempt, held=held)
     report(dut, problems, len(cases))
+
+
+def held_row_of(attempt, place):
+    rows = len(attempt.rows)
+    return {"first": 0, "second": 1, "half": rows // 2, "last": rows - 1}[place]
+
+
+def row_order(current, following, order):
+    """Row order of the fill that is written while current runs.
+
+    The strided orders put row 2k, or row N/32 + 2k of the current code, at write k - 1. That
+    row then sits in the write register, bound for the other buffer, in the cycle in which
+    chunk k of the current attempt's root F reads the same row number of its own buffer.
+    """
+    rows = len(following.rows)
+    if order == "natural":
+        return list(range(rows))
+    base = 0 if order == "operand a" else len(current.rows) // 2
+    chunks = max(1, len(current.rows) // 4)
+    early = [base + 2 * k for k in range(1, chunks) if base + 2 * k < rows]
+    return early + [row for row in range(rows) if row not in early]
+
+
+def fill_while_running(current, following, held_row, order):
+    """Writes of the following fill, one word and one row a cycle, without the held row."""
+    rows = [row for row in row_order(current, following, order) if row != held_row]
+    writes = []
+    for index, word in enumerate(following.words):
+        entry = dict(word=(index, word))
+        if index < len(rows):
+            entry["row"] = (rows[index], following.rows[rows[index]])
+        writes.append(entry)
+    return writes
+
+
+def outcome_with_row(attempt, row, word):
+    """Model outcome of the attempt with one channel row replaced by word."""
+    words = list(attempt.rows)
+    words[row] = word
+    channel = []
+    for data in words:
+        lanes = [data >> (8 * lane) & 0xFF for lane in range(ROWS_LANES)]
+        channel += [value - 256 if value > 127 else value for value in lanes]
+    job = attempt.job
+    rntis = [job["rnti"] >> (16 * r) & 0xFFFF for r in range(8)]
+    result = scl_decode(channel, attempt.codeset, job["list_log"], job["mode"],
+                        job["rnti_mask"], rntis)
+    bits = as_bits(result.bits)[:len(attempt.expect["bits"])]
+    return int(result.found), int(result.rnti_index), int(result.metric), bits
+
+
+async def start_after_done(bench, attempt, held, writes):
+    """Offer the start with the held row in the cycle after done, then write the next fill."""
+    assert bench.pending_armed and bench.cycle + 1 - bench.pending_rise >= GATE_WAKE_LEAD, (
+        f"{attempt.label}: pending for fewer than {GATE_WAKE_LEAD} cycles at the start")
+    bench.expect_start(attempt)
+    job = pack(JOB_FIELDS, attempt.job)
+    problems = []
+    await bench.step(start=1, job=job, row=held)
+    if not bench.last_ready:
+        problems.append(f"{attempt.label}: start not taken in cycle {bench.cycle}, the cycle "
+                        f"after the previous done")
+        while not bench.last_ready:
+            await bench.step(start=1, job=job)
+
+    # Write the next fill from the cycle after the handshake
+    writes = list(writes)
+    await bench.step(**(writes.pop(0) if writes else {}))
+    if attempt.start_cycle is None:
+        raise AssertionError(f"{attempt.label}: start not taken with ready high")
+    for entry in writes:
+        await bench.step(**entry)
+    return problems
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def row_at_start_after_done(dut):
+    """Each start in the cycle after the previous done, one row of its fill in that cycle."""
+    rng = random.Random(1109)
+    bench = await setup(dut)
+    natural, stride_a, stride_b = "natural", "operand a", "operand b"
+    cases = ((30, 108, False, 1, None, None, None),
+             (1, 32, True, 0, "last", 1.0, natural),
+             (12, 72, False, 1, "first", 1.0, natural),
+             (4, 30, True, 3, "first", 3.0, natural),
+             (40, 64, False, 3, "last", 3.0, natural),
+             (16, 128, False, 2, "last", 1.0, natural),
+             (76, 256, False, 0, "first", 2.0, stride_b),
+             (140, 300, False, 1, "first", 2.0, stride_a),
+             (60, 128, False, 3, "first", 1.0, stride_a),
+             (100, 864, False, 3, "half", -3.0, stride_b),
+             (100, 216, False, 2, "last", 2.0, stride_a),
+             (60, 432, False, 0, "first", 0.0, stride_b),
+             (1, 32, True, 1, "first", 3.0, natural),
+             (20, 60, False, 0, "last", 2.0, natural),
+             (76, 256, False, 3, "half", 1.0, natural),
+             (140, 1728, False, 2, "last", -6.0, stride_b),
+             (4, 30, True, 2, "last", 3.0, natural),
+             (12, 72, False, 2, "half", 1.0, natural),
+             (60, 128, False, 0, "second", 1.0, natural),
+             (90, 200, False, 1, "second", 2.0, natural),
+             (16, 128, False, 1, "last", 2.0, stride_a),
+             (30, 108, False, 2, "half", 1.0, stride_a),
+             (8, 32, True, 3, "second", None, natural))
+    chain = [make_attempt(rng, f"{place or 'lead'} row after done", payload, e, bcast=bcast,
+                          list_log=list_log, snr_db=snr)
+             for payload, e, bcast, list_log, place, snr, _ in cases]
+
+    # Plan each fill, with a held row whose loss the model would see
+    fills, helds = [None], [None]
+    contents = [dict(enumerate(chain[0].rows)), {}]
+    seen = set()
+    for index in range(1, len(chain)):
+        current, attempt = chain[index - 1], chain[index]
+        place, order = cases[index][4], cases[index][6]
+        row = held_row_of(attempt, place)
+        writes = fill_while_running(current, attempt, row, order)
+        assert len(writes) <= current.expect["cycles"], (
+            f"{current.label}: C = {current.expect['cycles']} is too short for the next fill")
+        buffer = contents[index % 2]
+        expect = attempt.expect
+        outcome = (expect["found"], expect["rnti_index"], expect["metric"], expect["bits"])
+        assert outcome_with_row(attempt, row, buffer.get(row, 0)) != outcome, (
+            f"{attempt.label}: the model gives the same outcome with row {row} left as its "
+            f"buffer holds it")
+        buffer.update(enumerate(attempt.rows))
+        fills.append(writes)
+        helds.append((row, attempt.rows[row]))
+        seen |= {(attempt.codeset.N, place), (attempt.codeset.N, attempt.job["list_log"])}
+
+    # Check every length with row 0, the last row and every list size
+    wanted = {(n, item) for n in (32, 64, 128, 256, 512) for item in ("first", "last", 0, 1, 2, 3)}
+    missing = wanted - seen
+    assert not missing, f"no case for {sorted(missing, key=str)}"
+
+    # Start the lead from idle, then every other attempt in the cycle after the previous done
+    problems = []
+    await bench.fill(chain[0])
+    for index, attempt in enumerate(chain):
+        writes = fills[index + 1] if index + 1 < len(chain) else ()
+        if index == 0:
+            await bench.start(attempt, writes)
+        else:
+            code = attempt.codeset
+            dut._log.info("N = %d, E = %d (%s), L = %d: row %d of 0 to %d with the start, "
+                          "its fill in %s order", code.N, code.E, code.rm,
+                          1 << attempt.job["list_log"], helds[index][0], len(attempt.rows) - 1,
+                          cases[index][6])
+            problems += await start_after_done(bench, attempt, helds[index], writes)
+            gap = attempt.start_cycle - chain[index - 1].done_cycle
+            if gap != 1:
+                problems.append(f"{attempt.label}: started {gap} cycles after the previous "
+                                f"done, not 1")
+        problems += await bench.wait_done(attempt)
+    report(dut, problems, len(chain))
