@@ -48,6 +48,12 @@ if [[ -z $golden_net ]] && ((${#boxes[@]} == 0)); then
   for t in ${EQCHECK_CONTROL_RULE_OFF:-}; do [[ $t == "$top" ]] && control_rule=off; done
 fi
 
+# Drop the control rule for a top of EQCHECK_CONTROL_RULE_OFF_ANY in every job
+# The retimed reset flip-flop of tk_core finds no partner in the RTL even with
+# the units boxed, and the two syntheses of tk_llrpe gate a path copy's data
+# differently, so their paired link sees pulses that the golden lacks.
+for t in ${EQCHECK_CONTROL_RULE_OFF_ANY:-}; do [[ $t == "$top" ]] && control_rule=off; done
+
 fail() { echo "FAIL eqcheck $name: $*"; exit 1; }
 
 # Check the inputs
@@ -399,7 +405,7 @@ if ((rc == 0)); then
   elif [[ -n $golden_net ]]; then
     echo "  registers: $paired paired, $renamed of them under another name; unpaired $unpaired_golden in" \
       "the golden and $unpaired_net in the netlist; instances dropped $dropped_golden and $dropped_net"
-    echo "PASS eqcheck $name: $verdict to $golden_net, registers paired, $seconds s, peak $peak_gb GB"
+    echo "PASS eqcheck $name: $verdict to $golden_net, registers paired${control_rule:+, control rule off}, $seconds s, peak $peak_gb GB"
   else
     echo "PASS eqcheck $name: $verdict, golden_x $golden_x$boxed, $seconds s, peak $peak_gb GB"
   fi

@@ -56,6 +56,9 @@ EQCHECK_ROUTED := EQCHECK_IGNORED="$(EQCHECK_ROUTED_IGNORED)" bash tools/eqcheck
 # there. With its units boxed (EQCHECK_BOXES), and against a netlist, where
 # registers are paired by name, the rule stays on.
 EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
+# tk_core and tk_llrpe drop the rule in every job, boxed or paired as well:
+# see tools/eqcheck.sh for the reason.
+EQCHECK_CONTROL_RULE_OFF_ANY ?= tk_core tk_llrpe
 
 # Gate-level simulation: Poppy with the ASAP7 cell models (the clock gates
 # included), the macro models and -nospecify, run by tools/gls.sh through
@@ -63,7 +66,7 @@ EQCHECK_CONTROL_RULE_OFF ?= tk_subsys
 GLS         := bash tools/gls.sh
 
 export VERILATOR SLANG SIM_CMD ELAB_CMD SYNTH_CMD PNR_CMD STA_CMD EQCHECK_CMD EQCHECK_BUDGET_S \
-       EQCHECK_MEM_GB EQCHECK_CONTROL_RULE_OFF
+       EQCHECK_MEM_GB EQCHECK_CONTROL_RULE_OFF EQCHECK_CONTROL_RULE_OFF_ANY
 
 # Fails unless every tool above is on PATH; prints their versions.
 .PHONY: tools-check
