@@ -157,11 +157,14 @@ pnr-top-models:
 # registers paired (TOP.UNIT.net). Each link counts as a pass or a failure.
 # A unit in EQ_HINTED_UNITS is proved in one link instead, the block's module
 # against the RTL with the stages of the unit's own synthesis as hints
-# (TOP.UNIT.hints), for a unit whose two syntheses differ.
+# (TOP.UNIT.hints), for a unit whose two syntheses differ or whose proof
+# without hints is slow to answer. tk_walk is hinted because its unguided
+# search has run out of time on earlier RTL, and because its reads past the
+# end of an array would tie a paired link to both syntheses choosing alike.
 EQ_TOPS ?= tk_core $(if $(wildcard rtl/*/tk_subsys.sv),tk_subsys,\
              tk_regs tk_llrbuf tk_rrec tk_fset tk_sched tk_out)
 EQ_SPLIT_UNITS ?= tk_llrpe tk_crc
-EQ_HINTED_UNITS ?=
+EQ_HINTED_UNITS ?= tk_walk
 eqcheck:
 	@passed=0; failed=0; \
 	count() { if "$$@"; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; }; \
