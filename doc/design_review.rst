@@ -315,8 +315,8 @@ A read-through of the input, register and output units before release, with a sh
    * - RE-13
      - ``tk_core`` and ``tk_top`` missed setup at WC inside ``tk_llrpe``, on the paths from the one-hot channel row select (``chan_row_wr``) and part select (``chan_part_hot_q``) through the forwarding test of every PE lane and the channel operand mux into the PEs. Each select fed the test of every lane, which gives a lane the write data while its row is still in the write register.
      - Medium
-     - The forwarding flags of each lane are registered a cycle ahead, from the row decode at the input of the write register and from the selects that the decode registers load. They are formed once for the stepped operation and once for the operation that a start would issue, and the start strobe only chooses between the two. The row select drives only the row gates, and no cycle count changes.
-     - ``core_start`` (``last_writes_at_start``, the last set word and row in the start cycle, and ``row_at_start_each_length``, the last row, row 0 or another row that the first ``F`` reads in the start cycle at ``N`` = 32 to 512), and the layouts of ``make pnr PNR_BLOCK=tk_core`` and ``make pnr-top`` (see Turku-SCL synthesis, section "Layout results").
+     - The forwarding flags of each lane are registered a cycle ahead, from the row decode at the input of the write register and from the selects that the decode registers load. They are formed once for the stepped operation and once for the operation that a start would issue, and the start strobe only chooses between the two. The row select drives only the row gates and row enables, and no cycle count changes.
+     - ``core_start`` (``last_writes_at_start``, the last set word and row in the start cycle, ``row_at_start_each_length``, the last row, row 0 or another row that the first ``F`` reads in the start cycle at ``N`` = 32 to 512, and ``row_at_start_after_done``, the same in the cycle after the previous attempt's done, with the fill written while that attempt ran), the checks ``a_chan_forward`` and ``a_chan_forward_off`` of ``tk_llrpe_check`` with the cover points ``chan_forward_a_c`` and ``chan_forward_b_c``, planted fault M46 (``make mutants``), and ``make pnr-top``, which meets. The layout of ``tk_core`` (``make pnr PNR_BLOCK=tk_core``) meets every path inside the core and misses only on paths from its input ports (see Turku-SCL synthesis, section "Layout results").
 
 Review of clock gating
 ----------------------
@@ -336,7 +336,7 @@ The plan for clock gating of idle cores was reviewed against the requirements an
      - At ``N`` = 512, F(9) writes stage 8 of copy ``l`` in eight chunks of 32 LLRs. With stage 8 gated as one group and its enable removed, every chunk loads all 256 LLRs and 224 of them are wrong. With the gates forced open, every channel-buffer row group loads the shared write data in every cycle and overwrites the buffer being decoded.
      - High
      - A gate never replaces an enable. Every flop keeps an explicit enable, and the gate of a group opens when any enable of the group is high.
-     - ``make eqcheck-gates`` (test enable tied to 1 against 0), and the entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start``, ``core_gating`` and ``core_gating_random`` (100 random attempts with random gaps, flushes and pending leads).
+     - The entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start``, ``core_gating`` and ``core_gating_random`` (100 random attempts with random gaps, flushes and pending leads). ``make eqcheck-gates`` (test enable tied to 1 against 0) is written but has not been run.
    * - CG-2
      - On an idle core with its gate closed, the job registers and the walk's first operation load at the end of the handshake cycle, and only the start input from the subsystem says so, too late for a gate at the root of the core's clock tree. Registering the start moves every decode by a cycle (``N`` = 512, ``K`` = 164, ``L`` = 8, ``E`` = 432 would take 957 cycles instead of 956).
      - High

@@ -1,7 +1,7 @@
 Turku-SCL formal proofs
 =======================
 
-The formal proofs cover the properties that simulation reaches least often: the pointer invariant of the path memories in the decoder core and the conservation rules of the scheduler. These proofs run on the small build (``TK_LIST_MAX`` = 4, ``TK_CODE_MAX`` = 32) with SymbiYosys. Each wrapper in ``formal/`` instantiates the units under proof, drives their inputs freely within the assumptions listed below, and states each property as an immediate assertion inside ``ifdef FORMAL``. The same property is written as a concurrent assertion in a bound checker, so every simulation run checks it too.
+The formal proofs cover the properties that simulation reaches least often: the pointer invariant of the path memories in the decoder core and the conservation rules of the scheduler. These proofs run on the small build (``TK_LIST_MAX`` = 4, ``TK_CODE_MAX`` = 32) with SymbiYosys. Each wrapper in ``formal/`` instantiates the units under proof, drives their inputs freely within the assumptions listed below, and states each property as an immediate assertion inside ``ifdef FORMAL``. The pointer and scheduler properties are also written as concurrent assertions in bound checkers, which every simulation run of the full build checks (the induction helpers run in the scheduler testbench only), and the gate rules of ``formal/tk_gate.sby`` are partly restated in the checkers (see the README's known issues).
 
 Running the proofs
 ------------------
@@ -42,6 +42,7 @@ The inputs are free except for these assumptions:
 * The code length is 32, the only one of this build, so every ``F`` and ``G`` is one chunk.
 * The operations follow the walk's form and order for any frozen set and node classes: ``LEAF_INFO`` runs chunks 0 to 3, ``RATE0`` two chunks, ``REP`` five, and ``RATE1`` and ``SPC`` their read and wait chunks, up to ``L`` steps of four chunks and the commit, each chunk with its phase and step. ``F``, ``G``, ``COMBINE`` and ``LEAF_FROZEN`` take one cycle. ``F(s)`` is followed by ``F(s-1)``, a leaf at ``s`` = 1 or a fast node at ``s - 1``, a leaf or fast node at stage ``t`` by ``G(t+1)`` or ``COMBINE(t+1)``, and ``COMBINE(s)`` by ``G(s+1)`` or ``COMBINE(s+1)``. A walk starts with ``F(n)`` on the start cycle, and ``walk_*_step_hot_s0`` is the stage of ``walk_*_op_s0`` in one-hot form outside it. The core checker asserts the same of the walk in simulation.
 * The selections of fast-node steps are free like those of leaves.
+* Every clock gate is open and every path is in use: the core and path clocks are ``clk``, and the gate enables, the gate test and ``core_path_used`` are tied to 1. The stepped operation (``walk_llrpe_step_op_s0``) equals the next operation outside a start cycle and is free in it, and the operation that a start would issue (``walk_llrpe_start_op_s0``) is the next operation.
 
 Conservation in the scheduler
 -----------------------------
@@ -280,13 +281,13 @@ Each formal property has a concurrent assertion that simulation runs.
    * - Reads
      - ``a_sum_beta`` in ``tk_psum_mirror_check`` and ``a_path_copy`` in ``tk_llrpe_check``
    * - Registered decode
-     - ``a_decode_fg``, ``a_decode_g``, ``a_decode_stage``, ``a_decode_select`` and ``a_path_copy`` in ``tk_llrpe_check``, and ``a_decode_leaf``, ``a_decode_info``, ``a_decode_combine``, ``a_decode_stage``, ``a_decode_target``, ``a_read_copy`` and ``a_other_copy`` in ``tk_psum_check``
+     - ``a_decode_fg``, ``a_decode_g``, ``a_decode_stage``, ``a_decode_select`` and ``a_path_copy`` in ``tk_llrpe_check``, and ``a_decode_leaf``, ``a_decode_fill``, ``a_decode_node``, ``a_decode_combine``, ``a_decode_stage``, ``a_decode_target``, ``a_decode_select``, ``a_read_copy`` and ``a_other_copy`` in ``tk_psum_check``
    * - List-done once
      - ``a_trigger_once`` and ``a_done_once`` in ``tk_sched_check``
    * - List-done kept
      - ``a_done_request_kept`` in ``tk_sched_base_mirror_check``
-   * - Trigger queue
-     - ``a_trigger_queue_bound`` in ``tk_sched_check``
+   * - Release queue
+     - ``a_release_queue_bound`` in ``tk_sched_check``
    * - Window taken
      - ``a_check_window``, ``a_take_free``, ``a_window_taken``, ``a_window_cut`` and ``a_window_cut_end`` in ``tk_sched_check``
    * - One command per attempt

@@ -81,7 +81,7 @@ External ports of tk_core
      - in
      - Forces every clock gate of the core open (``CTRL.GATES_OPEN``).
 
-Each core passes ``rst_n`` through one retiming flip-flop (``u_rst_retime``, a one-stage ``tk_rst_sync``) and clears every flop of its units from that register, so that its reset tree starts at a flip-flop with a whole cycle to reach the clear pins. A core therefore leaves reset one cycle after the subsystem, which sends it no start and no write in that cycle.
+Each core passes ``rst_n`` through one retiming flip-flop (``u_rst_retime``, a one-stage ``tk_rst_sync``) and clears every flop of its units that has a reset from that register, so that its reset tree starts at a flip-flop with a whole cycle to reach the clear pins. A core therefore leaves reset one cycle after the subsystem, which sends it no start and no write in that cycle.
 
 Each core has two channel buffers and two set slots. The fill select starts at 0 and toggles at every start handshake. Fill writes go to the buffer and slot that the fill select names, and a started attempt uses the other pair. The scheduler starts no fill for a core's next attempt before its current attempt has started.
 
@@ -244,7 +244,7 @@ The frozen-set generator also returns one decode length per list size (``fset_sc
 Operation stream
 ~~~~~~~~~~~~~~~~
 
-``tk_walk`` drives one registered ``tk_op_t`` per cycle to the other four units. It also drives the next operation (``walk_core_op_s0``) and the stage of the next operation without the start as a one-hot word (``walk_core_step_hot_s0[n_max:0]``), so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. The next operation is the walk's root ``F`` in the cycle of a start handshake and the stepped operation in every other cycle. Both are driven in every cycle as well, the stepped operation as ``walk_core_step_op_s0`` and the operation that a start would issue as ``walk_core_start_op_s0``, and ``tk_llrpe`` forms its channel forwarding flags from each of them (see `Clock gating`_). The one-hot stage is formed from a registered one-hot copy of the current stage, which the walk shifts down after the last chunk of an ``F`` or ``G``, up when it leaves a node, and resets to stage 0 at the end of the walk. It does not wait for the node classification, so the copy selects stay off that lookup. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
+``tk_walk`` drives one registered ``tk_op_t`` per cycle (``walk_core_op_s1``) to ``tk_sort`` and ``tk_crc``. It also drives the next operation (``walk_core_op_s0``) to ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` and the stage of the next operation without the start as a one-hot word (``walk_core_step_hot_s0[n_max:0]``), so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. The next operation is the walk's root ``F`` in the cycle of a start handshake and the stepped operation in every other cycle. Both are driven in every cycle as well, the stepped operation as ``walk_core_step_op_s0`` and the operation that a start would issue as ``walk_core_start_op_s0``, and ``tk_llrpe`` forms its channel forwarding flags from each of them (see `Clock gating`_). The one-hot stage is formed from a registered one-hot copy of the current stage, which the walk shifts down after the last chunk of an ``F`` or ``G``, up when it leaves a node, and resets to stage 0 at the end of the walk. It does not wait for the node classification, so the copy selects stay off that lookup. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
 
 .. list-table::
    :header-rows: 1
@@ -349,9 +349,9 @@ The gates form three levels, each gated clock feeding the level below:
      - Each stage, or chunk of a stage written alone, of an LLR or partial-sum copy; each row group of a channel buffer; each set-image word group. A group holds at least ``GATE_GROUP_MIN`` (32) flops, and smaller state stays on its parent clock.
      - Any flop enable of the group.
 
-Channel-buffer and set-image groups are written by the subsystem while the core may be idle, so their gates take the free-running ``clk``. The CRC column banks of ``tk_crc_set`` are set-image groups whose read registers share their clock, so their gates also open for the decoder's column reads. A write from the subsystem that is registered in the core before it reaches its group carries the buffer or slot select of its send cycle, so it lands in the buffer or slot that was selected when it was sent, also when the start handshake toggles the select in that cycle. The CRC unit holds every set-image word in such a register (``mark_q``) with the slot of its send cycle. In the next cycle it forms each mark's table index, syndrome column and below-``K`` flag from that register and the header of that slot, and writes the slot's column banks and inverse table. The start handshake, the busy flag and the gate control stay on ``clk``.
+Channel-buffer and set-image groups are written by the subsystem while the core may be idle, so their gates take the free-running ``clk``. The CRC column banks of ``tk_crc_set`` are set-image groups whose read registers share their clock, so their gates also open for the decoder's column reads. A write from the subsystem that is registered in the core before it reaches its group carries the buffer or slot select of its send cycle, so it lands in the buffer or slot that was selected when it was sent, also when the start handshake toggles the select in that cycle. The CRC unit holds every set-image word in such a register (``mark_q``) with the slot of its send cycle. In the next cycle it forms each mark's table index, syndrome column and below-``K`` flag from that register and the header of that slot, and writes the slot's column banks and inverse table. The start handshake, the busy flag and the gate control stay on ``clk``, except the register of the paths in use (``core_path_used``), which the start loads on ``clk_core``.
 
-``tk_llrpe`` holds the channel write in such a register (``chan_wr_data_q``), with the row decoded against the fill buffer of its send cycle into a one-hot row select (``chan_row_wr``) that drives the enables of the row gates. A row sent in the cycle of a start handshake is still in that register when the attempt's first ``F`` reads it. A PE lane whose operand row is being written therefore takes the write data in place of the stored row. The test is made a cycle ahead. The lane flags (``forward_a_q`` and ``forward_b_q``, one per lane, on ``clk_core``) are loaded from the row decode at the input of the write register (``chan_row_d``) and from the chunk and part selects that the decode registers will hold after the same edge. The flags are formed twice, once from the stepped operation and once from the operation that a start would issue, and the start strobe only chooses between the two results, because it arrives late from the subsystem. The row select then drives only the row gates, and no select reaches the operands through the forwarding test. An operation reads the channel only after a core edge that loaded its decode, so the flags always match the selects and the write register.
+``tk_llrpe`` holds the channel write in such a register (``chan_wr_data_q``), with the row decoded against the fill buffer of its send cycle into a one-hot row select (``chan_row_wr``) that drives the enables of the row gates. A row sent in the cycle of a start handshake is still in that register when the attempt's first ``F`` reads it. A PE lane whose operand row is being written therefore takes the write data in place of the stored row. The test is made a cycle ahead. The lane flags (``forward_a_q`` and ``forward_b_q``, one per lane, on ``clk_core``) are loaded from the row decode at the input of the write register (``chan_row_d``) and from the chunk and part selects that the decode registers will hold after the same edge. The flags are formed twice, once from the stepped operation and once from the operation that a start would issue, and the start strobe only chooses between the two results, because it arrives late from the subsystem. The row select then drives only the row gates and the row enables, and no select reaches the operands through the forwarding test. An operation reads the channel only after a core edge that loaded its decode, so the flags always match the selects and the write register.
 
 Path state of slots at or above the job's ``L`` is never enabled. The PE, memory, metric and CRC enables of slot ``l`` are qualified with ``core_path_used[l]`` (``l < L`` of the running job, set at the start handshake), the pointers of every slot are set to the slot itself at the start, and a slot at or above ``L`` is never live or a parent.
 
