@@ -76,7 +76,7 @@ A negative WNS with a positive estimated slack points at paths that placement mu
 Synthesis results
 -----------------
 
-``tk_top`` is the whole block, the subsystem and two cores (Turku-SCL microarchitecture, section "Block structure"), and ``tk_core`` is one decoder core. Both were synthesized flat from the RTL of commit 1016c27, each alone on the machine. That RTL lacks the lane forwarding flags of ``tk_llrpe`` and the reset retiming flip-flop of the core, and neither synthesis has been run again since. The clock is 1,667 ps (600 MHz) in both rows, and the area of ``tk_top`` includes its memory macros.
+``tk_top`` is the whole block, the subsystem and two cores (Turku-SCL microarchitecture, section "Block structure"), and ``tk_core`` is one decoder core. Both were synthesized flat from the current RTL, each alone on the machine. The clock is 1,667 ps (600 MHz) in both rows, and the area of ``tk_top`` includes its memory macros.
 
 .. list-table::
    :header-rows: 1
@@ -94,26 +94,26 @@ Synthesis results
      - Run time, peak memory
    * - ``tk_top``
      - ``make synth SYNTH_TOP=tk_top``
-     - 1,120,572
-     - 194,023
+     - 1,121,168
+     - 194,153
      - 690
-     - 176,149.6
-     - −90.7
-     - −14,795.6
-     - 35
-     - 2.8 min, 4.9 GB
+     - 175,900.3
+     - −111.6
+     - −11,037.1
+     - 29
+     - 1.4 min, 4.7 GB
    * - ``tk_core``
      - ``make synth SYNTH_TOP=tk_core``
-     - 474,219
-     - 75,869
+     - 475,174
+     - 75,936
      - 345
-     - 66,120.9
-     - −195.5
-     - −16,335.2
-     - 18
-     - 1.0 min, 2.9 GB
+     - 66,028.4
+     - −66.1
+     - −992.1
+     - 28
+     - 0.7 min, 2.6 GB
 
-The worst paths of the timing report are from the sorter's candidate metrics into its survivor register (−90.7 ps) and from the CRC unit's registered mark slot through the header select, the index adder and the power table into the column banks (−80.6 ps) in ``tk_top`` and from the start strobe ``sched_core_start_valid`` through the walk's next operation into the path selects of ``tk_llrpe`` (−195.5 ps) in ``tk_core``. Synthesis figures move by tens of picoseconds on small changes to the RTL, and only placement and routing settle the paths that miss in the timing report. The two blocks are laid out from netlists that keep their units, whose figures are given in section "Layout results".
+The worst paths of the timing report are from the scheduler's cycle counter through the start decision, the start strobe and the walk's next operation into the copy selects of ``tk_psum`` (−111.6 ps) in ``tk_top``, and from the copy flags of the node unit of ``tk_llrpe`` into its relative-metric registers (−66.1 ps) in ``tk_core``. Synthesis figures move by tens of picoseconds on small changes to the RTL, and only placement and routing settle the paths that miss in the timing report. The two blocks are laid out from netlists that keep their units, whose figures are given in section "Layout results".
 
 Layout
 ------
@@ -300,7 +300,7 @@ Both parts of a crossing count from one clock point, the driving block's latest 
 
 The crossings into a core have 147 ps to spare and those out of it 18 ps.
 
-The reset, the flush, the channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush and the reset fan out to every register of the core, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``.
+The channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_core_wr_*``) and every output of the core leave a flip-flop. The reset leaves the subsystem's reset synchronizer, and the flush is the AND of two flip-flops in two units of the subsystem (``hold_armed`` of ``tk_regs`` and the idle flag of ``tk_out``), so its driver's part also holds one gate and the wire between the two units. ``tk_rrec`` registers its write port, and ``tk_fset`` drives its own from its last write stage. The driver's part of these crossings holds little more than the clock-to-output delay and the wire to the port, and the receiver gets the larger share. The flush fans out to every register of the core, the reset only to the core's retiming flip-flop, and the core's outputs enter the scheduler's start decision and the result FIFO of ``tk_out``.
 
 In the core, the channel-buffer row is decoded into the row enables of the channel buffers before their register. The set-image address is decoded into the enables of the set registers of the walk and the CRC unit and of their clock gates, and a gate's enable is checked at its clock pin, ahead of the registers' clock. The channel-buffer data goes straight into a register. The set-image data goes straight into the set registers of the walk and of the CRC unit, which looks up the CRC columns of a word in the cycle after its write, and it also feeds the walk's first-column lookup, which takes a word written in the cycle of a start. The writes give the core 40 ps more than the flush.
 
@@ -395,7 +395,7 @@ Layout results
 
 Both blocks were laid out on the current RTL, each from its netlist with the units kept and against the budgets of ``pnr/budgets.tcl``, alone on the machine on eight router threads (``NUM_CORES=8 make pnr PNR_BLOCK=...``). The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it. The peak memory is the most memory in use on the machine while the target ran.
 
-Neither block meets its budgets, and each misses only on its ports into or out of the other block. ``tk_core`` misses setup at WC by 22.7 ps (TNS −136.1 ps) on paths from its input ports: from the start strobe ``sched_core_start_valid`` into the job registers of the CRC unit (``rnti_q``), and from the channel write strobe ``rrec_core_wr_valid`` into the enables of the channel write register (``chan_wr_data_q``) and into the lane forwarding flags of ``tk_llrpe`` (``forward_a_q``, ``forward_b_q``). The ten worst endpoints all start at these two ports. The reset tree of the core starts at its retiming flip-flop, with 278.8 ps of recovery slack at WC and 85.9 ps of removal slack at BC. The layout in the table is the second of the current RTL. The first, at commit ccf78cc, before the retiming flip-flop and with the forwarding flags loaded at every core edge, met every path but one, the recovery check from ``rst_n`` into ``chan_part_hot_q`` of ``tk_llrpe`` (−35.6 ps, TNS −35.6 ps, 9.5 min, 8.5 GB). ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
+Neither block meets its budgets, and each misses only on its ports into or out of the other block. ``tk_core`` misses setup at WC by 22.7 ps (TNS −136.1 ps) on paths from its input ports: from the start strobe ``sched_core_start_valid`` into the job registers of the CRC unit (``rnti_q``), and from the channel write strobe ``rrec_core_wr_valid`` into the enables of the channel write register (``chan_wr_data_q``) and into the lane forwarding flags of ``tk_llrpe`` (``forward_a_q``, ``forward_b_q``). The ten worst endpoints all start at these two ports. The reset tree of the core starts at its retiming flip-flop, with 278.8 ps of recovery slack at WC and 85.9 ps of removal slack at BC. ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
 
 .. list-table::
    :header-rows: 1
@@ -432,11 +432,11 @@ Neither block meets its budgets, and each misses only on its ports into or out o
      - 0, 0
      - 0, 0
    * - Run time of the flow (clock tree)
-     - 6.7 min (clock tree 2.1 min)
-     - 2.7 min (clock tree 0.8 min)
+     - 7.1 min (clock tree 2.1 min)
+     - 3.2 min (clock tree 1.0 min)
    * - Run time and peak memory of the target, synthesis included
-     - 8.0 min, 8.5 GB
-     - 3.2 min, 4.9 GB
+     - 8.3 min, 8.5 GB
+     - 3.9 min, 4.3 GB
    * - Failing paths
      - Setup at WC from the input ports: the start strobe into the CRC unit's job registers (−22.7 ps), and the channel write strobe into the write register's enables (−22.1 ps) and the lane forwarding flags (−8.0 ps)
      - Hold at BC on the ports into the cores: the write strobes and addresses of rate recovery and the set loader (−30.0 ps), a job bit and the flush
@@ -511,7 +511,7 @@ The chain of ``tk_subsys`` has eight links:
 
 The chain of ``tk_core`` has the same form, but two of its units take two links each, so it has nine links:
 
-1. ``tk_walk``, ``tk_psum`` and ``tk_sort`` are proved as modules of the block netlist against their RTL modules.
+1. ``tk_psum`` and ``tk_sort`` are proved as modules of the block netlist against their RTL modules, and so is ``tk_walk`` (the unit in ``EQ_HINTED_UNITS``), with the stages of its own synthesis as hints (``tk_core.tk_walk.hints``).
 2. ``tk_llrpe`` and ``tk_crc`` (the units in ``EQ_SPLIT_UNITS``) are each synthesized alone with the same script and constraints and with their own stages, into ``build/synth/<unit>/``. The link ``tk_core.<unit>.rtl`` proves that unit netlist against the RTL module, guided by those stages.
 3. The link ``tk_core.<unit>.net`` proves the module of the block netlist against the unit netlist, register by register, with every register paired to its namesake.
 4. The block netlist is proved against the RTL with the five units as black boxes.
@@ -538,8 +538,8 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 * Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_core``, ``tk_subsys``, ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge. Seven of these findings are reads past the end of an array, and none of them reaches a result. In ``tk_walk`` the child and parent lookups stay in range because an ``F`` or ``G`` step never runs at stage 0 and no node is left from the root. In ``tk_regs`` the old candidate is read for the blind count only when the written word lies inside the candidate table. In ``tk_crc`` the column banks are read at a row clamped to the last row of the slot, and the result bits of message indices from ``K`` upward read stale inverted marks that the ``m < K`` term forces to 0. The other x of the reference are defaults of branches that hold their register, and reads behind a range test in the RTL (``tk_fset_marks``, ``tk_sched_dispatch``). The bound checkers assert each of these conditions where the value is used, so a simulation fails if a change to the RTL lets such a value reach a register.
 * Glitches and clock crossings are not judged. The block has one clock.
 * The clock gates of the RTL are library cells in the reference as in the netlist, and the checker pairs them like any other cell. The inputs of paired gates must agree.
-* A unit of ``tk_core`` takes the gated clocks of the core (``clk_core`` and every bit of ``clk_path``) at its ports beside ``clk``. The proof lists each of them as a clock, and because the checker cannot relate clocks that enter at separate ports, the check for pulses on clocks and clears is off in the proof of such a unit against the RTL, and the pass line says so. Those gates are in the block's own netlist, which is proved with the units boxed and the check on.
-* The check for pulses on clocks and clears is on in every proof of the chains above. It is off only when ``tk_subsys`` is proved whole against the RTL, because the subsystem clears its registers from its own reset synchronizer, and with the check on the checker finds no partner in the RTL for the synchronizer's flip-flop.
+* A unit of ``tk_core`` takes the gated clocks of the core (``clk_core`` and every bit of ``clk_path``) at its ports beside ``clk``. The proof lists each of them as a clock, and because the checker cannot relate clocks that enter at separate ports, the check for pulses on clocks and clears is off in the proof of such a unit against the RTL, and the pass line says so. Those gates are in the block's own netlist, which is proved with the units boxed, also with the check off (see below).
+* The check for pulses on clocks and clears is off in three proofs and on in the others. It is off when ``tk_subsys`` is proved whole against the RTL and when ``tk_core`` is proved with its units boxed, because each block clears its registers from a reset flip-flop of its own (the subsystem's reset synchronizer, the core's retiming flip-flop), for which the checker finds no partner in the RTL with the check on. It is also off in the paired link of ``tk_llrpe`` (``tk_core.tk_llrpe.net``), because the two syntheses gate the data of a path copy in the node unit differently, so the block's module shows pulses that the unit netlist lacks. No proof therefore checks the clock gates of the core for pulses.
 
 ``make eqcheck-gates`` proves that the clock gates of ``tk_core`` only remove edges in which every flip-flop behind them holds its value (design review row CG-1). It runs on the synthesis netlist of ``tk_core`` that the layout starts from, in two kinds of link:
 
@@ -550,7 +550,7 @@ The checker reads each gate as the enable of its flip-flops. Both designs start 
 
 The block is proved as its two parts. ``tk_top`` is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and it is not proved as one netlist. The wires between the parts inside ``tk_top`` are covered by the gate-level runs only.
 
-The links of ``tk_core`` below were run on the RTL of commit 1016c27 and the layout of that RTL, and have not been run on the current RTL and its layout. The links of ``tk_subsys`` were run on its current layout: ``make eqcheck EQ_TOPS=tk_subsys`` passed 7 of 7 in 1.6 min with a peak of 0.9 GB, against the RTL before the reset synchronizer took its stage count (the same logic at its default of two stages), and ``make eqcheck-routed ROUTED_AGAINST=synth`` proved the routed ``tk_subsys`` equal to its synthesis netlist, registers paired, in 8 s with a peak of 0.9 GB. The rest of the table gives the earlier figures, each run alone on the machine. The synthesis of a split unit is listed too, because ``make eqcheck`` runs it. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure. ``make eqcheck EQ_TOPS=tk_core`` ended with 7 passed, 1 failed, in 11.0 min, ``make eqcheck EQ_TOPS=tk_subsys`` with 7 passed, 0 failed, in 2.2 min, and ``make eqcheck-routed ROUTED_AGAINST=synth``, with both routed netlists named, with 2 passed, 0 failed, 0 skipped.
+Every link below was run on the current RTL and the layouts of section "Layout results", each target alone on the machine. The synthesis of a split or hinted unit is listed too, because ``make eqcheck`` runs it. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure. ``make eqcheck EQ_TOPS=tk_core EQCHECK_MEM_GB=12`` ended with 8 passed, 0 failed, in 6.0 min with a peak of 5.5 GB on the machine, ``make eqcheck EQ_TOPS=tk_subsys`` with 7 passed, 0 failed, in 1.3 min, and ``make eqcheck-routed ROUTED_AGAINST=synth`` with 1 passed, 0 failed, 1 skipped for each routed block named alone. Each routed block's ``1_2_yosys.v`` is the netlist that ``make eqcheck`` proved. The registers of the synthesis netlist that the routed one does not hold (81 in the core, 215 in the subsystem) drive no output.
 
 .. list-table::
    :header-rows: 1
@@ -561,85 +561,90 @@ The links of ``tk_core`` below were run on the RTL of commit 1016c27 and the lay
      - Result
      - Run time
      - Peak memory
-   * - ``tk_walk`` in the ``tk_core`` netlist against the RTL
+   * - ``tk_walk`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
-     - no answer within the budget (fail)
-     - 160 s
-     - 1.3 GB
+     - 20,390 cells, 5,283 registers
+     - about 4 s
+     - not recorded
+   * - ``tk_core.tk_walk.hints``: ``tk_walk`` in the ``tk_core`` netlist against the RTL, its own stages as hints
+     - ``make eqcheck EQ_TOPS=tk_core``
+     - pass
+     - 11 s
+     - 1.1 GB
    * - ``tk_llrpe`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
-     - 263,472 cells, 47,279 registers
-     - 39 s
+     - 261,728 cells, 47,343 registers
+     - about 35 s
      - not recorded
    * - ``tk_core.tk_llrpe.rtl``: the ``tk_llrpe`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - pass
-     - 191 s
-     - 4.6 GB
+     - 134 s
+     - 4.3 GB
    * - ``tk_core.tk_llrpe.net``: ``tk_llrpe`` in the ``tk_core`` netlist against the ``tk_llrpe`` netlist
      - ``make eqcheck EQ_TOPS=tk_core``
-     - pass, registers paired
-     - 105 s
-     - 1.6 GB
+     - pass, registers paired, control rule off
+     - 67 s
+     - 2.0 GB
    * - ``tk_psum`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - pass
-     - 19 s
+     - 14 s
      - 0.9 GB
    * - ``tk_sort`` in the ``tk_core`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - pass
-     - 6 s
+     - 5 s
      - 0.5 GB
    * - ``tk_crc`` synthesized alone with its stages
      - ``make eqcheck EQ_TOPS=tk_core``
      - 118,909 cells, 15,794 registers
-     - 21 s
+     - about 25 s
      - not recorded
    * - ``tk_core.tk_crc.rtl``: the ``tk_crc`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
      - pass
-     - 65 s
-     - 3.9 GB
+     - 45 s
+     - 4.0 GB
    * - ``tk_core.tk_crc.net``: ``tk_crc`` in the ``tk_core`` netlist against the ``tk_crc`` netlist
      - ``make eqcheck EQ_TOPS=tk_core``
      - pass, registers paired
-     - 21 s
-     - 0.9 GB
+     - 11 s
+     - 0.8 GB
    * - ``tk_core`` with the five units boxed against the RTL
      - ``make eqcheck EQ_TOPS=tk_core``
-     - pass, 5 units boxed
-     - 1 s
+     - pass, 5 units boxed, control rule off
+     - under 1 s
      - 0.1 GB
    * - ``tk_regs`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - pass
-     - 27 s
-     - 0.9 GB
+     - 14 s
+     - 0.8 GB
    * - ``tk_llrbuf`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - pass
-     - 3 s
+     - 2 s
      - 0.6 GB
    * - ``tk_rrec`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - pass
-     - 16 s
+     - 8 s
      - 0.7 GB
    * - ``tk_fset`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - pass
-     - 37 s
+     - 23 s
      - 0.8 GB
    * - ``tk_sched`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - pass
-     - 19 s
+     - 10 s
      - 0.7 GB
    * - ``tk_out`` in the ``tk_subsys`` netlist against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
      - pass
-     - 16 s
+     - 10 s
      - 0.7 GB
    * - ``tk_subsys`` with the six units boxed against the RTL
      - ``make eqcheck EQ_TOPS=tk_subsys``
@@ -648,13 +653,13 @@ The links of ``tk_core`` below were run on the RTL of commit 1016c27 and the lay
      - 0.6 GB
    * - Routed ``tk_core`` against its ``1_2_yosys.v``
      - ``make eqcheck-routed ROUTED_AGAINST=synth``
-     - pass, 76,142 registers paired
-     - 28 s
-     - 1.8 GB
+     - pass, 76,207 registers paired
+     - 13 s
+     - 1.7 GB
    * - Routed ``tk_subsys`` against its ``1_2_yosys.v``
      - ``make eqcheck-routed ROUTED_AGAINST=synth``
      - pass, 43,003 registers paired
-     - 11 s
+     - 7 s
      - 0.9 GB
 
 The links of ``tk_llrpe`` and ``tk_crc`` to the RTL need the most memory of the chain. With too small a memory cap the part of the search that follows the stages runs out of its share and the checker gives no answer, so give these two links a cap (``EQCHECK_MEM_GB``) well above their peaks in the table, and run them with nothing large beside them.
@@ -669,7 +674,7 @@ You run the two simulations one at a time::
 
 Both run ``build/synth/tk_top/tk_top.v`` (``GLS_NETLIST`` names another netlist) and synthesize ``tk_top`` first when it is missing. The simulator runs the standard cells from the kit's behavioural models with their timing left out, so every cell switches at once, and every value has four states. The clock gates run from the kit's model of the gate cell, whose latch starts at x like every flip-flop, and the project's model of the cell is left out. The memory macros run from the project's models in ``rtl/macros``.
 
-Both runs watch every clock gate. From the fourth rising edge of ``clk`` after ``rst_n`` rises, the latch of each gate and its gated clock must be 0 or 1 on every rising edge of ``clk``, or the simulator reports an error, and the run fails with the count of such reports and the first one. The watch is bound to the gate cells by the run script, so the test modules are unchanged. Each watcher counts itself when it is bound and again at its first check, and eight edges after the reset the run prints how many of the bound gates are checked. The run fails when the netlist holds no gate cell or when a bound gate was never checked. Both runs keep the gates working, and each ends by reading ``CTRL``, whose ``GATES_OPEN`` must be 0. No checker of the RTL is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
+Both runs watch every clock gate. From the fifth rising edge of ``clk`` after ``rst_n`` rises, the latch of each gate and its gated clock must be 0 or 1 on every rising edge of ``clk``, or the simulator reports an error, and the run fails with the count of such reports and the first one. The watch is bound to the gate cells by the run script, so the test modules are unchanged. Each watcher counts itself when it is bound and again at its first check, and eight edges after the reset the run prints how many of the bound gates are checked. The run fails when the netlist holds no gate cell or when a bound gate was never checked. Both runs keep the gates working, and each ends by reading ``CTRL``, whose ``GATES_OPEN`` must be 0. No checker of the RTL is compiled, and the tests read nothing but the ports of ``tk_top``. Results are written to ``build/gls/search/`` and ``build/gls/reset/``.
 
 ``make gls`` runs one short blind search and compares every record with the reference model, as the RTL tests do:
 
@@ -679,7 +684,7 @@ Both runs watch every clock gate. From the fourth rising edge of ``clk`` after `
 
 ``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
 
-Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` wrote from the RTL of commit 1016c27 (section "Synthesis results"), one after the other, alone on the machine. They have not been run on the current RTL. The run time is that of the whole target, the build included, and the peak memory is the most memory in use on the machine while it ran. Run one simulation at a time with nothing large beside it, because each needs the memory of the table.
+Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` wrote from the current RTL (section "Synthesis results"), one after the other, alone on the machine. The run time is that of the whole target, the build included, and the peak memory is the most memory in use on the machine while it ran. Run one simulation at a time with nothing large beside it, because each needs the memory of the table.
 
 .. list-table::
    :header-rows: 1
@@ -695,14 +700,14 @@ Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` wrote
      - 1,191
      - 690 of 690
      - passes
-     - 611 s
-     - 16.6 GB
+     - 383 s
+     - 17.8 GB
    * - ``make gls-reset``
      - 305 edges
      - 690 of 690
      - passes
-     - 76 s
-     - 14.6 GB
+     - 48 s
+     - 15.9 GB
 
 Power
 -----
@@ -720,7 +725,7 @@ The estimate leaves out these effects:
 * Other codes and channels. Smaller codes use fewer stages and shorter walks, and noise changes the selections.
 * ``tk_subsys`` and the wires to it.
 
-``make power`` has not been run on a routed ``tk_core``. The figures below are of a synthesis netlist of ``tk_core`` with its units kept, as the layout takes it, without parasitics or clock tree (``make power POWER_NETLIST=<that netlist> POWER_SDC=pnr/tk_core/tk_core.sdc POWER_SPEF=``, 157 s and 1.8 GB peak). That netlist was synthesized from an earlier RTL of the core with the clock gates, and which RTL it was is not recorded. The core has changed since, so the figures are not those of the current RTL. The clock power of the tree that the layout adds, which the gates also save, is missing from both columns.
+The figures below are of the routed ``tk_core`` of section "Layout results", with its parasitics and clock tree (``make power``, 144 s with a peak of 3.3 GB, alone on the machine). Every flip-flop but the reset retiming flip-flop ``u_rst_retime.sync_q``, whose activity is not in the dump because it holds 1 after reset, found its signal, and 12.8 % of the nets are annotated, the rest by propagation. The gates save 93.4 mW of the idle core's 95.5 mW, and 78.5 mW of 118.9 mW at ``L`` = 8.
 
 .. list-table::
    :header-rows: 1
@@ -734,47 +739,43 @@ The estimate leaves out these effects:
      - Nets annotated
    * - Idle
      - working
-     - 0.151
-     - 0.929
-     - 1.080
-     - 15.8 %
+     - 0.937
+     - 1.220
+     - 2.157
+     - 12.8 %
    * - Idle
      - held open
-     - 52.477
-     - 0.915
-     - 53.391
-     - 15.8 %
+     - 94.386
+     - 1.161
+     - 95.547
+     - 12.8 %
    * - Decoding, ``L`` = 2
      - working
-     - 11.762
-     - 0.900
-     - 12.663
-     - 15.8 %
+     - 21.801
+     - 1.174
+     - 22.975
+     - 12.8 %
    * - Decoding, ``L`` = 2
      - held open
-     - 59.305
-     - 0.886
-     - 60.192
-     - 15.8 %
+     - 108.806
+     - 1.119
+     - 109.925
+     - 12.8 %
    * - Decoding, ``L`` = 8
      - working
-     - 21.339
-     - 0.852
-     - 22.191
-     - 15.8 %
+     - 39.293
+     - 1.119
+     - 40.412
+     - 12.8 %
    * - Decoding, ``L`` = 8
      - held open
-     - 63.062
-     - 0.837
-     - 63.899
-     - 15.8 %
+     - 117.800
+     - 1.067
+     - 118.868
+     - 12.8 %
 
 What has not been run
 ---------------------
-
-These checks have not been run on the current RTL:
-
-* ``make synth`` of ``tk_top`` and of a flat ``tk_core``, the proof chain of ``tk_core`` (``make eqcheck EQ_TOPS=tk_core``, ``make eqcheck-routed ROUTED_AGAINST=synth`` on the routed core), ``make gls`` and ``make gls-reset``. Their figures in this document are of the RTL of commit 1016c27.
 
 * ``tk_top`` has not been laid out as one design. It is laid out as its two blocks and timed as one design from them (section "Timing of tk_top results"), and ``make pnr-top-models`` has not been run on these layouts.
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
@@ -782,5 +783,4 @@ These checks have not been run on the current RTL:
 * ``make eqcheck-routed`` has not been run against the RTL. Each routed block is tied to its RTL through its chain instead (section "Equivalence check").
 * ``make eqcheck-gates`` has not been run, so the clock gates of ``tk_core`` are not proved by equivalence. The runs with the gates forced open of design review row CG-1 cover them in simulation.
 * ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside it are covered by the gate-level runs only.
-* ``make power`` has not been run on the routed ``tk_core`` or on any netlist of the current RTL (section "Power").
 * ``tk_subsys`` synthesized flat and the single units synthesized alone (``make synth SYNTH_TOP=<unit>``) have no figures.
