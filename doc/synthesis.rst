@@ -481,7 +481,7 @@ Timing of ``tk_top`` results
      - 780.8 ps
      - 232.1 ps
 
-The timer left 4,880 drivers without parasitics (``annotation.rpt``), the top-level nets that the wire allowance stands for. It ran 1,352 s, and the whole target 22.6 min with a peak of 22.0 GB. The verdict of ``pnr/top_figures.py`` is a pass.
+The timer left 4,880 drivers without parasitics (``annotation.rpt``), the top-level nets that the wire allowance stands for. It ran 1,600 s, and the whole target 26.7 min with a peak of 22.1 GB. The verdict of ``pnr/top_figures.py`` is a pass.
 
 Equivalence and gate-level simulation
 -------------------------------------
