@@ -118,7 +118,7 @@ The worst paths of the timing report are from the scheduler's cycle counter thro
 Layout
 ------
 
-Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores. It is not laid out as a whole, but it is timed as a whole from the two routed blocks, with allowances for the wires and the clock between them. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners. Setup is signed off at WC (SS cells, 0.63 V, 100 °C) and hold at BC (FF cells, 0.77 V, 25 °C). ``make pnr`` runs outside CI.
+Two blocks are placed and routed from their synthesis netlists: one decoder core (``tk_core``) and the subsystem of shared units (``tk_subsys``). ``tk_top`` is the subsystem and two cores. It is not laid out as a whole, but it is timed as a whole from the two routed blocks, with allowances for the wires and the clock between them. The layout runs the stock OpenROAD flow for ASAP7 with the router listed in the Tools page, section "Which tool runs each step", on one 600 MHz clock (1,667 ps) at two corners, WC (SS cells, 0.63 V, 100 °C) and BC (FF cells, 0.77 V, 25 °C). Setup and hold are signed off at both. ``make pnr`` runs outside CI.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -329,21 +329,20 @@ The insertion delays are the first and last clock arrivals at a register in each
 Pass criteria
 ~~~~~~~~~~~~~
 
-A block passes when, at the clock of 1,667 ps:
+A block passes when, at the clock of 1,667 ps and with the port delays of its constraints:
 
 * every net is routed,
 * the router leaves no DRC violation,
-* the worst setup slack at WC is zero or more, and
-* the worst hold slack at BC is zero or more,
-* the worst clock-gating check is met, setup at WC and hold at BC, and
+* the worst setup slack and the worst hold slack are zero or more at WC and at BC,
+* the worst clock-gating check is met for setup and for hold at WC and at BC, and
 * ``tk_core`` holds at least one clock gate.
 
-Setup at BC and hold at WC are printed but not judged. The clock-gating checks are part of the worst slack of their corner too, but ``pnr/final_figures.tcl`` writes them apart (lines ``gating``, with the number of gates and the worst path), and ``pnr/figures.py`` fails when a corner or check has no such line. Both blocks bar the platform's list of cells less ``ICG*`` (``DONT_USE_CELLS`` in ``pnr/<block>/config.mk``), so that the layout can size the gates and build the clock tree through them, and ``make pnr`` refuses a configuration that still bars them. The worst gating paths of each block are written in full to ``6_gating_WC_setup.rpt`` and ``6_gating_BC_hold.rpt`` beside ``6_figures.rpt``.
+When a block misses, the failure line names every criterion that it misses, with the corner and the margin, and the worst path of a clock-gating miss. The clock-gating checks are part of the worst slack of their corner too, but ``pnr/final_figures.tcl`` writes them apart (lines ``gating``, with the number of gates and the worst path), and ``pnr/figures.py`` fails when a corner or check has no such line. Both blocks bar the platform's list of cells less ``ICG*`` (``DONT_USE_CELLS`` in ``pnr/<block>/config.mk``), so that the layout can size the gates and build the clock tree through them, and ``make pnr`` refuses a configuration that still bars them. The worst gating paths of each block are written in full to ``6_gating_WC_setup.rpt`` and ``6_gating_BC_hold.rpt`` beside ``6_figures.rpt``.
 
 Timing of ``tk_top``
 ~~~~~~~~~~~~~~~~~~~~
 
-After both blocks, ``make pnr`` times ``tk_top`` as one design, and ``make pnr-top`` does the same alone from the layouts in ``build/pnr/``. A netlist of ``tk_top`` is written from its RTL with ``tk_core`` and ``tk_subsys`` as black boxes, and the timer links it with the routed netlists of the subsystem and of the core. The core's netlist serves both positions (``g_core[0].u_core`` and ``g_core[1].u_core``), and each instance takes the parasitics of its routed block. The libraries are those of the layout, SS cells at WC for setup and FF cells at BC for hold, with the macros' one view at both.
+After both blocks, ``make pnr`` times ``tk_top`` as one design, and ``make pnr-top`` does the same alone from the layouts in ``build/pnr/``. A netlist of ``tk_top`` is written from its RTL with ``tk_core`` and ``tk_subsys`` as black boxes, and the timer links it with the routed netlists of the subsystem and of the core. The core's netlist serves both positions (``g_core[0].u_core`` and ``g_core[1].u_core``), and each instance takes the parasitics of its routed block. The libraries are those of the layout, SS cells at WC and FF cells at BC, with the macros' one view at both.
 
 The ports of ``tk_top`` keep the constraints of ``syn/tk_top.sdc``. The clock of the port ``clk`` reaches the subsystem, and each core is given a clock of its own at its clock pin, with the same period and edges. Each clock is propagated through its own block's tree, so every register sees the insertion delay of its routed block. The paths between a core and the subsystem are the only paths between two of these clocks, and they alone carry the allowances, as inter-clock uncertainty:
 
@@ -352,9 +351,9 @@ The ports of ``tk_top`` keep the constraints of ``syn/tk_top.sdc``. The clock of
 
 An annotated delay on the crossing nets would replace the routed wires of both blocks on those nets, and a latency on one block's clock would help the paths in one direction by as much as it hurts the other, so neither is used. The top-level nets have no parasitics of their own, because the wire allowance stands for them.
 
-The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pin of each core's retiming flip-flop, recovery at WC and removal at BC, like any other crossing. The raw ``rst_n`` keeps its cut.
+The reset is timed from the synchronizer's flip-flop in ``u_subsys`` into the clear pin of each core's retiming flip-flop, recovery and removal at both corners, like any other crossing. The raw ``rst_n`` keeps its cut.
 
-``tk_top`` passes when no path has negative setup slack at WC and none has negative hold slack at BC. ``pnr/top_figures.py`` prints the slack of both corners and the five worst crossing paths of each direction at each judged corner, setup at WC and hold at BC. The directions are core 0 to the subsystem, the subsystem to core 0, the reset into core 0 (every path through the core's ``rst_n`` pin, so recovery and removal), the attempt-pending flag into core 0 (``sched_core_pending``), the gate test bit into core 0 (``regs_core_gate_test``), and the same five for core 1. The two gating inputs are listed apart for the same reason as the reset. The worst clock-gating check of each core is written as well, setup at WC and hold at BC, and counts in the judgement. With the timing models these checks are inside the models, so they are judged in each block's layout only. The reset is listed apart, because the data crossings would crowd it out of the five worst paths into the core. The script also prints the run time and the peak memory of the timer. It fails on a missing report, a report without a slack line, a line that it cannot parse, a direction without a path, and negative slack. The run leaves these files in ``build/pnr/tk_top/``:
+``tk_top`` passes when no path has negative setup or hold slack at WC or at BC, and the worst clock-gating check of each core is met for setup and for hold at both corners. ``pnr/top_figures.py`` prints the slack of both corners, the clock-gating checks of each core and the five worst crossing paths of each direction, setup at WC and hold at BC. The directions are core 0 to the subsystem, the subsystem to core 0, the reset into core 0 (every path through the core's ``rst_n`` pin, so recovery and removal), the attempt-pending flag into core 0 (``sched_core_pending``), the gate test bit into core 0 (``regs_core_gate_test``), and the same five for core 1. The reset is listed apart, because the data crossings would crowd it out of the five worst paths into the core, and the two gating inputs are listed apart for the same reason. With the timing models the clock-gating checks are inside the models, so they are judged in each block's layout only. The script also prints the run time and the peak memory of the timer. It fails on a missing report, a report without a slack line, a line that it cannot parse, a corner or check without its slack or clock-gating line, a direction without a path, and negative slack. The failure line names every miss. The run leaves these files in ``build/pnr/tk_top/``:
 
 =========================================== ==============================================
 File                                        Contents

@@ -154,14 +154,17 @@ def main():
         misses.append(f"{unrouted} unrouted nets")
     if drc:
         misses.append(f"{drc} router DRC violations")
-    if slack["WC", "setup"][0] < 0:
-        misses.append(f"setup at WC misses by {-slack['WC', 'setup'][0]:.1f} ps")
-    if slack["BC", "hold"][0] < 0:
-        misses.append(f"hold at BC misses by {-slack['BC', 'hold'][0]:.1f} ps")
-    for corner, check in (("WC", "setup"), ("BC", "hold")):
-        worst = gating[corner, check][1]
-        if worst and worst[0] < 0:
-            misses.append(f"clock-gating {check} at {corner} misses by {-worst[0]:.1f} ps")
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = slack[corner, check][0]
+            if worst < 0:
+                misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = gating[corner, check][1]
+            if worst and worst[0] < 0:
+                misses.append(f"clock-gating {check} at {corner} misses by {-worst[0]:.1f} ps"
+                              f" ({worst[1]} -> {worst[2]})")
     if paths:
         print("  failing paths (corner, check, slack ps, start -> end):")
         for corner, check, value, start, end in paths:

@@ -8,7 +8,7 @@ from pathlib import Path
 
 CORNERS = ["WC", "BC"]
 CHECKS = ["setup", "hold"]
-JUDGED = [("WC", "setup"), ("BC", "hold")]
+CROSSING_CHECKS = [("WC", "setup"), ("BC", "hold")]
 DIRECTIONS = ["core0-subsys", "subsys-core0", "reset-core0", "pending-core0", "gatetest-core0",
               "core1-subsys", "subsys-core1", "reset-core1", "pending-core1", "gatetest-core1"]
 CORES = ["core0", "core1"]
@@ -49,13 +49,14 @@ def read_figures(path, models):
             if (corner, check) not in slack:
                 raise Missing(f"no {check} slack at {corner} in {path}")
     for direction in DIRECTIONS:
-        for corner, check in JUDGED:
+        for corner, check in CROSSING_CHECKS:
             if (direction, corner, check) not in crossings:
                 raise Missing(f"no {check} crossing {direction} at {corner} in {path}")
     for core in CORES:
-        for corner, check in JUDGED:
-            if (core, corner, check) not in gating:
-                raise Missing(f"no clock-gating {check} checks of {core} at {corner} in {path}")
+        for corner in CORNERS:
+            for check in CHECKS:
+                if (core, corner, check) not in gating:
+                    raise Missing(f"no clock-gating {check} checks of {core} at {corner} in {path}")
     if resources is None:
         raise Missing(f"no run time and memory in {path}")
     return slack, crossings, resources, gating
@@ -63,9 +64,10 @@ def read_figures(path, models):
 
 def check_reports(reports, models):
     names = [f"{direction}.{corner}.{check}.rpt"
-             for direction in DIRECTIONS for corner, check in JUDGED] + WHOLE_REPORTS
+             for direction in DIRECTIONS for corner, check in CROSSING_CHECKS] + WHOLE_REPORTS
     if not models:
-        names += [f"gating-{core}.{corner}.{check}.rpt" for core in CORES for corner, check in JUDGED]
+        names += [f"gating-{core}.{corner}.{check}.rpt"
+                  for core in CORES for corner in CORNERS for check in CHECKS]
     for name in names:
         path = reports / name
         if not path.is_file():
@@ -116,25 +118,32 @@ def main():
     else:
         print("  clock-gating checks (core, corner, check, gates, worst slack ps, start -> end):")
         for core in CORES:
-            for corner, check in JUDGED:
-                gates, worst, start, end = gating[core, corner, check]
-                print(f"    {core} {corner} {check:5} {gates:4d} {worst:8.1f}  {start} -> {end}")
+            for corner in CORNERS:
+                for check in CHECKS:
+                    gates, worst, start, end = gating[core, corner, check]
+                    print(f"    {core} {corner} {check:5} {gates:4d} {worst:8.1f}"
+                          f"  {start} -> {end}")
     print("  worst crossings (direction, corner, check, slack ps, start -> end):")
     for direction in DIRECTIONS:
-        for corner, check in JUDGED:
+        for corner, check in CROSSING_CHECKS:
             for value, start, end in crossings[direction, corner, check]:
                 print(f"    {direction:13} {corner} {check:5} {value:8.1f}  {start} -> {end}")
 
     # Judge the timing
     misses = []
-    for corner, check in JUDGED:
-        worst = slack[corner, check][0]
-        if worst < 0:
-            misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = slack[corner, check][0]
+            if worst < 0:
+                misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
+    if not args.models:
         for core in CORES:
-            if not args.models and gating[core, corner, check][1] < 0:
-                misses.append(f"clock-gating {check} of {core} at {corner} misses by"
-                              f" {-gating[core, corner, check][1]:.1f} ps")
+            for corner in CORNERS:
+                for check in CHECKS:
+                    gates, worst, start, end = gating[core, corner, check]
+                    if worst < 0:
+                        misses.append(f"clock-gating {check} of {core} at {corner} misses by"
+                                      f" {-worst:.1f} ps ({start} -> {end})")
     if misses:
         print(f"FAIL {name}: " + ", ".join(misses))
         return 1
@@ -142,8 +151,8 @@ def main():
     # A model's clock-to-output delay is its latest path, so its hold slack is
     # only an upper bound: a miss is real, but a pass is not a hold sign-off.
     if args.models:
-        print(f"PASS {name}: setup at WC; hold at BC not contradicted, but the models"
-              " overstate hold slack, which rests on the blocks' port budgets")
+        print(f"PASS {name}: setup at WC and BC; hold at WC and BC not contradicted, but the"
+              " models overstate hold slack, which rests on the blocks' port budgets")
         return 0
     print(f"PASS {name}")
     return 0

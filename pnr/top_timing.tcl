@@ -197,8 +197,10 @@ foreach core $core_instances index {0 1} {
 # are judged in the layout of the block.
 foreach core $core_instances index {0 1} {
   if {$models ne ""} {
-    foreach {corner check} {WC setup BC hold} {
-      puts $figures [format "gating core%d %s %s in_model" $index $corner $check]
+    foreach corner {WC BC} {
+      foreach check {setup hold} {
+        puts $figures [format "gating core%d %s %s in_model" $index $corner $check]
+      }
     }
     continue
   }
@@ -212,10 +214,12 @@ foreach core $core_instances index {0 1} {
     error "top_timing: no clock gate in $core"
   }
   set gate_pins [clock_gate_pins $gates]
-  foreach {corner check} {WC setup BC hold} {
-    puts $figures "gating core$index [gating_line $gates $gate_pins $corner $check]"
-    report_checks -to $gate_pins -scenes $corner -path_delay [expr {$check eq "setup" ? "max" : "min"}] \
-      -group_path_count 5 -format full_clock_expanded > $TOP_REPORTS/gating-core$index.$corner.$check.rpt
+  foreach corner {WC BC} {
+    foreach {check min_max} {setup max hold min} {
+      puts $figures "gating core$index [gating_line $gates $gate_pins $corner $check]"
+      report_checks -to $gate_pins -scenes $corner -path_delay $min_max \
+        -group_path_count 5 -format full_clock_expanded > $TOP_REPORTS/gating-core$index.$corner.$check.rpt
+    }
   }
 }
 
