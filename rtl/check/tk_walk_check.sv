@@ -22,6 +22,9 @@ module tk_walk_check
     input logic column_en,
     input logic taken_d,
     input logic node_info_en,
+    input tk_op_t walk_core_op_s0,
+    input tk_op_t walk_core_step_op_s0,
+    input tk_op_t walk_core_start_op_s0,
     input logic [SLOTS-1:0][STORED_WORDS-1:0] set_word_wr,
     input logic [IMAGE_BITS-1:0] slot_image[SLOTS]
 );
@@ -98,6 +101,27 @@ module tk_walk_check
   a_walk_enable_in_gate :
   assert property (@(posedge clk) disable iff (in_reset) walk_group_en |-> core_gate_en);
 
+  // Issue the start operation on a start
+  a_op_is_start :
+  assert property (@(posedge clk) disable iff (in_reset)
+    core_walk_start |-> (walk_core_op_s0 == walk_core_start_op_s0));
+
+  // Issue the stepped operation otherwise
+  a_op_is_step :
+  assert property (@(posedge clk) disable iff (in_reset)
+    !core_walk_start |-> (walk_core_op_s0 == walk_core_step_op_s0));
+
+  // Check the start operation is valid
+  a_start_op_valid :
+  assert property (@(posedge clk) disable iff (in_reset) walk_core_start_op_s0.valid);
+
+  // Check an invalid step has stage 0
+  // tk_llrpe decodes its channel part selects from the stage of the stepped
+  // operation whether or not it is valid, and stage 0 matches no part.
+  a_step_invalid_stage_0 :
+  assert property (@(posedge clk) disable iff (in_reset)
+    !walk_core_step_op_s0.valid |-> (walk_core_step_op_s0.stage == '0));
+
   // Every set-image word opens its gate exactly when the subsystem writes it into the fill slot
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar index = 0; index < STORED_WORDS; index++) begin : g_word
@@ -154,6 +178,9 @@ bind tk_walk tk_walk_check u_walk_check (
     .column_en(column_en),
     .taken_d(taken_d),
     .node_info_en(node_info_en),
+    .walk_core_op_s0(walk_core_op_s0),
+    .walk_core_step_op_s0(walk_core_step_op_s0),
+    .walk_core_start_op_s0(walk_core_start_op_s0),
     .set_word_wr(set_word_wr),
     .slot_image(slot_image)
 );
