@@ -86,6 +86,8 @@ COCOTB_TESTS = [
                               coverage="it reads the clock gates inside tk_core, which the "
                                        "coverage build does not make visible"))
       for entry in (core, gates_open(core))],
+    # Channel rows among random data on the write bus that both cores share.
+    unit("core_writes", "tk_core", 29, 600),
     # Random attempts on one core with random gaps, flushes and pending leads.
     *[entry for stress in (unit("core_gating_random", "tk_core", 25, 600,
                                 module="test_tk_core_gating",

@@ -4,8 +4,9 @@ import random
 
 import cocotb
 
-from test_tk_core import (GATE_WAKE_LEAD, JOB_FIELDS, ROWS_LANES, as_bits, make_attempt, pack,
-                          report, setup)
+from test_tk_core import (DONE_SLACK, GATE_WAKE_LEAD, JOB_FIELDS, MODE_BCAST, ROWS_LANES, as_bits,
+                          make_attempt, message_length, noise_channel, pack, report, setup)
+from tkmodel.construction import construct
 from tkmodel.scl import scl_decode
 
 
@@ -142,20 +143,24 @@ def fill_while_running(current, following, held_row, order):
     return writes
 
 
-def outcome_with_row(attempt, row, word):
-    """Model outcome of the attempt with one channel row replaced by word."""
-    words = list(attempt.rows)
-    words[row] = word
+def model_outcome(attempt, words, job):
+    """Model outcome of the attempt's code on channel row words under job."""
     channel = []
     for data in words:
         lanes = [data >> (8 * lane) & 0xFF for lane in range(ROWS_LANES)]
         channel += [value - 256 if value > 127 else value for value in lanes]
-    job = attempt.job
     rntis = [job["rnti"] >> (16 * r) & 0xFFFF for r in range(8)]
     result = scl_decode(channel, attempt.codeset, job["list_log"], job["mode"],
                         job["rnti_mask"], rntis)
     bits = as_bits(result.bits)[:len(attempt.expect["bits"])]
     return int(result.found), int(result.rnti_index), int(result.metric), bits
+
+
+def outcome_with_row(attempt, row, word):
+    """Model outcome of the attempt with one channel row replaced by word."""
+    words = list(attempt.rows)
+    words[row] = word
+    return model_outcome(attempt, words, attempt.job)
 
 
 async def start_after_done(bench, attempt, held, writes):
@@ -261,4 +266,224 @@ async def row_at_start_after_done(dut):
                 problems.append(f"{attempt.label}: started {gap} cycles after the previous "
                                 f"done, not 1")
         problems += await bench.wait_done(attempt)
+    report(dut, problems, len(chain))
+
+
+def stray_job(rng, jobs):
+    """Random job word whose fields and RNTIs all differ from those of each job in jobs.
+
+    A one-bit field that jobs hold at both values differs from the first job only.
+    """
+    values = {}
+    for name, width in JOB_FIELDS:
+        parts, size = (8, 16) if name == "rnti" else (1, width)
+        value = 0
+        for part in range(parts):
+            taken = [job[name] >> (size * part) & ((1 << size) - 1) for job in jobs]
+            if len(set(taken)) == 1 << size:
+                taken = taken[:1]
+            field = rng.getrandbits(size)
+            while field in taken:
+                field = rng.getrandbits(size)
+            value |= field << (size * part)
+        values[name] = value
+    return pack(JOB_FIELDS, values)
+
+
+class JobChurn:
+    """Core bench stepper that drives a new stray job word in each cycle not given a job."""
+
+    def __init__(self, bench, rng):
+        self.bench, self.rng = bench, rng
+        self.guard = []
+
+    async def step(self, **values):
+        if "job" not in values:
+            values["job"] = stray_job(self.rng, self.guard)
+        await self.bench.step(**values)
+
+    async def start(self, attempt):
+        """Drive the start with attempt's job in one cycle, in which the core must be ready."""
+        bench = self.bench
+        assert bench.pending_armed and bench.cycle + 1 - bench.pending_rise >= GATE_WAKE_LEAD, (
+            f"{attempt.label}: pending for fewer than {GATE_WAKE_LEAD} cycles at the start")
+        bench.expect_start(attempt)
+        job = pack(JOB_FIELDS, attempt.job)
+        await self.step(start=1, job=job)
+        problems = []
+        while not bench.last_ready:
+            if not problems:
+                problems.append(f"{attempt.label}: start not taken in cycle {bench.cycle}, "
+                                f"ready low")
+            await self.step(start=1, job=job)
+        return problems
+
+    async def wait_done(self, attempt, writes, offer=0):
+        """Step to attempt's done while writing the next fill.
+
+        With offer, start is also driven with stray job words from offer cycles before the
+        model's done up to done. Ready must stay low in those cycles.
+        """
+        bench = self.bench
+        bench.limit = bench.cycle + attempt.expect["cycles"] + 2 * DONE_SLACK
+        while len(bench.done_seen) <= attempt.done_index:
+            values = writes.pop(0) if writes else {}
+            begun = attempt.start_cycle is not None
+            if offer and begun and bench.cycle + 1 >= attempt.start_cycle + attempt.expect[
+                    "cycles"] - offer:
+                values["start"] = 1
+            await self.step(**values)
+            if values.get("start") and bench.last_ready:
+                raise AssertionError(
+                    f"{attempt.label}: start with a stray job word taken in cycle {bench.cycle}, "
+                    f"{attempt.start_cycle + attempt.expect['cycles'] - bench.cycle} cycles "
+                    f"before the model's done")
+        cycle, _, result = bench.done_seen[attempt.done_index]
+        attempt.done_cycle = cycle
+        return bench.check(attempt, cycle, result)
+
+
+def churn_chain(rng):
+    """Attempts of the job churn test, each with the spacing of its start after the previous one.
+
+    Each result field then depends on the job: the list size sets C, the RNTIs and mask decide
+    the match, and noise blocks lose every path midway, with and without early termination.
+    """
+    cases = ((20, 108, False, 3, 0, "clean", "idle"),
+             (60, 432, False, 2, 1, "clean", "back to back"),
+             (140, 864, False, 3, 1, "noise", "early offer"),
+             (12, 72, False, 1, 0, "wrong", "back to back"),
+             (4, 30, True, 2, 1, "clean", "gap 3"),
+             (40, 64, False, 0, 1, "clean", "late fill"),
+             (76, 256, False, 3, 0, "weak", "back to back"),
+             (30, 216, False, 0, 1, "noise", "back to back"),
+             (100, 864, False, 1, 0, "wrong", "gap 1"),
+             (8, 32, True, 3, 0, "clean", "back to back"),
+             (16, 128, False, 2, 1, "clean", "gap 20"),
+             (50, 432, False, 3, 1, "clean", "early offer"),
+             (140, 1728, False, 2, 1, "noise", "back to back"),
+             (1, 32, True, 0, 1, "clean", "late fill"),
+             (45, 216, False, 3, 1, "wrong", "gap 7"),
+             (90, 200, False, 2, 0, "weak", "back to back"),
+             (35, 59, True, 1, 0, "clean", "early offer"),
+             (60, 128, False, 3, 1, "noise", "back to back"),
+             (140, 300, False, 0, 0, "clean", "gap 2"),
+             (12, 108, False, 2, 1, "wrong", "late fill"),
+             (100, 216, False, 1, 1, "weak", "back to back"),
+             (20, 60, False, 3, 1, "noise", "back to back"),
+             (76, 256, False, 2, 0, "weak", "early offer"),
+             (16, 128, False, 0, 0, "clean", "back to back"),
+             (40, 64, False, 1, 0, "noise", "late fill"))
+    chain, spacings = [], []
+    for payload, e, bcast, list_log, early_term, block, spacing in cases:
+        channel, mask = None, None
+        if block == "noise":
+            channel = noise_channel(rng, construct(message_length(payload, bcast), e, bcast))
+        if not bcast:
+            mask = sum(1 << r for r in rng.sample(range(8), rng.randint(3, 6)))
+        chain.append(make_attempt(rng, f"churn {block} {spacing}", payload, e, bcast=bcast,
+                                  list_log=list_log, early_term=early_term, rnti_mask=mask,
+                                  snr_db=1.0 if block == "weak" else None,
+                                  wrong_rnti=block == "wrong", channel=channel))
+        spacings.append(spacing)
+
+    # Check that the fill fits in the decode before each start after done
+    for previous, attempt, spacing in zip(chain, chain[1:], spacings[1:]):
+        fill = len(previous.words)
+        if spacing in ("back to back", "early offer"):
+            assert previous.expect["cycles"] >= max(fill, GATE_WAKE_LEAD + 1), (
+                f"{previous.label}: C = {previous.expect['cycles']} is too short for the next "
+                f"fill")
+
+    # Check that a lost winner's RNTI changes the model's outcome
+    for attempt in chain:
+        expect = attempt.expect
+        if expect["found"] and attempt.job["mode"] != MODE_BCAST:
+            job = dict(attempt.job, rnti_mask=attempt.job["rnti_mask"] & ~(1 << expect[
+                "rnti_index"]))
+            outcome = (expect["found"], expect["rnti_index"], expect["metric"], expect["bits"])
+            assert model_outcome(attempt, attempt.rows, job) != outcome, (
+                f"{attempt.label}: the model gives the same outcome without RNTI "
+                f"{expect['rnti_index']}")
+
+    # Check the spread of lengths, list sizes, outcomes and spacings
+    seen = {(attempt.codeset.N, attempt.job["list_log"]) for attempt in chain}
+    assert {n for n, _ in seen} == {32, 64, 128, 256, 512}, sorted(seen)
+    assert {size for _, size in seen} == {0, 1, 2, 3}, sorted(seen)
+    found = [a for a in chain if a.expect["found"] and a.job["mode"] != MODE_BCAST]
+    assert sum(a.expect["rnti_index"] > 0 for a in found) >= 4, "too few matches above RNTI 0"
+    assert sum(not a.expect["found"] for a in chain) >= 6, "too few attempts without a match"
+    for early_term in (0, 1):
+        midway = [a for a in chain if a.pruned_at is not None
+                  and a.job["early_term"] == early_term]
+        assert len(midway) >= 2, f"too few attempts with early_term={early_term} lose every path"
+    kinds = {spacing.split()[0] for spacing in spacings}
+    assert kinds == {"idle", "back", "early", "gap", "late"}, kinds
+    return chain, spacings
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def job_word_churn(dut):
+    """Stray job words in every cycle but the start handshake, which must not reach a result."""
+    rng = random.Random(1110)
+    chain, spacings = churn_chain(rng)
+    bench = await setup(dut)
+    churn = JobChurn(bench, random.Random(1111))
+    problems = []
+
+    # Write the lead's fill from idle
+    churn.guard = [chain[0].job]
+    writes = bench.fill_cycles(chain[0])
+    while writes or bench.cycle + 1 - bench.pending_rise < GATE_WAKE_LEAD:
+        await churn.step(**(writes.pop(0) if writes else {}))
+
+    for index, attempt in enumerate(chain):
+        following = chain[index + 1] if index + 1 < len(chain) else None
+        spacing = spacings[index + 1] if following else "last"
+        code, job = attempt.codeset, attempt.job
+        dut._log.info("N = %d, L = %d, early_term = %d, RNTI mask 0x%02x, started %s; "
+                      "next start %s", code.N, 1 << job["list_log"], job["early_term"],
+                      job["rnti_mask"], spacings[index], spacing)
+
+        # Start, then write the next fill while the attempt runs
+        churn.guard = [job, following.job] if following else [job]
+        problems += await churn.start(attempt)
+        overlap = following is not None and spacing != "late fill"
+        writes = bench.fill_cycles(following) if overlap else []
+        offer = 6 if spacing == "early offer" else 0
+        problems += await churn.wait_done(attempt, writes, offer)
+        if index and spacings[index] in ("back to back", "early offer"):
+            gap = attempt.start_cycle - chain[index - 1].done_cycle
+            if gap != 1:
+                problems.append(f"{attempt.label}: started {gap} cycles after the previous "
+                                f"done, not 1")
+        if following is None:
+            break
+
+        # Leave the core idle with pending low, then raise pending ahead of a late fill
+        churn.guard = [following.job, job]
+        if spacing == "late fill":
+            for _ in range(10):
+                await churn.step()
+            bench.arm_pending()
+            for _ in range(8):
+                await churn.step()
+            writes = bench.fill_cycles(following)
+
+        # Hold the next start for its gap, fill and wake lead
+        gap = int(spacing.split()[1]) if spacing.startswith("gap") else 0
+        idle = 0
+        while writes or idle < gap or bench.cycle + 1 - bench.pending_rise < GATE_WAKE_LEAD:
+            await churn.step(**(writes.pop(0) if writes else {}))
+            idle += 1
+
+    # Watch the idle core for a stray done
+    churn.guard = [chain[-1].job]
+    for _ in range(40):
+        await churn.step()
+    problems += [f"after the last attempt: {error}" for error in bench.errors]
+    bench.errors.clear()
+    stray = len(bench.done_seen) - len(chain)
+    if stray:
+        problems.append(f"{stray} done pulses more than the {len(chain)} attempts")
     report(dut, problems, len(chain))
