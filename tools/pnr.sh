@@ -10,7 +10,7 @@ set -uo pipefail
 block=${1:?block}
 root=$(pwd)
 PNR_CMD=${PNR_CMD:-laypnr}
-cores=${NUM_CORES:-4}
+cores=${NUM_CORES:-$(nproc)}
 config=$root/pnr/$block/config.mk
 synth_build=$(cd "${SYNTH_BUILD:-build/synth}" 2>/dev/null && pwd) || synth_build=$root/${SYNTH_BUILD:-build/synth}
 netlist=$synth_build/$block/$block.v
@@ -49,9 +49,10 @@ mkdir -p "$results"
 cp -p "$netlist" "$results/1_2_yosys.v"
 cp -p "$sdc" "$results/1_2_yosys.sdc"
 
-# Let the repair spend area for speed in the core (tools/pnr_repair.tcl)
-repair_options=()
-[[ $block == tk_core ]] && repair_options=(POST_FLOORPLAN_TCL="$root/tools/pnr_repair.tcl")
+# Let the repair spend area for speed in the core (tools/pnr_repair.tcl), and
+# repair every block once more on its routed wires (tools/pnr_routed_repair.tcl)
+repair_options=(POST_DETAIL_ROUTE_TCL="$root/tools/pnr_routed_repair.tcl")
+[[ $block == tk_core ]] && repair_options+=(POST_FLOORPLAN_TCL="$root/tools/pnr_repair.tcl")
 
 # Run the flow to the final report and GDS
 log=$work/flow.log
