@@ -18,12 +18,16 @@ module tk_crc_check
     input tk_core_result_t                                         crc_core_result,
     input logic                                                    init_q,
     input logic                                                    running_q,
+    input logic                                                    early_term_q,
+    input logic            [        RNTIS-1:0]                     rnti_mask_q,
+    input logic            [        RNTIS-1:0][RNTI_W-1:0]         rnti_q,
     input logic                                                    done_q,
     input logic                                                    end_d1_q,
     input logic                                                    end_d2_q,
     input logic                                                    walk_crc_end,
     input logic                                                    op_first,
     input logic                                                    fold,
+    input logic                                                    state_write,
     input logic            [     LIST_MAX-1:0]                     fail_q,
     input logic            [     LIST_MAX-1:0]                     path_en,
     input logic                                                    node_read,
@@ -69,6 +73,15 @@ module tk_crc_check
   assert property (@(posedge clk) disable iff (!armed_q) gate_closed_q |-> $stable(
       crc_core_result
   ));
+
+  // Check that the RNTI settings hold while an attempt runs and are read only then
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!armed_q)
+    (running_q && !flush) |=> $stable({early_term_q, rnti_mask_q, rnti_q}));
+
+  a_job_read_running :
+  assert property (@(posedge clk) disable iff (!armed_q)
+    (init_q || fold || state_write) |-> running_q);
 
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_slot
     // Check the path clock of every slot
@@ -132,12 +145,16 @@ bind tk_crc tk_crc_check #(
     .crc_core_result(crc_core_result),
     .init_q(init_q),
     .running_q(running_q),
+    .early_term_q(early_term_q),
+    .rnti_mask_q(rnti_mask_q),
+    .rnti_q(rnti_q),
     .done_q(done_q),
     .end_d1_q(end_d1_q),
     .end_d2_q(end_d2_q),
     .walk_crc_end(walk_crc_end),
     .op_first(walk_crc_op_s1.valid && walk_crc_op_s1.first),
     .fold(fold),
+    .state_write(state_write),
     .fail_q(fail_q),
     .path_en(path_en),
     .node_read(u_set.node_read),

@@ -99,7 +99,7 @@ module tk_crc
   assign unused_inputs = ^{core_crc_job.mode, core_crc_job.list_log, core_crc_job.predicted,
       walk_crc_op_s1.first, walk_crc_op_s1.last, walk_crc_op_s1.right, walk_crc_op_s1.leaf,
       walk_crc_op_s1.step, walk_crc_op_s1.stage, walk_crc_op_s1.chunk,
-      sort_core_select.live, core_gate_en, core_path_gate_en};
+      sort_core_select.live, core_path_gate_en};
 
   tk_crc_set u_set (
       .clk                  (clk),
@@ -123,38 +123,48 @@ module tk_crc
       .set_crc_inverse      (set_crc_inverse)
   );
 
-  // Latch the job at start
+  // Start the attempt and latch its tags
   always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       init_q <= 1'b0;
       running_q <= 1'b0;
-      early_term_q <= 1'b0;
       carrier_q <= '0;
       attempt_q <= '0;
-      rnti_mask_q <= '0;
-      rnti_q <= '0;
     end else if (flush) begin
       init_q <= 1'b0;
       running_q <= 1'b0;
-      early_term_q <= 1'b0;
       carrier_q <= '0;
       attempt_q <= '0;
-      rnti_mask_q <= '0;
-      rnti_q <= '0;
     end else begin
       if (core_crc_start || init_q) begin
         init_q <= core_crc_start;
       end
       if (core_crc_start) begin
         running_q <= 1'b1;
-        early_term_q <= core_crc_job.early_term;
         carrier_q <= core_crc_job.carrier;
         attempt_q <= core_crc_job.attempt;
-        rnti_mask_q <= core_crc_job.rnti_mask;
-        rnti_q <= core_crc_job.rnti;
       end else if (done_q) begin
         running_q <= 1'b0;
       end
+    end
+  end
+
+  // Load the RNTI fields and the early-termination flag in every cycle in which no attempt runs.
+  // The start strobe arrives late from the subsystem, so only the job word comes from the port.
+  // The gate enable is ANDed in because the core gate may only stop edges in which all flops hold.
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      early_term_q <= 1'b0;
+      rnti_mask_q <= '0;
+      rnti_q <= '0;
+    end else if (flush) begin
+      early_term_q <= 1'b0;
+      rnti_mask_q <= '0;
+      rnti_q <= '0;
+    end else if (core_gate_en && !running_q) begin
+      early_term_q <= core_crc_job.early_term;
+      rnti_mask_q <= core_crc_job.rnti_mask;
+      rnti_q <= core_crc_job.rnti;
     end
   end
 
