@@ -420,6 +420,12 @@ module tk_llrpe_check
   a_chan_forward_off: assert property (@(posedge clk) disable iff (!armed_q)
     (op_fg && (op.stage != walk_llrpe_code_log)) |-> ((forward_a_q == '0) && (forward_b_q == '0)));
 
+  // The write register loads in every cycle, so a set flag must follow a decode load that saw a
+  // write of this core
+  a_chan_forward_write: assert property (@(posedge clk) disable iff (!armed_q)
+    ((forward_a_q != '0) || (forward_b_q != '0))
+    |-> $past(decode_load && !flush && rrec_core_wr_valid));
+
 `ifndef FORMAL
   // Keep the channel buffers as written at the send cycle, and check that the F and G at the
   // channel stage read them, a row sent in the start cycle included

@@ -314,10 +314,11 @@ module tk_llrpe
     end
   end
 
+  // Load the write data in every cycle, because the strobe reaches the port too late for an
+  // enable. The register also takes the other core's writes, but a forwarding flag is set only
+  // in the cycle after a write of this core.
   always_ff @(posedge clk) begin
-    if (rrec_core_wr_valid) begin
-      chan_wr_data_q <= rrec_core_wr_data;
-    end
+    chan_wr_data_q <= rrec_core_wr_data;
   end
 
   // Fill the channel buffers, one gated row at a time
@@ -391,17 +392,30 @@ module tk_llrpe
   // a read of the row being written takes the write data instead of the stored row. The test
   // of each lane is made a cycle ahead, from the selects and the row that the registers load at
   // the next edge, so that the row and part selects feed only the operand muxes. The flags load
-  // with the decode, so they match the selects and the write register in every F or G.
+  // with the decode and are set only by a write in the cycle of that load, so they match the
+  // selects and the write register in every F or G.
   always_comb begin
+    logic [BUFFERS-1:0][ROWS-1:0] row_hit;
+
+    // Match the write row without its strobe
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        row_hit[b][r] = (buf_fill_q == 1'(b)) && (rrec_core_wr_row == 5'(r));
+      end
+    end
+
+    // Test the rows that each lane selects
     for (int k = 0; k < 2; k++) begin
       for (int j = 0; j < PE; j++) begin
-        forward_a_next[k][j] = 1'b0;
-        forward_b_next[k][j] = 1'b0;
+        logic hit_a;
+        logic hit_b;
+        hit_a = 1'b0;
+        hit_b = 1'b0;
         for (int b = 0; b < BUFFERS; b++) begin
           for (int c = 0; c < CHUNKS_MAX; c++) begin
             if (PE * c + j < CODE_MAX / 2) begin
               if ((j < PE / 2) ? chan_chunk_hot_next[k][b][c] : chan_upper_hot_next[k][b][c]) begin
-                forward_a_next[k][j] |= chan_row_d[b][(PE * c + j) / LANES];
+                hit_a |= row_hit[b][(PE * c + j) / LANES];
               end
             end
           end
@@ -409,12 +423,16 @@ module tk_llrpe
             for (int c = 0; c < fg_chunks(n); c++) begin
               if (PE * c + j < (1 << (n - 1))) begin
                 if (chan_part_hot_next[k][b][part_base(n) - CHAN_BASE + c]) begin
-                  forward_b_next[k][j] |= chan_row_d[b][((1 << (n - 1)) + PE * c + j) / LANES];
+                  hit_b |= row_hit[b][((1 << (n - 1)) + PE * c + j) / LANES];
                 end
               end
             end
           end
         end
+
+        // AND the write strobe last, because it comes late from the port
+        forward_a_next[k][j] = rrec_core_wr_valid && hit_a;
+        forward_b_next[k][j] = rrec_core_wr_valid && hit_b;
       end
     end
   end
