@@ -122,7 +122,7 @@ Job and result
      - ``predicted``
      - ``C`` at the job's ``L``.
 
-The core does not use ``mode`` and takes broadcast mode from the set header instead. Inside the core ``predicted`` is read only by the core checker, which asserts that done comes exactly that many cycles after the start handshake.
+The core does not use ``mode`` and takes broadcast mode from the set header instead. ``tk_crc`` loads ``early_term``, ``rnti_mask`` and ``rnti`` in every cycle in which no attempt runs and the core clock is open, the start cycle included, and holds them from the start handshake to done. The start strobe thus enables only the registers of ``carrier``, ``attempt`` and the attempt's own state, because it arrives late from the subsystem and an enable from it would sit behind the hold buffers of the job word. Inside the core ``predicted`` is read only by the core checker, which asserts that done comes exactly that many cycles after the start handshake.
 
 ``tk_core_result_t`` is 206 bits wide and is valid in the done cycle:
 
@@ -328,7 +328,7 @@ Two reads in ``tk_crc`` have indices wider than their arrays. Result bit ``m`` r
 Clock gating
 ~~~~~~~~~~~~
 
-Each core stops the clock of state that holds no work. Every gate is a ``tk_clock_gate`` (``clk``, ``enable``, ``test_enable``, ``clk_gated``), which is the ASAP7 integrated clock-gating cell, a latch that is transparent while the clock is low followed by an AND. Nothing else sits on a clock net. A gate never replaces an enable. Every flop keeps an explicit enable, and the gate in front of a group opens when any enable of the group is high, so a gate only removes edges in which every flop of its group holds. The test enable of every gate is ``regs_core_gate_test`` (``CTRL.GATES_OPEN``), so a run with the bit set is the same design with every gate open.
+Each core stops the clock of state that holds no work. Every gate is a ``tk_clock_gate`` (``clk``, ``enable``, ``test_enable``, ``clk_gated``), which is the ASAP7 integrated clock-gating cell, a latch that is transparent while the clock is low followed by an AND. Nothing else sits on a clock net. A gate never replaces an enable. Every flop behind a gate keeps an explicit enable, and the gate in front of a group opens when any enable of the group is high, so a gate only removes edges in which every flop of its group holds. The test enable of every gate is ``regs_core_gate_test`` (``CTRL.GATES_OPEN``), so a run with the bit set is the same design with every gate open.
 
 The gates form three levels, each gated clock feeding the level below:
 
@@ -351,7 +351,7 @@ The gates form three levels, each gated clock feeding the level below:
 
 Channel-buffer and set-image groups are written by the subsystem while the core may be idle, so their gates take the free-running ``clk``. The CRC column banks of ``tk_crc_set`` are set-image groups whose read registers share their clock, so their gates also open for the decoder's column reads. A write from the subsystem that is registered in the core before it reaches its group carries the buffer or slot select of its send cycle, so it lands in the buffer or slot that was selected when it was sent, also when the start handshake toggles the select in that cycle. The CRC unit holds every set-image word in such a register (``mark_q``) with the slot of its send cycle. In the next cycle it forms each mark's table index, syndrome column and below-``K`` flag from that register and the header of that slot, and writes the slot's column banks and inverse table. The start handshake, the busy flag and the gate control stay on ``clk``, except the register of the paths in use (``core_path_used``), which the start loads on ``clk_core``.
 
-``tk_llrpe`` holds the channel write in such a register (``chan_wr_data_q``), with the row decoded against the fill buffer of its send cycle into a one-hot row select (``chan_row_wr``) that drives the enables of the row gates. A row sent in the cycle of a start handshake is still in that register when the attempt's first ``F`` reads it. A PE lane whose operand row is being written therefore takes the write data in place of the stored row. The test is made a cycle ahead. The lane flags (``forward_a_q`` and ``forward_b_q``, one per lane, on ``clk_core``) are loaded from the row decode at the input of the write register (``chan_row_d``) and from the chunk and part selects that the decode registers will hold after the same edge. The flags are formed twice, once from the stepped operation and once from the operation that a start would issue, and the start strobe only chooses between the two results, because it arrives late from the subsystem. The row select then drives only the row gates and the row enables, and no select reaches the operands through the forwarding test. An operation reads the channel only after a core edge that loaded its decode, so the flags always match the selects and the write register.
+``tk_llrpe`` holds the channel write in such a register (``chan_wr_data_q``), with the row decoded against the fill buffer of its send cycle into a one-hot row select (``chan_row_wr``) that drives the enables of the row gates. A row sent in the cycle of a start handshake is still in that register when the attempt's first ``F`` reads it. A PE lane whose operand row is being written therefore takes the write data in place of the stored row. The test is made a cycle ahead. The lane flags (``forward_a_q`` and ``forward_b_q``, one per lane, on ``clk_core``) are loaded from the row decode at the input of the write register (``chan_row_d``) and from the chunk and part selects that the decode registers will hold after the same edge. The flags are formed twice, once from the stepped operation and once from the operation that a start would issue, and the start strobe only chooses between the two results, because it arrives late from the subsystem. The row select then drives only the row gates and the row enables, and no select reaches the operands through the forwarding test. An operation reads the channel only after a core edge that loaded its decode, and a flag is set only by a write of this core in the cycle of that load, so the flags always match the selects and the write register. The write strobe is ANDed last into each flag, after the row compare and the OR over the selects. The write register itself has no enable and takes the write data bus in every cycle, because an enable from the late strobe would sit behind the hold buffers of the data. It also takes the other core's writes, which are never read, because the row registers load it only in the cycle after a write of this core and no flag is set in any other cycle.
 
 Path state of slots at or above the job's ``L`` is never enabled. The PE, memory, metric and CRC enables of slot ``l`` are qualified with ``core_path_used[l]`` (``l < L`` of the running job, set at the start handshake), the pointers of every slot are set to the slot itself at the start, and a slot at or above ``L`` is never live or a parent.
 
