@@ -29,6 +29,12 @@ export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.05
 
+# Repair setup with a margin
+# The port paths of the core carry hold buffers for their minimum input
+# delays, and the routed wires took about 30 ps more of their slack than the
+# global routes that the last repair timed, so the repair aims for 40 ps.
+export SETUP_SLACK_MARGIN = 40
+
 # Hooks
 export PRE_CTS_TCL           = $(TK_ROOT)/pnr/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(TK_ROOT)/pnr/final_figures.tcl
