@@ -40,8 +40,9 @@ namespace eval budget {
   # core gets the larger part. The reset leaves the
   # synchronizer at the root of the subsystem's own reset tree and reaches its
   # port through that tree, so it gives the subsystem 120 ps more than the
-  # writes. The start strobe is one compare deep in tk_subsys and loads every
-  # job register of tk_core, so it gives the core 70 ps more than the job word.
+  # writes. The start strobe is one compare deep in tk_subsys and loads the
+  # attempt state and next-operation decodes of every unit of tk_core, so it
+  # gives the core 70 ps more than the job word.
   # The attempt-pending flag and the gate test enable leave flip-flops of their
   # own and end at the enable of a clock gate, which is checked at the gate's
   # clock pin, ahead of the clock at the core's flip-flops. The test enable

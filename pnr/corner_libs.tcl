@@ -1,8 +1,8 @@
 # Libraries of the two corners
 
 # Read the cells and macros of WC and BC
-# Setup is judged at WC (SS cells) and hold at BC (FF cells). The macros have
-# one view, which serves both.
+# Setup and hold are judged at both, WC (SS cells) and BC (FF cells). The
+# macros have one view, which serves both.
 proc read_corner_libraries {lib_dir} {
   set cell_libs {
     asap7sc7p5t_AO_RVT_%s_nldm_211120.lib.gz

@@ -17,7 +17,7 @@ export SDC_FILE            = $(TK_ROOT)/pnr/tk_core/tk_core.sdc
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 # Corners
-# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).
+# WC is SS, 0.63 V, 100 C and BC is FF, 0.77 V, 25 C. Setup and hold are judged at both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -31,8 +31,9 @@ export PLACE_DENSITY_LB_ADDON = 0.05
 
 # Repair setup with a margin
 # The port paths of the core carry hold buffers for their minimum input
-# delays, and the routed wires took about 30 ps more of their slack than the
-# global routes that the last repair timed, so the repair aims for 40 ps.
+# delays, and the detailed routes take about 30 ps more of their slack than
+# the global routes on which the flow last repairs, so the repair aims for
+# 40 ps.
 export SETUP_SLACK_MARGIN = 40
 
 # Hooks

@@ -32,7 +32,7 @@ export MACRO_PLACE_HALO = 2 2
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 # Corners
-# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V, 25 C).
+# WC is SS, 0.63 V, 100 C and BC is FF, 0.77 V, 25 C. Setup and hold are judged at both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -46,7 +46,8 @@ export PLACE_DENSITY_LB_ADDON = 0.05
 
 # Repair hold with a margin
 # The crossings into tk_core see that block's late clock at BC, and the
-# paths to the ports lost a few picoseconds of hold after routing.
+# paths to the ports lose up to 45 ps of hold to the routed wires, which the
+# repair after routing then takes back.
 export HOLD_SLACK_MARGIN = 40
 
 # Hooks
