@@ -149,9 +149,9 @@ module tk_crc
     end
   end
 
-  // Load the RNTI fields and the early-termination flag in every cycle in which no attempt runs.
-  // The start strobe arrives late from the subsystem, so only the job word comes from the port.
-  // The gate enable is ANDed in because the core gate may only stop edges in which all flops hold.
+  // Load the RNTI settings while no attempt runs.
+  // The subsystem's start strobe is too late to enable flops fed from the job port's hold buffers.
+  // The core gate enable is in the term, so the core gate removes only edges in which they hold.
   always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
       early_term_q <= 1'b0;
