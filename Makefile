@@ -131,7 +131,8 @@ PNR_FIGURES_tk_core := --gates
 PNR_TOP_MODELS     ?= 0
 .PHONY: pnr pnr-top pnr-top-models
 pnr:
-	@rc=0; \
+	@$(if $(strip $(PNR_BLOCK)),,echo "FAIL pnr: PNR_BLOCK names no block"; exit 1;) \
+	rc=0; \
 	$(foreach b,$(PNR_BLOCK),echo "RUN  pnr $(b)"; \
 	  SYNTH_STAGES=1 SYNTH_KEEP="$(PNR_KEEP_$(b))" bash tools/synth.sh $(b) $(SYNTH_FLIST) \
 	    && $(PNR) $(b) && $(PYTHON) pnr/figures.py $(b) --work $(PNR_BUILD) $(PNR_FIGURES_$(b)) || rc=1; ) \

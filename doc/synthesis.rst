@@ -142,7 +142,7 @@ Block         Units kept as modules (``PNR_KEEP_<block>``)
 
 The logic between the units, and in ``tk_subsys`` the reset synchronizer ``tk_rst_sync``, stays at the level of the block. The netlist and its stages are written to ``build/synth/<block>/``, where ``make eqcheck`` finds them, so the netlist that the layout starts from is the one that ``make eqcheck`` proves unit by unit (section "Equivalence check"). The flow copies it into its results as ``1_2_yosys.v``. Note that ``make synth SYNTH_TOP=<block>`` writes a flat netlist to the same folder and replaces it.
 
-The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (4 unless set). The layout of ``tk_subsys`` keeps the units as levels of the routed netlist (``u_regs``, ``u_llrbuf``, ``u_rrec``, ``u_fset``, ``u_sched`` and ``u_out``), and the router may add ports to them for the nets that it buffers across a border. The layout of ``tk_core`` is flat. ``pnr/figures.py`` reads the flow's reports, prints the figures with the run time of every stage and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
+The flow then runs from floorplan to GDS in ``build/pnr/<block>/`` on ``NUM_CORES`` threads (as many as the machine has cores unless set). The layout of ``tk_subsys`` keeps the units as levels of the routed netlist (``u_regs``, ``u_llrbuf``, ``u_rrec``, ``u_fset``, ``u_sched`` and ``u_out``), and the router may add ports to them for the nets that it buffers across a border. The layout of ``tk_core`` is flat. ``pnr/figures.py`` reads the flow's reports, prints the figures with the run time of every stage and judges the block. The target fails when the flow stops, when a log, metric or report that the script reads is missing or holds a line that it cannot parse, and when a block misses a pass criterion. The failing paths are printed with the figures.
 
 =============================== ==============================================================
 File                            Contents
@@ -176,6 +176,8 @@ File                                                Contents
 ``results/asap7/<block>/base/6_final.spef``         Parasitics of the routed block
 ``reports/asap7/<block>/base/6_finish.rpt``         Final timing report of the flow
 ``reports/asap7/<block>/base/5_route_drc.rpt``      Violations left by the router
+``reports/asap7/<block>/base/6_drc.rpt``            Violations of the final layout, by the
+                                                    router's check
 ``logs/asap7/<block>/base/``                        Log and metrics of every stage, with the
                                                     run time and peak memory of the stage in
                                                     each log
@@ -200,7 +202,9 @@ Blocks
 
 The macros have one Liberty view, which is used at both corners, and no GDS, so they are empty boxes in the final GDS.
 
-``tk_subsys`` repairs hold to a margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``pnr/tk_subsys/config.mk``), and ``tk_core`` keeps the flow's default. The margin is there because the subsystem's ports into the core are held against the core's late clock at BC and lose some hold slack between the repair after global routing and the final report.
+The flow repairs timing for the last time on the global routes, and the detailed routes then take up to 45 ps of the slack that this repair leaves on the paths through the ports between the blocks. Both blocks therefore repair once more after detailed routing, on the extracted wires of the routed block, with margins of 2 ps, and route the changed nets again (the Tools page, section "Place and route"). ``tk_subsys`` also repairs hold to a margin of 40 ps (``HOLD_SLACK_MARGIN`` in ``pnr/tk_subsys/config.mk``), because its ports into the core are held against the core's late clock at BC. ``tk_core`` repairs setup to a margin of 40 ps (``SETUP_SLACK_MARGIN`` in ``pnr/tk_core/config.mk``), because the hold buffers that its input ports need for their minimum delays can share a path with the late start and write strobes. The flow's hold repair keeps its default margin there.
+
+Each block holds its units at full size. ``tk_top`` is the subsystem and two copies of the core, over a million cells in synthesis, so it is not laid out as one design, and the timing of ``tk_top`` (section "Timing of tk_top") takes the routed core for both copies. Every unit of the design is laid out in one of the two blocks.
 
 Constraints and resets
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -304,7 +308,7 @@ The channel-buffer writes (``rrec_core_wr_*``), the set-image writes (``fset_cor
 
 In the core, the channel-buffer row is decoded into the row enables of the channel buffers before their register. The set-image address is decoded into the enables of the set registers of the walk and the CRC unit and of their clock gates, and a gate's enable is checked at its clock pin, ahead of the registers' clock. The channel-buffer data goes straight into a register. The set-image data goes straight into the set registers of the walk and of the CRC unit, which looks up the CRC columns of a word in the cycle after its write, and it also feeds the walk's first-column lookup, which takes a word written in the cycle of a start. The writes give the core 40 ps more than the flush.
 
-The reset leaves the synchronizer at the root of the subsystem's own reset tree and reaches its port through that tree, so it gives the subsystem 120 ps more than the writes. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads every job register of the core, so it gives the core 70 ps of the 640 ps that the job word leaves its driver. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 60 ps larger than that of the writes.
+The reset leaves the synchronizer at the root of the subsystem's own reset tree and reaches its port through that tree, so it gives the subsystem 120 ps more than the writes. The start strobe is formed from the scheduler's fill state and one compare with the cycle counter, and it loads the attempt state and the next-operation decodes of every unit of the core, so it gives the core 70 ps of the 640 ps that the job word leaves its driver. The attempt-pending flag and the gate test bit each leave a flip-flop of their own and end at clock-gate enables. A gate's enable is checked at the gate's clock pin, which the clock reaches earlier than the registers below it, and the test bit fans out to every gate of the core, so the core's part of these two crossings is 60 ps larger than that of the writes.
 
 Hold at BC is budgeted from the receiver's clock. The driving block must reach its port no earlier than the receiver's latest insertion delay at BC, less the receiver's least part, plus the clock allowance. The receiver takes that time, less the clock allowance again, as its least input delay, because the top-level wire may be short enough to count as none. The driver therefore carries the rest of the hold delay that the receiver's clock tree calls for. The core's clock tree is the later one at BC as well, so the core keeps part of that hold delay: 110 ps on the channel-buffer data (``rrec_core_wr_data``), whose setup paths in the core are short, 90 ps on the set-image data, 80 ps on the write strobes, row and address, and 65 ps on its other inputs. The subsystem keeps 25 ps. The attempt-pending flag and the gate test bit end at gate enables, which sit at the top of the core's clock tree, so they are held against the core's earliest insertion delay at BC instead.
 
@@ -332,12 +336,12 @@ Pass criteria
 A block passes when, at the clock of 1,667 ps and with the port delays of its constraints:
 
 * every net is routed,
-* the router leaves no DRC violation,
+* the router leaves no DRC violation, counted at the end of detailed routing and again by the router's check of the final layout, because the repair on the routed wires routes its changes after the first count,
 * the worst setup slack and the worst hold slack are zero or more at WC and at BC,
 * the worst clock-gating check is met for setup and for hold at WC and at BC, and
 * ``tk_core`` holds at least one clock gate.
 
-When a block misses, the failure line names every criterion that it misses, with the corner and the margin, and the worst path of a clock-gating miss. The clock-gating checks are part of the worst slack of their corner too, but ``pnr/final_figures.tcl`` writes them apart (lines ``gating``, with the number of gates and the worst path), and ``pnr/figures.py`` fails when a corner or check has no such line. Both blocks bar the platform's list of cells less ``ICG*`` (``DONT_USE_CELLS`` in ``pnr/<block>/config.mk``), so that the layout can size the gates and build the clock tree through them, and ``make pnr`` refuses a configuration that still bars them. The worst gating paths of each block are written in full to ``6_gating_WC_setup.rpt`` and ``6_gating_BC_hold.rpt`` beside ``6_figures.rpt``.
+A slack is written to 0.1 ps, and one written as -0.0 counts as a miss. When a block misses, the failure line names every criterion that it misses, with the corner and the margin, and the worst path of a clock-gating miss. The clock-gating checks are part of the worst slack of their corner too, but ``pnr/final_figures.tcl`` writes them apart (lines ``gating``, with the number of gates and the worst path), and ``pnr/figures.py`` fails when a corner or check has no such line. Both blocks bar the platform's list of cells less ``ICG*`` (``DONT_USE_CELLS`` in ``pnr/<block>/config.mk``), so that the layout can size the gates and build the clock tree through them, and ``make pnr`` refuses a configuration that still bars them. The worst gating paths of each block are written in full to ``6_gating_WC_setup.rpt`` and ``6_gating_BC_hold.rpt`` beside ``6_figures.rpt``.
 
 Timing of ``tk_top``
 ~~~~~~~~~~~~~~~~~~~~

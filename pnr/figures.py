@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -19,12 +20,18 @@ ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\.")
 SLACK = re.compile(r"^slack (\w+) (setup|hold) worst (-?[0-9.]+) total (-?[0-9.]+)$")
 PATH = re.compile(r"^path (\w+) (setup|hold) (-?[0-9.]+) (\S+) (\S+)$")
 UNROUTED = re.compile(r"^unrouted_nets ([0-9]+)$")
+DRC_FINAL = re.compile(r"^drc_final ([0-9]+)$")
 INSERTION = re.compile(r"^insertion (\w+) early (-?[0-9.]+) late (-?[0-9.]+)$")
 GATING = re.compile(r"^gating (\w+) (setup|hold) gates ([0-9]+) worst (?:none|(-?[0-9.]+) (\S+) (\S+))$")
 
 
 class Missing(Exception):
     pass
+
+
+def negative(slack):
+    """True for a slack below zero, also for a small one printed as -0.0."""
+    return math.copysign(1.0, slack) < 0
 
 
 def seconds(text):
@@ -60,7 +67,7 @@ def read_metric(path, key):
 def read_figures(path):
     if not path.is_file():
         raise Missing(f"no figures {path}")
-    slack, paths, unrouted, insertion, gating = {}, [], None, {}, {}
+    slack, paths, unrouted, drc_final, insertion, gating = {}, [], None, None, {}, {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if m := SLACK.match(line):
             slack[m.group(1), m.group(2)] = (float(m.group(3)), float(m.group(4)))
@@ -68,6 +75,8 @@ def read_figures(path):
             paths.append((m.group(1), m.group(2), float(m.group(3)), m.group(4), m.group(5)))
         elif m := UNROUTED.match(line):
             unrouted = int(m.group(1))
+        elif m := DRC_FINAL.match(line):
+            drc_final = int(m.group(1))
         elif m := INSERTION.match(line):
             insertion[m.group(1)] = (float(m.group(2)), float(m.group(3)))
         elif m := GATING.match(line):
@@ -89,7 +98,9 @@ def read_figures(path):
                 raise Missing(f"no clock-gating {check} checks at {corner} in {path}")
     if unrouted is None:
         raise Missing(f"no unrouted net count in {path}")
-    return slack, paths, unrouted, insertion, gating
+    if drc_final is None:
+        raise Missing(f"no design rule count of the final layout in {path}")
+    return slack, paths, unrouted, drc_final, insertion, gating
 
 
 def main():
@@ -114,7 +125,7 @@ def main():
         macros = read_metric(finish, "finish__design__instance__count__macros")
         die = read_metric(finish, "finish__design__die__area")
         drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        slack, paths, unrouted, insertion, gating = read_figures(reports / "6_figures.rpt")
+        slack, paths, unrouted, drc_final, insertion, gating = read_figures(reports / "6_figures.rpt")
         if args.gates and not gating["WC", "setup"][0]:
             raise Missing(f"no clock gate in {block}, which must hold them")
     except (Missing, ValueError) as error:
@@ -143,7 +154,8 @@ def main():
         early, late = insertion[corner]
         print(f"  clock insertion {corner}  {early:7.1f} to {late:7.1f} ps")
     print(f"  unrouted nets      {unrouted:12d}")
-    print(f"  router DRC         {drc:12d}")
+    print(f"  router DRC         {drc:12d}  (route step)")
+    print(f"  router DRC         {drc_final:12d}  (final layout)")
     print(f"  run time           {sum(times.values()) / 60:12.1f} min")
     for stage, elapsed in times.items():
         print(f"    {stage:22} {elapsed:8.0f} s")
@@ -154,15 +166,17 @@ def main():
         misses.append(f"{unrouted} unrouted nets")
     if drc:
         misses.append(f"{drc} router DRC violations")
+    if drc_final:
+        misses.append(f"{drc_final} router DRC violations in the final layout")
     for corner in CORNERS:
         for check in CHECKS:
             worst = slack[corner, check][0]
-            if worst < 0:
+            if negative(worst):
                 misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
     for corner in CORNERS:
         for check in CHECKS:
             worst = gating[corner, check][1]
-            if worst and worst[0] < 0:
+            if worst and negative(worst[0]):
                 misses.append(f"clock-gating {check} at {corner} misses by {-worst[0]:.1f} ps"
                               f" ({worst[1]} -> {worst[2]})")
     if paths:

@@ -74,5 +74,15 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $figures "unrouted_nets $unrouted"
 
+# Check the kept layout against the router's rules
+# The repair on the routed wires routes its changes after the router's own
+# count, so the count of the route step does not cover the final layout.
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt -fixed_pairs off -marker_name final_drc
+set markers [[ord::get_db_block] findMarkerCategory final_drc]
+if {$markers eq "NULL" || $markers eq ""} {
+  error "final_figures: the design rule check left no markers"
+}
+puts $figures "drc_final [$markers getMarkerCount]"
+
 close $figures
 puts "final_figures: figures written to $figures_file"

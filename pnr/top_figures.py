@@ -2,6 +2,7 @@
 """Timing of tk_top from the routed blocks, judged against the pass criteria."""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -23,6 +24,11 @@ REPORT_SLACK = re.compile(r"^\s*-?[0-9.]+\s+slack \((MET|VIOLATED)\)$")
 
 class Missing(Exception):
     pass
+
+
+def negative(slack):
+    """True for a slack below zero, also for a small one printed as -0.0."""
+    return math.copysign(1.0, slack) < 0
 
 
 def read_figures(path, models):
@@ -134,14 +140,14 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             worst = slack[corner, check][0]
-            if worst < 0:
+            if negative(worst):
                 misses.append(f"{check} at {corner} misses by {-worst:.1f} ps")
     if not args.models:
         for core in CORES:
             for corner in CORNERS:
                 for check in CHECKS:
                     gates, worst, start, end = gating[core, corner, check]
-                    if worst < 0:
+                    if negative(worst):
                         misses.append(f"clock-gating {check} of {core} at {corner} misses by"
                                       f" {-worst:.1f} ps ({start} -> {end})")
     if misses:
