@@ -10,6 +10,9 @@ module tk_crc_check
     input logic                                                    rst_n,
     input logic                                                    flush,
     input logic                                                    core_crc_start,
+    input logic                                                    core_crc_early_term,
+    input logic            [        RNTIS-1:0]                     core_crc_rnti_mask,
+    input logic            [        RNTIS-1:0][RNTI_W-1:0]         core_crc_rnti,
     input logic                                                    core_gate_en,
     input logic            [     LIST_MAX-1:0]                     core_path_gate_en,
     input logic            [     LIST_MAX-1:0]                     core_path_used,
@@ -43,9 +46,12 @@ module tk_crc_check
     input logic            [    SET_SLOTS-1:0]                     inverse_en
 );
 
+  localparam int JOB_W = 1 + RNTIS + RNTIS * RNTI_W;
+
   logic armed_q = 1'b0;
   logic core_en;
   logic gate_closed_q;
+  logic [JOB_W-1:0] job_q;
 
   // Arm the checks after reset.
   // The flag starts at 0, because a run from a random state whose reset input is already
@@ -60,6 +66,7 @@ module tk_crc_check
   assign core_en = flush || core_crc_start || init_q || done_q || op_first || fold || (|fail_q)
                    || walk_crc_end || end_d1_q || end_d2_q || running_q || node_form;
 
+  // Check the core clock enables
   a_core_gate :
   assert property (@(posedge clk) disable iff (!armed_q) core_en |-> core_gate_en);
 
@@ -74,10 +81,18 @@ module tk_crc_check
       crc_core_result
   ));
 
-  // Check that the RNTI settings hold while an attempt runs and are read only then
-  a_job_held :
+  // Keep the job word of each start
+  always_ff @(posedge clk) begin
+    if (core_crc_start && !flush) job_q <= {core_crc_early_term, core_crc_rnti_mask, core_crc_rnti};
+  end
+
+  // Check the RNTI settings of an attempt
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!armed_q) core_crc_start |-> !running_q);
+
+  a_job_settings :
   assert property (@(posedge clk) disable iff (!armed_q)
-    (running_q && !flush) |=> $stable({early_term_q, rnti_mask_q, rnti_q}));
+    running_q |-> ({early_term_q, rnti_mask_q, rnti_q} == job_q));
 
   a_job_read_running :
   assert property (@(posedge clk) disable iff (!armed_q)
@@ -89,7 +104,7 @@ module tk_crc_check
     assert property (@(posedge clk) disable iff (!armed_q)
       path_en[l] |-> core_path_gate_en[l]);
 
-    // Check that a slot outside the job is never written, nor any slot of a halted core
+    // Check that unused and halted slots stay quiet
     a_unused_quiet :
     assert property (@(posedge clk) disable iff (!armed_q)
       !core_path_used[l] |-> !path_en[l]);
@@ -100,18 +115,18 @@ module tk_crc_check
 
   end
 
-  // Check the set-image gates: each is open for every write of its group
-  a_set_header :
-  assert property (@(posedge clk) disable iff (!armed_q) (header_wr || flush) |-> header_en);
-
-  a_set_mark :
-  assert property (@(posedge clk) disable iff (!armed_q) mark_wr |-> fset_core_wr_valid);
-
   // Check that a registered mark keeps the slot of its send cycle
   a_mark_slot :
   assert property (@(posedge clk) disable iff (!armed_q) mark_valid_q |-> (mark_slot_q == $past(
       fill_select_q
   )));
+
+  // Check that each set-image gate is open for every write of its group
+  a_set_header :
+  assert property (@(posedge clk) disable iff (!armed_q) (header_wr || flush) |-> header_en);
+
+  a_set_mark :
+  assert property (@(posedge clk) disable iff (!armed_q) mark_wr |-> fset_core_wr_valid);
 
   for (genvar g = 0; g < COLUMN_GROUPS; g++) begin : g_column
     a_set_column :
@@ -137,6 +152,9 @@ bind tk_crc tk_crc_check #(
     .rst_n(rst_n),
     .flush(flush),
     .core_crc_start(core_crc_start),
+    .core_crc_early_term(core_crc_job.early_term),
+    .core_crc_rnti_mask(core_crc_job.rnti_mask),
+    .core_crc_rnti(core_crc_job.rnti),
     .core_gate_en(core_gate_en),
     .core_path_gate_en(core_path_gate_en),
     .core_path_used(core_path_used),

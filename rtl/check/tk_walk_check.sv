@@ -25,6 +25,7 @@ module tk_walk_check
     input tk_op_t walk_core_op_s0,
     input tk_op_t walk_core_step_op_s0,
     input tk_op_t walk_core_start_op_s0,
+    input logic [CODE_LOG_MAX:0] walk_core_step_hot_s0,
     input logic [SLOTS-1:0][STORED_WORDS-1:0] set_word_wr,
     input logic [IMAGE_BITS-1:0] slot_image[SLOTS]
 );
@@ -101,26 +102,32 @@ module tk_walk_check
   a_walk_enable_in_gate :
   assert property (@(posedge clk) disable iff (in_reset) walk_group_en |-> core_gate_en);
 
-  // Issue the start operation on a start
+  // Check that a start issues the start operation
   a_op_is_start :
   assert property (@(posedge clk) disable iff (in_reset)
     core_walk_start |-> (walk_core_op_s0 == walk_core_start_op_s0));
 
-  // Issue the stepped operation otherwise
+  // Check that other cycles issue the stepped operation
   a_op_is_step :
   assert property (@(posedge clk) disable iff (in_reset)
     !core_walk_start |-> (walk_core_op_s0 == walk_core_step_op_s0));
 
-  // Check the start operation is valid
+  // Check that the start operation is valid
   a_start_op_valid :
   assert property (@(posedge clk) disable iff (in_reset) walk_core_start_op_s0.valid);
 
-  // Check an invalid step has stage 0
+  // Check that an invalid step has stage 0
   // tk_llrpe decodes its channel part selects from the stage of the stepped
   // operation whether or not it is valid, and stage 0 matches no part.
   a_step_invalid_stage_0 :
   assert property (@(posedge clk) disable iff (in_reset)
     !walk_core_step_op_s0.valid |-> (walk_core_step_op_s0.stage == '0));
+
+  // Check that an invalid step has the one-hot stage of stage 0
+  // The forwarding flags of tk_llrpe are formed from it and must then stay clear.
+  a_step_invalid_hot :
+  assert property (@(posedge clk) disable iff (in_reset)
+    !walk_core_step_op_s0.valid |-> (walk_core_step_hot_s0 == (CODE_LOG_MAX + 1)'(1)));
 
   // Every set-image word opens its gate exactly when the subsystem writes it into the fill slot
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
@@ -181,6 +188,7 @@ bind tk_walk tk_walk_check u_walk_check (
     .walk_core_op_s0(walk_core_op_s0),
     .walk_core_step_op_s0(walk_core_step_op_s0),
     .walk_core_start_op_s0(walk_core_start_op_s0),
+    .walk_core_step_hot_s0(walk_core_step_hot_s0),
     .set_word_wr(set_word_wr),
     .slot_image(slot_image)
 );
