@@ -387,9 +387,9 @@ def churn_chain(rng):
                                   wrong_rnti=block == "wrong", channel=channel))
         spacings.append(spacing)
 
-    # Check that the fill fits in the decode before each start after done
+    # Check that each fill fits in the decode that it overlaps
     for previous, attempt, spacing in zip(chain, chain[1:], spacings[1:]):
-        fill = len(previous.words)
+        fill = max(len(attempt.words), len(attempt.rows))
         if spacing in ("back to back", "early offer"):
             assert previous.expect["cycles"] >= max(fill, GATE_WAKE_LEAD + 1), (
                 f"{previous.label}: C = {previous.expect['cycles']} is too short for the next "

@@ -13,7 +13,10 @@ ROW_VALUES = 32
 
 
 class BusChurn:
-    """Random row and data on the shared write bus in every cycle without this core's valid."""
+    """Random data on the shared write bus in every cycle without this core's valid.
+
+    The row is random too, except in a start handshake, where it is one that the first F reads.
+    """
 
     def __init__(self, bench, rng):
         self.bench, self.rng = bench, rng
@@ -21,33 +24,51 @@ class BusChurn:
         self.plain_drive = bench.drive
         bench.drive = self.drive
         self.wrote = False
-        self.churned = False
         self.counts = dict(churned=0, after_write=0, handshake=0, decoding=0)
+        self.operands = dict(a=0, b=0)
+
+    def handshake(self, values):
+        """True when this cycle's start is taken, ready being a register output."""
+        ready = self.bench.dut.core_sched_start_ready.value
+        return bool(values.get("start")) and ready.is_resolvable and int(ready) == 1
+
+    def first_row(self, attempt):
+        """Random row of operand a or b of the first F's first chunk (row 0, 1, N/32 or N/32+1)."""
+        rows = len(attempt.rows)
+        half = rows // 2
+        row = self.rng.choice(sorted({0, 1, half, half + 1} & set(range(rows))))
+        self.operands["a" if row < half else "b"] += 1
+        return row
 
     def drive(self, values):
         bench = self.bench
         self.plain_drive(values)
-
-        # Count the previous cycle's handshake
-        if self.churned and bench.last_valid and bench.last_ready:
-            self.counts["handshake"] += 1
-
         wrote, self.wrote = self.wrote, values.get("row") is not None
-        self.churned = not self.wrote
         if self.wrote:
             return
-        bench.dut.rrec_core_wr_row.value = self.rng.randrange(ROW_VALUES)
+
+        # Leave the valid low on a row that a forwarding flag formed without it would take
+        if self.handshake(values):
+            row = self.first_row(bench.pending_start)
+            self.counts["handshake"] += 1
+        else:
+            row = self.rng.randrange(ROW_VALUES)
+        bench.dut.rrec_core_wr_row.value = row
         bench.dut.rrec_core_wr_data.value = self.rng.getrandbits(self.width)
         self.counts["churned"] += 1
         self.counts["after_write"] += wrote
         self.counts["decoding"] += bench.running is not None
 
-    def check(self, dut):
+    def check(self, dut, both_operands=False):
         counts = self.counts
-        dut._log.info("bus noise in %d cycles: %d right after a write, %d in a start handshake, "
-                      "%d while decoding", counts["churned"], counts["after_write"],
-                      counts["handshake"], counts["decoding"])
+        dut._log.info("bus noise in %d cycles: %d right after a write, %d in a start handshake "
+                      "(%d on operand a, %d on operand b of the first F), %d while decoding",
+                      counts["churned"], counts["after_write"], counts["handshake"],
+                      self.operands["a"], self.operands["b"], counts["decoding"])
         missing = [name for name, count in counts.items() if not count]
+        if both_operands:
+            missing += [f"handshake on operand {name}" for name, count in self.operands.items()
+                        if not count]
         assert not missing, f"no bus noise in the cycles {missing}"
 
 
@@ -249,6 +270,7 @@ async def rows_with_gaps(dut):
     held = sum(plan["held"] is not None for plan in plans)
     dut._log.info("%d of %d attempts with a row in the start cycle", held, count)
 
+    # Check that start handshakes met noise on rows of both operands of the first F
     problems = await run_chain(bench, chain, plans)
-    churn.check(dut)
+    churn.check(dut, both_operands=True)
     report(dut, problems, count)
