@@ -316,7 +316,12 @@ A read-through of the input, register and output units before release, with a sh
      - ``tk_core`` and ``tk_top`` missed setup at WC inside ``tk_llrpe``, on the paths from the one-hot channel row select (``chan_row_wr``) and part select (``chan_part_hot_q``) through the forwarding test of every PE lane and the channel operand mux into the PEs. Each select fed the test of every lane, which gives a lane the write data while its row is still in the write register.
      - Medium
      - The forwarding flags of each lane are registered a cycle ahead, from the row decode at the input of the write register and from the selects that the decode registers load. They are formed once for the stepped operation and once for the operation that a start would issue, and the start strobe only chooses between the two. The row select drives only the row gates and row enables, and no cycle count changes.
-     - ``core_start`` (``last_writes_at_start``, the last set word and row in the start cycle, ``row_at_start_each_length``, the last row, row 0 or another row that the first ``F`` reads in the start cycle at ``N`` = 32 to 512, and ``row_at_start_after_done``, the same in the cycle after the previous attempt's done, with the fill written while that attempt ran), the checks ``a_chan_forward`` and ``a_chan_forward_off`` of ``tk_llrpe_check`` with the cover points ``chan_forward_a_c`` and ``chan_forward_b_c``, planted fault M46 (``make mutants``), and ``make pnr-top``, which meets. The layout of ``tk_core`` (``make pnr PNR_BLOCK=tk_core``) meets every path inside the core and misses only on paths from its input ports (see Turku-SCL synthesis, section "Layout results").
+     - ``core_start`` (``last_writes_at_start``, the last set word and row in the start cycle, ``row_at_start_each_length``, the last row, row 0 or another row that the first ``F`` reads in the start cycle at ``N`` = 32 to 512, and ``row_at_start_after_done``, the same in the cycle after the previous attempt's done, with the fill written while that attempt ran), the checks ``a_chan_forward`` and ``a_chan_forward_off`` of ``tk_llrpe_check`` with the cover points ``chan_forward_a_c`` and ``chan_forward_b_c``, planted fault M46 (``make mutants``), and ``make pnr``, in which the layout of ``tk_core`` and the timing of ``tk_top`` meet (see RE-14).
+   * - RE-14
+     - ``tk_core`` missed setup at WC by 22.7 ps from its input ports, the start strobe into the RNTI settings of the CRC unit and the channel write strobe into the enables of the channel write register and into the forwarding flags. ``tk_subsys`` missed hold at BC by 30.0 ps on its ports into the cores. Each strobe was the enable of registers whose data came straight from a port, so the hold buffers that the port's minimum delay calls for sat behind the enable mux, on the strobe's path too. In both blocks the detailed routes took 30 to 45 ps of the port paths' slack after the flow's last repair on global routes.
+     - Medium
+     - The CRC unit loads the early-termination bit, the RNTI mask and the RNTIs in every cycle in which no attempt runs and the core clock is open, and holds them from the start to done. The channel write register has no enable, and the write strobe is ANDed last into the forwarding flags. No cycle count changes. Both blocks repair setup and hold once more on their extracted routed wires, and the core's repair aims at 40 ps of setup slack.
+     - ``core_start`` (``job_word_churn``, a random job word in every cycle but the handshake), ``core_writes`` (random row and data in every cycle without this core's strobe, rows in the start cycle), the checks ``a_start_idle``, ``a_job_settings`` and ``a_job_read_running`` of ``tk_crc_check``, ``a_chan_forward_write`` of ``tk_llrpe_check`` and ``a_step_invalid_hot`` of ``tk_walk_check``, planted faults M47 and M48 (``make mutants``), and ``make pnr``, in which both blocks meet at WC and at BC, the core with 31.7 ps of setup slack at WC and the subsystem with 2.9 ps of setup at WC and 2.2 ps of hold at BC, and ``tk_top`` meets (Turku-SCL synthesis, sections "Layout results" and "Timing of tk_top results").
 
 Review of clock gating
 ----------------------
@@ -335,8 +340,8 @@ The plan for clock gating of idle cores was reviewed against the requirements an
    * - CG-1
      - At ``N`` = 512, F(9) writes stage 8 of copy ``l`` in eight chunks of 32 LLRs. With stage 8 gated as one group and its enable removed, every chunk loads all 256 LLRs and 224 of them are wrong. With the gates forced open, every channel-buffer row group loads the shared write data in every cycle and overwrites the buffer being decoded.
      - High
-     - A gate never replaces an enable. Every flop keeps an explicit enable, and the gate of a group opens when any enable of the group is high.
-     - The entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start``, ``core_gating`` and ``core_gating_random`` (100 random attempts with random gaps, flushes and pending leads). ``make eqcheck-gates`` (test enable tied to 1 against 0) is written but has not been run.
+     - A gate never replaces an enable. Every flop behind a gate keeps an explicit enable, and the gate of a group opens when any enable of the group is high.
+     - The entries ending in ``_gates_open``, each compared with its partner run beat by beat and cycle by cycle (``results_trace``): ``top_blind``, ``top_modes``, ``top_list_sizes``, ``top_early_term``, ``top_reset``, ``top_latency``, ``core``, ``core_start``, ``core_small_start``, ``core_gating`` and ``core_gating_random`` (100 random attempts with random gaps, flushes and pending leads). ``make eqcheck-gates`` (test enable tied to 1 against 0) proves the write-group gates of ``tk_walk``, ``tk_llrpe``, ``tk_psum`` and ``tk_crc``, and its link of the whole core, which covers the core and path gates, gave no answer (Turku-SCL synthesis, section "Equivalence check").
    * - CG-2
      - On an idle core with its gate closed, the job registers and the walk's first operation load at the end of the handshake cycle, and only the start input from the subsystem says so, too late for a gate at the root of the core's clock tree. Registering the start moves every decode by a cycle (``N`` = 512, ``K`` = 164, ``L`` = 8, ``E`` = 432 would take 957 cycles instead of 956).
      - High

@@ -178,7 +178,7 @@ The LLR, partial-sum and node data that the units pass to each other (``llrpe_so
 Results
 -------
 
-A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores. Of its tasks, ``release`` took 80 s, ``list`` 65 s and ``dispatch`` 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again. With the clock gates, ``make formal FORMAL_PROOFS=formal/tk_gate.sby MUTANT_PROOFS=`` passed in 231 s under a falling load of about 10 on eight cores, ``rules`` taking 230 s and ``reach`` 73 s, with a peak of 1.1 GB. About two minutes of ``rules`` go to writing the model for the solver. Under a load of about 26 the unbounded proof took 474 s.
+A bounded proof covers every trace of that many cycles from reset, and the reset and start inputs stay free within them. Before the admission rework the first six tasks took 634 s with ``make formal``, every proof file started at once on eight cores. Before the window change the whole ``make formal``, with its 10 tasks and proofs (M07, M22 and M34 among them), passed in 893 s, the longest task being ``tk_ptr`` ``llr_view``, on eight cores that also ran ``make test``. With the window taken at the check, ``make formal FORMAL_PROOFS=formal/tk_sched_conserve.sby MUTANT_PROOFS=`` passed in 348 s on a shared machine under a load of about 20 on eight cores. Of its tasks, ``release`` took 80 s, ``list`` 65 s and ``dispatch`` 347 s. The other proofs of ``make formal`` read no scheduler file and were not run again. With the clock gates, ``make formal FORMAL_PROOFS=formal/tk_gate.sby MUTANT_PROOFS=`` passed in 231 s under a falling load of about 10 on eight cores, ``rules`` taking 230 s and ``reach`` 73 s, with a peak of 1.1 GB. About two minutes of ``rules`` go to writing the model for the solver. Under a load of about 26 the unbounded proof took 474 s. On the current RTL the whole ``make formal`` passed its 12 tasks and proofs in 892 s, every proof file started at once on eight cores under a load of up to about 29 and a peak of 7.9 GB in use, ``tk_gate`` ``rules`` taking 568 s and the longest task, ``tk_ptr`` ``sum_view``, 891 s.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +219,7 @@ A bounded proof covers every trace of that many cycles from reset, and the reset
    * - ``tk_gate`` ``rules``
      - abc pdr
      - unbounded
-     - proved, 1,812 rules on 35 gates and 1,008 gated flip-flops and write ports
+     - proved, 1,942 rules on 35 gates and 1,074 gated flip-flops and memories
    * - ``tk_gate`` ``reach``
      - smtbmc yices
      - cover, 16 cycles

@@ -244,7 +244,7 @@ The frozen-set generator also returns one decode length per list size (``fset_sc
 Operation stream
 ~~~~~~~~~~~~~~~~
 
-``tk_walk`` drives one registered ``tk_op_t`` per cycle (``walk_core_op_s1``) to ``tk_sort`` and ``tk_crc``. It also drives the next operation (``walk_core_op_s0``) to ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` and the stage of the next operation without the start as a one-hot word (``walk_core_step_hot_s0[n_max:0]``), so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. The next operation is the walk's root ``F`` in the cycle of a start handshake and the stepped operation in every other cycle. Both are driven in every cycle as well, the stepped operation as ``walk_core_step_op_s0`` and the operation that a start would issue as ``walk_core_start_op_s0``, and ``tk_llrpe`` forms its channel forwarding flags from each of them (see `Clock gating`_). The one-hot stage is formed from a registered one-hot copy of the current stage, which the walk shifts down after the last chunk of an ``F`` or ``G``, up when it leaves a node, and resets to stage 0 at the end of the walk. It does not wait for the node classification, so the copy selects stay off that lookup. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
+``tk_walk`` drives one registered ``tk_op_t`` per cycle (``walk_core_op_s1``) to ``tk_sort`` and ``tk_crc``. It also drives the next operation (``walk_core_op_s0``) to ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` and the stage of the next operation without the start as a one-hot word (``walk_core_step_hot_s0[n_max:0]``), so that ``tk_llrpe``, ``tk_psum`` and ``tk_sort`` can register their stage decodes and per-path copy selects a cycle early. The next operation is the walk's root ``F`` in the cycle of a start handshake and the stepped operation in every other cycle. Both are driven in every cycle as well, the stepped operation as ``walk_core_step_op_s0`` and the operation that a start would issue as ``walk_core_start_op_s0``, and ``tk_llrpe`` forms its channel forwarding flags from each of them (see `Clock gating`_). The start operation is always valid, and an invalid stepped operation has stage 0 and the one-hot stage of stage 0, which match no channel part, because ``tk_llrpe`` decodes its channel selects and flags from the stepped operation whether or not it is valid. ``tk_walk_check`` asserts these rules at the walk's ports. The one-hot stage is formed from a registered one-hot copy of the current stage, which the walk shifts down after the last chunk of an ``F`` or ``G``, up when it leaves a node, and resets to stage 0 at the end of the walk. It does not wait for the node classification, so the copy selects stay off that lookup. ``tk_sort`` gives the parent map in one-hot form as well (``sort_core_parent_hot``) for the same purpose. An operation of ``c`` cycles has ``valid`` on each of them, ``chunk`` counting 0 to ``c - 1``, ``first`` on chunk 0 and ``last`` on the last chunk. ``stage`` is the node's stage ``s``, ``right`` tells whether the node is its parent's right child (for a leaf, whether the leaf index is odd), ``leaf`` is the index of the node's first leaf, ``info`` the decoding-order index of its first information bit, and ``crc`` marks a CRC leaf and a REP or Rate-1 node whose information bits are CRC bits. ``phase`` and ``step`` name what each chunk does, so that no unit divides the chunk count. The walk starts the cycle after the start handshake and ends with its last operation. ``walk_core_end`` pulses on the cycle after it. ``tk_walk`` takes the list size of the job (``core_walk_list_log``) for the step counts.
 
 .. list-table::
    :header-rows: 1

@@ -93,27 +93,27 @@ Synthesis results
      - Estimated slack (ps)
      - Run time, peak memory
    * - ``tk_top``
-     - ``make synth SYNTH_TOP=tk_top``
-     - 1,121,168
-     - 194,153
+     - ``make synth``
+     - 1,124,431
+     - 194,025
      - 690
-     - 175,900.3
-     - −111.6
-     - −11,037.1
-     - 29
-     - 1.4 min, 4.7 GB
+     - 176,161.6
+     - −81.6
+     - −5,717.9
+     - 53
+     - 2.4 min, 4.8 GB
    * - ``tk_core``
      - ``make synth SYNTH_TOP=tk_core``
-     - 475,174
+     - 474,730
      - 75,936
      - 345
-     - 66,028.4
-     - −66.1
-     - −992.1
-     - 28
-     - 0.7 min, 2.6 GB
+     - 66,061.8
+     - −177.8
+     - −100,875.4
+     - 27
+     - 1.0 min, 3.0 GB
 
-The worst paths of the timing report are from the scheduler's cycle counter through the start decision, the start strobe and the walk's next operation into the copy selects of ``tk_psum`` (−111.6 ps) in ``tk_top``, and from the copy flags of the node unit of ``tk_llrpe`` into its relative-metric registers (−66.1 ps) in ``tk_core``. Synthesis figures move by tens of picoseconds on small changes to the RTL, and only placement and routing settle the paths that miss in the timing report. The two blocks are laid out from netlists that keep their units, whose figures are given in section "Layout results".
+The worst paths of the timing report are from the copy flags of the node unit of ``tk_llrpe`` into its copy-order registers (−81.6 ps) in ``tk_top``, and from the CRC unit's registered mark slot through its column lookup into its column banks (−177.8 ps) in ``tk_core``. Synthesis figures move by tens of picoseconds on small changes to the RTL, and only placement and routing settle the paths that miss in the timing report. The two blocks are laid out from netlists that keep their units, whose figures are given in section "Layout results".
 
 Layout
 ------
@@ -328,7 +328,7 @@ Input, minimum          The block's own insertion delay at BC, less its own leas
 
 The insertion delay at BC in the minimum delays is the receiver's latest, or its earliest for the gate enables. For the channel-buffer write strobe and row, for example, ``tk_subsys`` gets output delays of 868 and −352 ps, and ``tk_core`` input delays of 899 and 302 ps.
 
-The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds ``tk_core`` 536 to 640 ps at WC and 300 to 382 ps at BC, and ``tk_subsys`` 311 to 349 ps at WC and 182 to 211 ps at BC. These were measured on layouts of an earlier RTL with the clock gates, and the current layouts print their own (section "Layout results"). The file refuses, with an error that names the port, any crossing whose sum exceeds its limit. The check runs whenever a block's constraints or the timing of ``tk_top`` read the file, and ``tclsh pnr/budgets.tcl`` runs it alone. When you take the insertion delays of a new layout into the file, run the check again before the next layout, and move the parts of a crossing that it refuses.
+The insertion delays are the first and last clock arrivals at a register in each routed block, which ``make pnr`` prints with the figures. ``pnr/budgets.tcl`` holds ``tk_core`` 536 to 640 ps at WC and 300 to 382 ps at BC, and ``tk_subsys`` 311 to 349 ps at WC and 182 to 211 ps at BC. These were measured on layouts of an earlier RTL with the clock gates, and the current layouts print their own (section "Layout results"). The file refuses, with an error that names the port, any crossing whose sum exceeds its limit. The check runs whenever a block's constraints or the timing of ``tk_top`` read the file, and ``tclsh pnr/budgets.tcl`` runs it alone. When you take the insertion delays of a new layout into the file, run the check again before the next layout, and move the parts of a crossing that it refuses. With the figures of the current layouts (562.6 to 664.2 ps at WC in the core, 283.9 ps the subsystem's earliest), each crossing out of a core sums to 1,934.2 ps against a limit of 1,900.9 ps, so the file would refuse those crossings by 33.3 ps, and every crossing into a core stays within its limit. The timing of ``tk_top`` from the routed blocks, which signs off the crossings, meets them with 221.4 ps of setup slack (section "Timing of tk_top results"). No layout has been run on budgets from the current figures.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -396,95 +396,94 @@ The two cores share one model, as they share one routed netlist and its parasiti
 Layout results
 ~~~~~~~~~~~~~~
 
-Both blocks were laid out on the current RTL, each from its netlist with the units kept and against the budgets of ``pnr/budgets.tcl``, alone on the machine on eight router threads (``NUM_CORES=8 make pnr PNR_BLOCK=...``). The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it. The peak memory is the most memory in use on the machine while the target ran.
+Both blocks and the timing of ``tk_top`` were run by one plain ``make pnr`` from a clean checkout of the current RTL, each block from its netlist with the units kept and against the budgets of ``pnr/budgets.tcl``, alone on the machine on its eight cores. The RTL has not changed since, only the bound checkers, the tests and the documents, which synthesis does not read. The clock is 1,667 ps (600 MHz) in every figure. A WNS of 0 means that every path meets, and the worst slack is given beside it.
 
-Neither block meets its budgets, and each misses only on its ports into or out of the other block. ``tk_core`` misses setup at WC by 22.7 ps (TNS −136.1 ps) on paths from its input ports: from the start strobe ``sched_core_start_valid`` into the job registers of the CRC unit (``rnti_q``), and from the channel write strobe ``rrec_core_wr_valid`` into the enables of the channel write register (``chan_wr_data_q``) and into the lane forwarding flags of ``tk_llrpe`` (``forward_a_q``, ``forward_b_q``). The ten worst endpoints all start at these two ports. The reset tree of the core starts at its retiming flip-flop, with 278.8 ps of recovery slack at WC and 85.9 ps of removal slack at BC. ``tk_subsys`` misses hold at BC on its ports into the cores, where its hold repair stops short.
+Both blocks meet every criterion. The closest paths of ``tk_core`` are its outputs to ``tk_subsys`` (31.7 ps, the CRC unit's done flag) for setup at WC and the channel write register into a channel row (26.7 ps) for hold at BC. Those of ``tk_subsys`` are its ports into the cores, a set-image address (2.9 ps, setup at WC) and a channel write strobe (2.2 ps, hold at BC), which the repair on the routed wires brings just above its margin. The reset tree of the core starts at its retiming flip-flop, with 354.4 ps of recovery slack at WC and 120.6 ps of removal slack at BC.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 33 33
 
-   * - Figure
-     - ``tk_core`` (``make pnr PNR_BLOCK=tk_core``)
-     - ``tk_subsys`` (``make pnr PNR_BLOCK=tk_subsys``)
+   * - Figure (``make pnr``)
+     - ``tk_core``
+     - ``tk_subsys``
    * - Synthesis with the units kept, WNS / estimated slack
-     - −353.6 ps / 7 ps
+     - −251.8 ps / −4 ps
      - −402.9 ps / −65 ps
    * - Die area, cell area with macros, utilization
-     - 122,741 µm², 77,272 µm², 64.5 %
-     - 102,793 µm², 48,563 µm², 48.5 %
+     - 122,862 µm², 76,702 µm², 64.0 %
+     - 102,793 µm², 48,614 µm², 48.5 %
    * - Standard cells (taps included, fillers not)
-     - 602,794, with 345 clock gates, no macro
-     - 228,833 and 11 macros, no clock gate
+     - 601,625, with 345 clock gates, no macro
+     - 229,560 and 11 macros, no clock gate
    * - Setup at WC, WNS / TNS (worst slack)
-     - −22.7 / −136.1 ps
-     - 0 / 0 ps (12.8 ps)
+     - 0 / 0 ps (31.7 ps)
+     - 0 / 0 ps (2.9 ps)
+   * - Hold at WC, WNS / TNS (worst slack)
+     - 0 / 0 ps (65.5 ps)
+     - 0 / 0 ps (77.9 ps)
+   * - Setup at BC, WNS / TNS (worst slack)
+     - 0 / 0 ps (369.8 ps)
+     - 0 / 0 ps (331.6 ps)
    * - Hold at BC, WNS / TNS (worst slack)
-     - 0 / 0 ps (24.7 ps)
-     - −30.0 / −1,171.9 ps
-   * - Setup at BC and hold at WC, worst slack
-     - 291.3 ps and 67.7 ps
-     - 365.2 ps and 77.9 ps
-   * - Clock-gating checks, setup at WC and hold at BC, worst slack
-     - 49.9 ps and 167.3 ps
+     - 0 / 0 ps (26.7 ps)
+     - 0 / 0 ps (2.2 ps)
+   * - Clock-gating checks, worst slack of setup and hold at WC, and at BC
+     - 162.5 and 194.4 ps, 476.1 and 189.9 ps
      - no gate
    * - Clock insertion delay, first to last register
-     - 505.3 to 611.4 ps at WC, 282.8 to 357.9 ps at BC
+     - 562.6 to 664.2 ps at WC, 317.9 to 390.4 ps at BC
      - 283.9 to 342.1 ps at WC, 170.8 to 209.0 ps at BC
-   * - Unrouted nets, router DRC violations
-     - 0, 0
-     - 0, 0
-   * - Run time of the flow (clock tree)
-     - 7.1 min (clock tree 2.1 min)
-     - 3.2 min (clock tree 1.0 min)
-   * - Run time and peak memory of the target, synthesis included
-     - 8.3 min, 8.5 GB
-     - 3.9 min, 4.3 GB
-   * - Failing paths
-     - Setup at WC from the input ports: the start strobe into the CRC unit's job registers (−22.7 ps), and the channel write strobe into the write register's enables (−22.1 ps) and the lane forwarding flags (−8.0 ps)
-     - Hold at BC on the ports into the cores: the write strobes and addresses of rate recovery and the set loader (−30.0 ps), a job bit and the flush
+   * - Unrouted nets, router DRC violations after routing and in the final layout
+     - 0, 0 and 0
+     - 0, 0 and 0
+   * - Run time of the flow's stages (clock tree)
+     - 26.6 min (16.6 min)
+     - 4.5 min (1.3 min)
    * - Result
-     - Fail, setup at WC on port paths
-     - Fail, hold at BC on port paths
+     - Pass
+     - Pass
+
+The whole ``make pnr`` ran 67.5 min, synthesis of both blocks and the timing of ``tk_top`` included, with a peak of 21.2 GB in use on the machine, set by the timing of ``tk_top``. ``make synth`` before it ran 2.4 min with a peak of 4.8 GB.
 
 Timing of ``tk_top`` results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tk_top`` was timed from the two layouts of section "Layout results" (``make pnr-top``), alone on the machine. The table gives the lower figure of the two cores. Every check is met, so ``tk_top`` meets 600 MHz, and the port paths on which ``tk_core`` misses its own budgets meet with the real delays of ``tk_subsys``.
+``tk_top`` was timed from the two layouts of section "Layout results" by the same ``make pnr``. The table gives the lower figure of the two cores. Every check is met, so ``tk_top`` meets 600 MHz.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Figure
+   * - Figure (``make pnr``)
      - WC
      - BC
    * - Setup, WNS / TNS (worst slack)
      - 0 / 0 ps (11.6 ps)
      - 0 / 0 ps (629.1 ps)
    * - Hold, WNS / TNS (worst slack)
-     - 0 / 0 ps (67.7 ps)
-     - 0 / 0 ps (25.1 ps)
+     - 0 / 0 ps (65.4 ps)
+     - 0 / 0 ps (26.9 ps)
    * - Worst crossing, ``tk_subsys`` to a core, setup / hold
-     - 44.9 ps, the scheduler's time base into the CRC unit's job registers (``rnti_q``)
-     - 124.5 ps, channel-buffer write data into the core's write register
+     - 142.9 ps, a set-image word into the CRC unit's mark register
+     - 145.8 ps, the settings hold flag of ``tk_regs`` into the CRC unit's relative-metric register
    * - Worst crossing, a core to ``tk_subsys``, setup / hold
-     - 292.3 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
-     - 213.2 ps, the CRC unit's attempt into the result FIFO of ``tk_out``
-   * - Attempt-pending flag into the core and path gates, setup / hold
-     - 615.1 ps
-     - 246.8 ps
+     - 221.4 ps, the CRC unit's done flag into the result FIFO of ``tk_out``
+     - 248.2 ps, the CRC unit's carrier into the result FIFO of ``tk_out``
+   * - Attempt-pending flag into a core, setup / hold
+     - 312.6 ps, into the CRC unit's early-termination bit
+     - 166.8 ps, into the CRC unit's RNTIs
    * - Gate test bit into every gate, setup / hold
-     - 170.0 ps
-     - 180.7 ps
+     - 148.6 ps
+     - 258.9 ps
    * - Clock-gating checks of each core, setup / hold
-     - 120.2 ps
-     - 174.2 ps
+     - 148.6 ps / 393.6 ps
+     - 824.6 ps / 187.6 ps
    * - Reset into each core's retiming flip-flop, recovery / removal
-     - 780.8 ps
-     - 232.1 ps
+     - 649.9 ps
+     - 288.2 ps
 
-The timer left 4,880 drivers without parasitics (``annotation.rpt``), the top-level nets that the wire allowance stands for. It ran 1,600 s, and the whole target 26.7 min with a peak of 22.1 GB. The verdict of ``pnr/top_figures.py`` is a pass.
+The timer left 5,012 drivers without parasitics (``annotation.rpt``), the top-level nets that the wire allowance stands for. The timer ran 2,001 s with a peak of 20.15 GB by its own count, and its step of ``make pnr`` 2,003 s. The verdict of ``pnr/top_figures.py`` is a pass.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -538,22 +537,24 @@ A proof passes only when the checker finds the two designs equal. A difference, 
 
 * Every power-up state of the netlist behaves, at every output and on every cycle, like some power-up state of the RTL. Against the RTL, registers are matched freely, so moved or merged registers are allowed. Against a netlist, every register is paired by name, and the result line counts the registers paired and left unpaired.
 * The memory macros are black boxes in both designs and are compared at their pins.
-* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_core``, ``tk_subsys``, ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge. Seven of these findings are reads past the end of an array, and none of them reaches a result. In ``tk_walk`` the child and parent lookups stay in range because an ``F`` or ``G`` step never runs at stage 0 and no node is left from the root. In ``tk_regs`` the old candidate is read for the blind count only when the written word lies inside the candidate table. In ``tk_crc`` the column banks are read at a row clamped to the last row of the slot, and the result bits of message indices from ``K`` upward read stale inverted marks that the ``m < K`` term forces to 0. The other x of the reference are defaults of branches that hold their register, and reads behind a range test in the RTL (``tk_fset_marks``, ``tk_sched_dispatch``). The bound checkers assert each of these conditions where the value is used, so a simulation fails if a change to the RTL lets such a value reach a register.
+* Where the RTL gives x (a read past the end of an array, or a value that it leaves open), any value of the netlist is accepted, and the pass line says so. The RTL of ``tk_walk``, ``tk_sort``, ``tk_crc``, ``tk_fset``, ``tk_sched``, ``tk_regs`` and ``tk_out`` holds such x, and the target prints each finding with the result. A proof against a netlist has no x to judge. Seven of these findings are reads past the end of an array, and none of them reaches a result. In ``tk_walk`` the child and parent lookups stay in range because an ``F`` or ``G`` step never runs at stage 0 and no node is left from the root. In ``tk_regs`` the old candidate is read for the blind count only when the written word lies inside the candidate table. In ``tk_crc`` the column banks are read at a row clamped to the last row of the slot, and the result bits of message indices from ``K`` upward read stale inverted marks that the ``m < K`` term forces to 0. The other x of the reference are defaults of branches that hold their register, and reads behind a range test in the RTL (``tk_fset_marks``, ``tk_sched_dispatch``). The bound checkers assert each of these conditions where the value is used, so a simulation fails if a change to the RTL lets such a value reach a register.
 * Glitches and clock crossings are not judged. The block has one clock.
 * The clock gates of the RTL are library cells in the reference as in the netlist, and the checker pairs them like any other cell. The inputs of paired gates must agree.
 * A unit of ``tk_core`` takes the gated clocks of the core (``clk_core`` and every bit of ``clk_path``) at its ports beside ``clk``. The proof lists each of them as a clock, and because the checker cannot relate clocks that enter at separate ports, the check for pulses on clocks and clears is off in the proof of such a unit against the RTL, and the pass line says so. Those gates are in the block's own netlist, which is proved with the units boxed, also with the check off (see below).
-* The check for pulses on clocks and clears is off in three proofs and on in the others. It is off when ``tk_subsys`` is proved whole against the RTL and when ``tk_core`` is proved with its units boxed, because each block clears its registers from a reset flip-flop of its own (the subsystem's reset synchronizer, the core's retiming flip-flop), for which the checker finds no partner in the RTL with the check on. It is also off in the paired link of ``tk_llrpe`` (``tk_core.tk_llrpe.net``), because the two syntheses gate the data of a path copy in the node unit differently, so the block's module shows pulses that the unit netlist lacks. No proof therefore checks the clock gates of the core for pulses.
+* The check for pulses on clocks and clears is on in every link of ``tk_subsys``, in the paired link of ``tk_crc`` and in the link of the routed subsystem, and off in every other link of ``tk_core``. Besides the unit links against the RTL above, the target keeps it off in every link of ``tk_core`` and ``tk_llrpe``. The core clears its registers from its retiming flip-flop, for which the checker finds no partner in the RTL with the check on, and the two syntheses of ``tk_llrpe`` gate the data of a path copy in the node unit differently, so the block's module shows pulses that the unit netlist lacks. A proof of ``tk_subsys`` whole against the RTL (``make eqcheck-routed`` against the RTL) also turns it off, because the subsystem's reset synchronizer has no partner there either. No proof therefore checks the clock gates of the core for pulses.
 
 ``make eqcheck-gates`` proves that the clock gates of ``tk_core`` only remove edges in which every flip-flop behind them holds its value (design review row CG-1). It runs on the synthesis netlist of ``tk_core`` that the layout starts from, in two kinds of link:
 
-1. Each unit that holds gates of its own (``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_sort``, ``tk_crc``) is proved with ``core_gate_test`` tied to 1 against the same module with it tied to 0 (``tk_core.<unit>.gates``). The unit's gated clock inputs (``clk_core``, ``clk_path``) are driven from ``clk`` in both designs, as if the core and path gates were open, so this link covers the write-group gates of the unit.
+1. Each unit that holds gates of its own (``tk_walk``, ``tk_llrpe``, ``tk_psum``, ``tk_crc``) is proved with ``core_gate_test`` tied to 1 against the same module with it tied to 0 (``tk_core.<unit>.gates``). The unit's gated clock inputs (``clk_core``, ``clk_path``) are driven from ``clk`` in both designs, as if the core and path gates were open, so this link covers the write-group gates of the unit.
 2. The whole core is proved with ``regs_core_gate_test`` tied to 1 against the same netlist with it tied to 0 (``tk_core.gates``). This link covers every gate, the core and path gates included.
 
-The checker reads each gate as the enable of its flip-flops. Both designs start from two cycles of reset, because a gate may close on a state that only an unreset design can hold, and every register that the reset leaves unset powers up alike in both, since the two designs stand for one chip with the test bit set either way. A pass therefore covers every state that the reset reaches. A unit without a gate, or a netlist in which the units are not modules (a routed one), leaves out the first kind of link and prints why. ``GATES_NETLIST`` names another netlist of ``tk_core``. The target ends with ``N passed, N failed``.
+The checker reads each gate as the enable of its flip-flops. Both designs start from two cycles of reset, because a gate may close on a state that only an unreset design can hold, and every register that the reset leaves unset powers up coupled in both, alike or opposite bit for bit, since the two designs stand for one chip with the test bit set either way. A pass therefore covers every state that the reset reaches. A unit without a gate, or a netlist in which the units are not modules (a routed one), leaves out the first kind of link and prints why. ``GATES_NETLIST`` names another netlist of ``tk_core``. The target ends with ``N passed, N failed``.
+
+``make eqcheck-gates EQCHECK_MEM_GB=12`` was run once on the synthesis netlist of the layouts of section "Layout results", alone on the machine, and ended with 4 passed, 1 failed in 14.0 min with a peak of 4.7 GB. The unit links pass: ``tk_walk`` in 22 s (0.7 GB), ``tk_llrpe`` in 587 s (3.8 GB), ``tk_psum`` in 34 s (1.1 GB) and ``tk_crc`` in 127 s (0.9 GB). ``tk_sort`` holds no gate of its own. The whole-core link ``tk_core.gates`` ended after 45 s with no answer (exit 2), because the checker refused the certificate of its own prover at a loop entry, which says nothing of the designs. It counts as a failure and has not been run again.
 
 The block is proved as its two parts. ``tk_top`` is ``tk_subsys`` and two instances of ``tk_core`` with no logic of its own, and it is not proved as one netlist. The wires between the parts inside ``tk_top`` are covered by the gate-level runs only.
 
-Every link below was run on the current RTL and the layouts of section "Layout results", each target alone on the machine. The synthesis of a split or hinted unit is listed too, because ``make eqcheck`` runs it. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure. ``make eqcheck EQ_TOPS=tk_core EQCHECK_MEM_GB=12`` ended with 8 passed, 0 failed, in 6.0 min with a peak of 5.5 GB on the machine, ``make eqcheck EQ_TOPS=tk_subsys`` with 7 passed, 0 failed, in 1.3 min, and ``make eqcheck-routed ROUTED_AGAINST=synth`` with 1 passed, 0 failed, 1 skipped for each routed block named alone. Each routed block's ``1_2_yosys.v`` is the netlist that ``make eqcheck`` proved. The registers of the synthesis netlist that the routed one does not hold (81 in the core, 215 in the subsystem) drive no output.
+Every link below was run on the current RTL and the layouts of section "Layout results", each target alone on the machine. The synthesis of a split or hinted unit is listed too, because ``make eqcheck`` runs it. The memory of a synthesis is that of the whole run, and that of a proof is the checker's own figure. The run time and memory of a unit synthesis are those that synthesis records for the run (``run.json``). ``make eqcheck EQCHECK_MEM_GB=12`` ended with 15 passed, 0 failed (8 links of ``tk_core`` and 7 of ``tk_subsys``), in 7.8 min with a peak of 5.7 GB on the machine, and ``make eqcheck-routed`` with both routed blocks named and ``ROUTED_AGAINST=synth`` with 2 passed, 0 failed, in 34 s with a peak of 2.3 GB. Each routed block's ``1_2_yosys.v`` is the netlist that ``make eqcheck`` proved. The registers of the synthesis netlist that the routed one does not hold (81 in the core, 215 in the subsystem) drive no output.
 
 .. list-table::
    :header-rows: 1
@@ -565,104 +566,104 @@ Every link below was run on the current RTL and the layouts of section "Layout r
      - Run time
      - Peak memory
    * - ``tk_walk`` synthesized alone with its stages
-     - ``make eqcheck EQ_TOPS=tk_core``
+     - ``make eqcheck``
      - 20,390 cells, 5,283 registers
-     - about 4 s
-     - not recorded
+     - 4 s
+     - 0.2 GB
    * - ``tk_core.tk_walk.hints``: ``tk_walk`` in the ``tk_core`` netlist against the RTL, its own stages as hints
-     - ``make eqcheck EQ_TOPS=tk_core``
-     - pass
-     - 11 s
-     - 1.1 GB
-   * - ``tk_llrpe`` synthesized alone with its stages
-     - ``make eqcheck EQ_TOPS=tk_core``
-     - 261,728 cells, 47,343 registers
-     - about 35 s
-     - not recorded
-   * - ``tk_core.tk_llrpe.rtl``: the ``tk_llrpe`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_core``
-     - pass
-     - 134 s
-     - 4.3 GB
-   * - ``tk_core.tk_llrpe.net``: ``tk_llrpe`` in the ``tk_core`` netlist against the ``tk_llrpe`` netlist
-     - ``make eqcheck EQ_TOPS=tk_core``
-     - pass, registers paired, control rule off
-     - 67 s
-     - 2.0 GB
-   * - ``tk_psum`` in the ``tk_core`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_core``
+     - ``make eqcheck``
      - pass
      - 14 s
+     - 1.1 GB
+   * - ``tk_llrpe`` synthesized alone with its stages
+     - ``make eqcheck``
+     - 262,036 cells, 47,343 registers
+     - 39 s
+     - 2.0 GB
+   * - ``tk_core.tk_llrpe.rtl``: the ``tk_llrpe`` netlist against the RTL
+     - ``make eqcheck``
+     - pass
+     - 149 s
+     - 4.5 GB
+   * - ``tk_core.tk_llrpe.net``: ``tk_llrpe`` in the ``tk_core`` netlist against the ``tk_llrpe`` netlist
+     - ``make eqcheck``
+     - pass, registers paired, control rule off
+     - 17 s
+     - 1.3 GB
+   * - ``tk_psum`` in the ``tk_core`` netlist against the RTL
+     - ``make eqcheck``
+     - pass
+     - 16 s
      - 0.9 GB
    * - ``tk_sort`` in the ``tk_core`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_core``
+     - ``make eqcheck``
      - pass
-     - 5 s
+     - 7 s
      - 0.5 GB
    * - ``tk_crc`` synthesized alone with its stages
-     - ``make eqcheck EQ_TOPS=tk_core``
-     - 118,909 cells, 15,794 registers
-     - about 25 s
-     - not recorded
+     - ``make eqcheck``
+     - 118,923 cells, 15,794 registers
+     - 20 s
+     - 0.9 GB
    * - ``tk_core.tk_crc.rtl``: the ``tk_crc`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_core``
+     - ``make eqcheck``
      - pass
-     - 45 s
+     - 54 s
      - 4.0 GB
    * - ``tk_core.tk_crc.net``: ``tk_crc`` in the ``tk_core`` netlist against the ``tk_crc`` netlist
-     - ``make eqcheck EQ_TOPS=tk_core``
+     - ``make eqcheck``
      - pass, registers paired
-     - 11 s
+     - 13 s
      - 0.8 GB
    * - ``tk_core`` with the five units boxed against the RTL
-     - ``make eqcheck EQ_TOPS=tk_core``
+     - ``make eqcheck``
      - pass, 5 units boxed, control rule off
      - under 1 s
      - 0.1 GB
    * - ``tk_regs`` in the ``tk_subsys`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
-     - 14 s
+     - 20 s
      - 0.8 GB
    * - ``tk_llrbuf`` in the ``tk_subsys`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
      - 2 s
      - 0.6 GB
    * - ``tk_rrec`` in the ``tk_subsys`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
-     - 8 s
+     - 12 s
      - 0.7 GB
    * - ``tk_fset`` in the ``tk_subsys`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
-     - 23 s
+     - 32 s
      - 0.8 GB
    * - ``tk_sched`` in the ``tk_subsys`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
-     - 10 s
+     - 15 s
      - 0.7 GB
    * - ``tk_out`` in the ``tk_subsys`` netlist against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
-     - 10 s
+     - 17 s
      - 0.7 GB
    * - ``tk_subsys`` with the six units boxed against the RTL
-     - ``make eqcheck EQ_TOPS=tk_subsys``
+     - ``make eqcheck``
      - pass
      - 2 s
      - 0.6 GB
    * - Routed ``tk_core`` against its ``1_2_yosys.v``
      - ``make eqcheck-routed ROUTED_AGAINST=synth``
      - pass, 76,207 registers paired
-     - 13 s
-     - 1.7 GB
+     - 16 s
+     - 1.8 GB
    * - Routed ``tk_subsys`` against its ``1_2_yosys.v``
      - ``make eqcheck-routed ROUTED_AGAINST=synth``
      - pass, 43,003 registers paired
-     - 7 s
+     - 10 s
      - 0.9 GB
 
 The links of ``tk_llrpe`` and ``tk_crc`` to the RTL need the most memory of the chain. With too small a memory cap the part of the search that follows the stages runs out of its share and the checker gives no answer, so give these two links a cap (``EQCHECK_MEM_GB``) well above their peaks in the table, and run them with nothing large beside them.
@@ -687,7 +688,7 @@ Both runs watch every clock gate. From the fifth rising edge of ``clk`` after ``
 
 ``make gls-reset`` starts the netlist with every flip-flop and memory word at x. It holds ``rst_n`` low for six cycles with the clock running, every valid low and every ready high, releases it and runs 300 cycles more. On every rising edge after time 0 the outputs ``llr_tready``, ``res_tvalid``, ``res_tlast``, ``irq``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` must be 0 or 1, and all of them must be 0 up to the second cycle after the release (Turku-SCL interface specification, section "Clock and resets"). ``llr_tready`` must be high at the end. The data outputs are logged when they hold x but do not fail the test.
 
-Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` wrote from the current RTL (section "Synthesis results"), one after the other, alone on the machine. The run time is that of the whole target, the build included, and the peak memory is the most memory in use on the machine while it ran. Run one simulation at a time with nothing large beside it, because each needs the memory of the table.
+Both runs took the ``tk_top`` netlist that ``make synth`` wrote from the current RTL (section "Synthesis results"), one after the other, alone on the machine. The run time is that of the whole target, the build included, and the peak memory is the most memory in use on the machine while it ran. Run one simulation at a time with nothing large beside it, because each needs the memory of the table.
 
 .. list-table::
    :header-rows: 1
@@ -703,13 +704,13 @@ Both runs took the ``tk_top`` netlist that ``make synth SYNTH_TOP=tk_top`` wrote
      - 1,191
      - 690 of 690
      - passes
-     - 383 s
-     - 17.8 GB
+     - 558 s
+     - 18.2 GB
    * - ``make gls-reset``
      - 305 edges
      - 690 of 690
      - passes
-     - 48 s
+     - 72 s
      - 15.9 GB
 
 Power
@@ -724,11 +725,11 @@ The netlist is annotated by name. A flip-flop takes the activity of its register
 The estimate leaves out these effects:
 
 * Glitches. The RTL has no delays, and the propagated activities treat the inputs of each cell as independent, so neither glitches nor correlations between signals are seen.
-* The cost of the subsystem's writes into an idle core. The idle run writes nothing, while in operation an idle core takes the fills of its next attempt.
+* The cost of the subsystem's writes into an idle core. The idle run writes nothing, while in operation an idle core takes the fills of its next attempt, and the channel write register of each core loads every channel write of either core.
 * Other codes and channels. Smaller codes use fewer stages and shorter walks, and noise changes the selections.
 * ``tk_subsys`` and the wires to it.
 
-The figures below are of the routed ``tk_core`` of section "Layout results", with its parasitics and clock tree (``make power``, 144 s with a peak of 3.3 GB, alone on the machine). Every flip-flop but the reset retiming flip-flop ``u_rst_retime.sync_q``, whose activity is not in the dump because it holds 1 after reset, found its signal, and 12.8 % of the nets are annotated, the rest by propagation. The gates save 93.4 mW of the idle core's 95.5 mW, and 78.5 mW of 118.9 mW at ``L`` = 8.
+The figures below are of the routed ``tk_core`` of section "Layout results", with its parasitics and clock tree (``make power``, 195 s with a peak of 2.9 GB, alone on the machine). Every flip-flop but the reset retiming flip-flop ``u_rst_retime.sync_q``, whose activity is not in the dump because it holds 1 after reset, found its signal, and 12.8 % of the nets are annotated, the rest by propagation. The gates save 91.2 mW of the idle core's 93.4 mW, and 76.7 mW of 116.9 mW at ``L`` = 8.
 
 .. list-table::
    :header-rows: 1
@@ -742,39 +743,39 @@ The figures below are of the routed ``tk_core`` of section "Layout results", wit
      - Nets annotated
    * - Idle
      - working
-     - 0.937
-     - 1.220
-     - 2.157
+     - 1.012
+     - 1.199
+     - 2.211
      - 12.8 %
    * - Idle
      - held open
-     - 94.386
-     - 1.161
-     - 95.547
+     - 92.253
+     - 1.140
+     - 93.393
      - 12.8 %
    * - Decoding, ``L`` = 2
      - working
-     - 21.801
-     - 1.174
-     - 22.975
+     - 21.622
+     - 1.156
+     - 22.778
      - 12.8 %
    * - Decoding, ``L`` = 2
      - held open
-     - 108.806
-     - 1.119
-     - 109.925
+     - 106.563
+     - 1.100
+     - 107.662
      - 12.8 %
    * - Decoding, ``L`` = 8
      - working
-     - 39.293
-     - 1.119
-     - 40.412
+     - 39.121
+     - 1.099
+     - 40.221
      - 12.8 %
    * - Decoding, ``L`` = 8
      - held open
-     - 117.800
-     - 1.067
-     - 118.868
+     - 115.842
+     - 1.046
+     - 116.889
      - 12.8 %
 
 What has not been run
@@ -784,6 +785,6 @@ What has not been run
 * No DRC or LVS run beyond the router's own check has been made on the routed blocks.
 * The routed netlists have not been simulated at gate level. ``make gls`` and ``make gls-reset`` run the synthesized ``tk_top``.
 * ``make eqcheck-routed`` has not been run against the RTL. Each routed block is tied to its RTL through its chain instead (section "Equivalence check").
-* ``make eqcheck-gates`` has not been run, so the clock gates of ``tk_core`` are not proved by equivalence. The runs with the gates forced open of design review row CG-1 cover them in simulation.
+* The whole-core link of ``make eqcheck-gates`` (``tk_core.gates``) gave no answer, so the core and path gates, which only that link covers, are not proved by equivalence. The runs with the gates forced open of design review row CG-1 cover them in simulation.
 * ``tk_top`` has no equivalence proof as one netlist. The wires between the blocks inside it are covered by the gate-level runs only.
 * ``tk_subsys`` synthesized flat and the single units synthesized alone (``make synth SYNTH_TOP=<unit>``) have no figures.
