@@ -2,10 +2,11 @@
 """Timing of tk_top from the routed blocks, judged against the pass criteria."""
 
 import argparse
-import math
 import re
 import sys
 from pathlib import Path
+
+from figures import negative
 
 CORNERS = ["WC", "BC"]
 CHECKS = ["setup", "hold"]
@@ -24,11 +25,6 @@ REPORT_SLACK = re.compile(r"^\s*-?[0-9.]+\s+slack \((MET|VIOLATED)\)$")
 
 class Missing(Exception):
     pass
-
-
-def negative(slack):
-    """True for a slack below zero, also for a small one printed as -0.0."""
-    return math.copysign(1.0, slack) < 0
 
 
 def read_figures(path, models):

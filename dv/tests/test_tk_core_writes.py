@@ -270,7 +270,8 @@ async def rows_with_gaps(dut):
     held = sum(plan["held"] is not None for plan in plans)
     dut._log.info("%d of %d attempts with a row in the start cycle", held, count)
 
-    # Check that start handshakes met noise on rows of both operands of the first F
     problems = await run_chain(bench, chain, plans)
+
+    # Check that start handshakes met noise on rows of both operands of the first F
     churn.check(dut, both_operands=True)
     report(dut, problems, count)
